@@ -1,0 +1,460 @@
+// Shared configuration, descriptor and inter-unit types of Resia-CC.
+package rcc_pkg;
+
+  // FIXED FIELD WIDTHS
+  // Descriptors carry these widths at every build size. A build checks the
+  // flow and destination fields against its own table sizes.
+  localparam int unsigned FlowIdW = 16;
+  localparam int unsigned DestIdW = 16;
+  localparam int unsigned GenW = 8;
+  localparam int unsigned PathW = 4;
+  localparam int unsigned ClassW = 3;
+  localparam int unsigned OffsetW = 32;
+  localparam int unsigned TimeW = 64;
+  localparam int unsigned StampW = 32;  // stored past times
+  localparam int unsigned DepthW = 16;
+  localparam int unsigned LenW = 14;
+  localparam int unsigned RateW = 32;  // Q8.24 bytes per cycle
+  localparam int unsigned RateFracW = 24;
+  localparam int unsigned IntervalW = 40;  // Q16.24 cycles per byte
+  localparam int unsigned IntervalFracW = 24;
+  localparam int unsigned EligFracW = 24;
+  localparam int unsigned RewindCntW = 4;
+  localparam int unsigned ModeW = 2;
+  localparam int unsigned PolicyW = 2;
+
+  localparam int unsigned NumPathsMax = 16;
+  localparam int unsigned CtxBanks = 16;
+  localparam int unsigned CtxBankW = 4;
+
+  // PIPELINE TIMING
+  // Read latency of rcc_ram_sp: request at edge 0, data valid after edge 2.
+  localparam int unsigned RamLatency = 2;
+  // Reciprocal latency, rate in to interval out
+  localparam int unsigned RecipLatency = 6;
+  // Until results are forwarded, a second feedback event of one flow is held
+  // this many cycles after the first issues, so it reads the first's write.
+  localparam int unsigned FbHazardCycles = 12;
+  // Transmit read: request to TX and FB data at the arbiter
+  localparam int unsigned TxReadLatency = RamLatency;
+  localparam int unsigned NumClassesMax = 8;
+
+  // BUILD CONFIGURATION
+  typedef struct packed {
+    int unsigned num_flows;
+    int unsigned num_dests;
+    int unsigned num_paths;
+    int unsigned num_classes;
+    int unsigned overcommit;
+    int unsigned ctx_banks;
+    int unsigned l0_slots;
+    int unsigned l0_banks;
+    int unsigned l1_slots;
+    int unsigned l1_slot_shift;
+    int unsigned ready_stripes;
+    int unsigned stamp_w;
+    int unsigned fbq_depth;
+    int unsigned issue_window;
+    int unsigned wbuf_depth;
+    int unsigned dec_queue_depth;
+    int unsigned req_queue_depth;
+  } rcc_cfg_t;
+
+  localparam rcc_cfg_t RccCfgFull = '{
+      num_flows: 16384,
+      num_dests: 4096,
+      num_paths: 16,
+      num_classes: 8,
+      overcommit: 8,
+      ctx_banks: 16,
+      l0_slots: 1024,
+      l0_banks: 4,
+      l1_slots: 2048,
+      l1_slot_shift: 9,
+      ready_stripes: 4,
+      stamp_w: 32,
+      fbq_depth: 2,
+      issue_window: 4,
+      wbuf_depth: 4,
+      dec_queue_depth: 16,
+      req_queue_depth: 4
+  };
+
+  localparam rcc_cfg_t RccCfgLayout = '{
+      num_flows: 1024,
+      num_dests: 256,
+      num_paths: 16,
+      num_classes: 8,
+      overcommit: 8,
+      ctx_banks: 16,
+      l0_slots: 1024,
+      l0_banks: 4,
+      l1_slots: 2048,
+      l1_slot_shift: 9,
+      ready_stripes: 4,
+      stamp_w: 32,
+      fbq_depth: 2,
+      issue_window: 4,
+      wbuf_depth: 4,
+      dec_queue_depth: 16,
+      req_queue_depth: 4
+  };
+
+  // Test build: small tables and a narrow stored time, so aliasing of past
+  // times is reached in a short simulation.
+  localparam rcc_cfg_t RccCfgNarrow = '{
+      num_flows: 1024,
+      num_dests: 256,
+      num_paths: 16,
+      num_classes: 8,
+      overcommit: 8,
+      ctx_banks: 16,
+      l0_slots: 1024,
+      l0_banks: 4,
+      l1_slots: 2048,
+      l1_slot_shift: 9,
+      ready_stripes: 4,
+      stamp_w: 20,
+      fbq_depth: 2,
+      issue_window: 4,
+      wbuf_depth: 4,
+      dec_queue_depth: 16,
+      req_queue_depth: 4
+  };
+
+  // MODES AND POLICIES
+  typedef enum logic [ModeW-1:0] {
+    ModeClass  = 2'd0,  // take the class default
+    ModePull   = 2'd1,
+    ModeSender = 2'd2,
+    ModeHybrid = 2'd3
+  } rcc_mode_e;
+
+  typedef enum logic [PolicyW-1:0] {
+    PolicyClass   = 2'd0,  // take the class default
+    PolicySpray   = 2'd1,
+    PolicyFlowlet = 2'd2,
+    PolicyFixed   = 2'd3
+  } rcc_policy_e;
+
+  // PORT DESCRIPTORS
+  typedef enum logic [3:0] {
+    FbAck      = 4'd1,
+    FbNack     = 4'd2,
+    FbGrant    = 4'd3,
+    FbCnp      = 4'd4,
+    FbRts      = 4'd5,
+    FbRxProg   = 4'd6,
+    FbProbeAck = 4'd7
+  } rcc_fb_type_e;
+
+  typedef enum logic [3:0] {ReqPost = 4'd1} rcc_req_type_e;
+
+  typedef enum logic [1:0] {
+    DecData  = 2'd0,
+    DecRts   = 2'd1,
+    DecProbe = 2'd2
+  } rcc_dec_kind_e;
+
+  // s_axis_fb beat, 192 bits
+  typedef struct packed {
+    logic [DepthW-1:0]  qdepth;
+    logic [TimeW-1:0]   ts_echo;
+    logic [OffsetW-1:0] offset;
+    logic [DestIdW-1:0] dest;
+    logic [FlowIdW-1:0] flow;
+    logic [GenW-1:0]    gen;
+    logic [PathW-1:0]   path;
+    logic               ecn;
+    logic               cnp;
+    logic [29:0]        rsvd;
+    logic [3:0]         kind;
+  } rcc_fb_desc_t;
+
+  // s_axis_req beat, 64 bits
+  typedef struct packed {
+    logic [OffsetW-1:0] post_end;
+    logic [FlowIdW-1:0] flow;
+    logic [GenW-1:0]    gen;
+    logic [3:0]         rsvd;
+    logic [3:0]         kind;
+  } rcc_req_desc_t;
+
+  // One transmit decision, 256 bits with its slot valid bit
+  typedef struct packed {
+    logic [TimeW-1:0]   ts;
+    logic [OffsetW-1:0] demand;
+    logic [OffsetW-1:0] seq;
+    logic [DestIdW-1:0] dest;
+    logic [FlowIdW-1:0] flow;
+    logic [15:0]        len;
+    logic [GenW-1:0]    gen;
+    logic [PathW-1:0]   path;
+    logic [ClassW-1:0]  cls;
+    logic               unsched;
+    logic [1:0]         kind;
+    logic [60:0]        rsvd;
+    logic               valid;
+  } rcc_decision_t;
+
+  // m_axis_tx beat, 512 bits. Slot 0 is the older decision.
+  typedef struct packed {
+    rcc_decision_t slot1;
+    rcc_decision_t slot0;
+  } rcc_tx_beat_t;
+
+  // m_axis_grant beat, 64 bits
+  typedef struct packed {
+    logic [OffsetW-1:0] grant_end;
+    logic [FlowIdW-1:0] flow;
+    logic [GenW-1:0]    gen;
+    logic [4:0]         rsvd;
+    logic [ClassW-1:0]  cls;
+  } rcc_grant_desc_t;
+
+  // FLOW COMMANDS
+  typedef enum logic [2:0] {
+    CmdNop        = 3'd0,
+    CmdSetup      = 3'd1,
+    CmdTeardown   = 3'd2,
+    CmdModify     = 3'd3,
+    CmdRead       = 3'd4,
+    CmdRxSetup    = 3'd5,
+    CmdRxTeardown = 3'd6
+  } rcc_cmd_op_e;
+
+  typedef struct packed {
+    logic [RateW-1:0]   rate;
+    logic [DestIdW-1:0] dest;
+    logic [PathW-1:0]   path;
+    logic [PolicyW-1:0] policy;
+    logic [ClassW-1:0]  cls;
+    logic [ModeW-1:0]   mode;
+  } rcc_cmd_args_t;
+
+  typedef struct packed {
+    rcc_cmd_args_t      args;
+    logic [FlowIdW-1:0] flow;
+    rcc_cmd_op_e        op;
+  } rcc_cmd_t;
+
+  // FLOW CONTEXT WORDS
+  // FB is written by the feedback pipeline alone, TX by the transmit
+  // pipeline alone. READ returns both, FB first.
+  typedef struct packed {
+    logic [IntervalW-1:0]  interval;
+    logic [StampW-1:0]     last_prog;
+    logic [StampW-1:0]     rto;
+    logic [StampW-1:0]     rttvar;
+    logic [StampW-1:0]     srtt;
+    logic [StampW-1:0]     last_dec;
+    logic [OffsetW-1:0]    window;
+    logic [RateW-1:0]      rate;
+    logic [RewindCntW-1:0] rewind_cnt;
+    logic [OffsetW-1:0]    rewind_off;
+    logic [OffsetW-1:0]    unsched_end;
+    logic [OffsetW-1:0]    post_end;
+    logic [OffsetW-1:0]    grant_end;
+    logic [OffsetW-1:0]    snd_una;
+    logic [PathW-1:0]      path;
+    logic [PolicyW-1:0]    policy;
+    logic [DestIdW-1:0]    dest;
+    logic [ClassW-1:0]     cls;
+    logic [ModeW-1:0]      mode;
+    logic [GenW-1:0]       gen;
+    logic                  valid;
+  } rcc_fb_ctx_t;
+
+  typedef struct packed {
+    logic [StampW-1:0]     idle_since;
+    logic [RewindCntW-1:0] rewind_cnt;
+    logic [StampW-1:0]     last_send;
+    logic [PathW-1:0]      path;
+    logic [LenW-1:0]       last_len;
+    logic [EligFracW-1:0]  elig_frac;
+    logic [StampW-1:0]     elig;
+    logic [OffsetW-1:0]    demand_sent;
+    logic [OffsetW-1:0]    snd_max;
+    logic [OffsetW-1:0]    snd_nxt;
+    logic                  busy;  // data in flight or unsent when last written
+    logic [GenW-1:0]       gen;
+  } rcc_tx_ctx_t;
+
+  // INTERNAL EVENTS
+  // Feedback-queue entries: external feedback, POST, flow commands and
+  // RTO checks, applied in order per flow by the feedback pipeline.
+  typedef enum logic [3:0] {
+    EvAck      = 4'd1,
+    EvNack     = 4'd2,
+    EvGrant    = 4'd3,
+    EvCnp      = 4'd4,
+    EvPost     = 4'd5,
+    EvSetup    = 4'd6,
+    EvTeardown = 4'd7,
+    EvModify   = 4'd8,
+    EvRead     = 4'd9,
+    EvRtoCheck = 4'd10
+  } rcc_ev_kind_e;
+
+  typedef struct packed {
+    rcc_cmd_args_t      args;     // commands only
+    logic [DepthW-1:0]  qdepth;
+    logic [TimeW-1:0]   ts_echo;  // RTO check: deadline in the low bits
+    logic [OffsetW-1:0] offset;
+    logic [FlowIdW-1:0] flow;
+    logic [GenW-1:0]    gen;
+    logic [PathW-1:0]   path;
+    logic               ecn;
+    logic               cnp;
+    rcc_ev_kind_e       kind;
+  } rcc_fb_evt_t;
+
+  // Receive-side events for the grant scheduler
+  typedef enum logic [1:0] {
+    RxRts      = 2'd0,
+    RxProg     = 2'd1,
+    RxSetup    = 2'd2,
+    RxTeardown = 2'd3
+  } rcc_rx_kind_e;
+
+  typedef struct packed {
+    logic [ClassW-1:0]  cls;
+    logic [OffsetW-1:0] offset;
+    logic [FlowIdW-1:0] flow;
+    logic [GenW-1:0]    gen;
+    rcc_rx_kind_e       kind;
+  } rcc_rx_evt_t;
+
+  typedef struct packed {
+    logic [DestIdW-1:0] dest;
+    logic [PathW-1:0]   path;
+  } rcc_probe_ack_t;
+
+  // Command completion, from the feedback pipeline to the registers
+  typedef struct packed {
+    rcc_tx_ctx_t tx;
+    rcc_fb_ctx_t fb;
+    logic [GenW-1:0] gen;
+    logic error;
+  } rcc_cmd_rsp_t;
+
+  // PACER INTERFACE
+  // A wake asks the pacer to list a flow. Restart lists it at the current
+  // time regardless of its stored next time (SETUP).
+  typedef struct packed {
+    logic [FlowIdW-1:0] flow;
+    logic [ClassW-1:0]  cls;
+    logic               restart;
+  } rcc_wake_t;
+
+  typedef enum logic [1:0] {
+    DoneSleep    = 2'd0,
+    DoneReinsert = 2'd1,
+    DoneDiscard  = 2'd2
+  } rcc_done_action_e;
+
+  // End of one flow's pass through the transmit pipeline. Time is the next
+  // eligible time (reinsert) or the stored next time (sleep).
+  typedef struct packed {
+    logic [StampW-1:0]  time_next;
+    logic [FlowIdW-1:0] flow;
+    logic [ClassW-1:0]  cls;
+    rcc_done_action_e   action;
+  } rcc_tx_done_t;
+
+  // STATISTICS
+  typedef enum logic [3:0] {
+    DropNone      = 4'd0,
+    DropBadType   = 4'd1,
+    DropReserved  = 4'd2,
+    DropFlowRange = 4'd3,
+    DropDestRange = 4'd4,
+    DropInvalid   = 4'd5,
+    DropGen       = 4'd6,
+    DropRange     = 4'd7,
+    DropDuplicate = 4'd8,
+    DropUnsupported = 4'd9
+  } rcc_drop_e;
+
+  typedef struct packed {
+    logic               valid;
+    logic [ClassW-1:0]  cls;
+    logic [LenW-1:0]    len;
+    logic [1:0]         kind;
+  } rcc_dec_stat_t;
+
+  // REGISTER MAP
+  // Byte addresses on s_axil. Per-class blocks repeat every ClassStride.
+  localparam logic [15:0] RegId         = 16'h0000;
+  localparam logic [15:0] RegVersion    = 16'h0004;
+  localparam logic [15:0] RegCtrl       = 16'h0008;
+  localparam logic [15:0] RegStatus     = 16'h000C;
+  localparam logic [15:0] RegTimeLo     = 16'h0010;
+  localparam logic [15:0] RegTimeHi     = 16'h0014;
+  localparam logic [15:0] RegIrqStatus  = 16'h0018;
+  localparam logic [15:0] RegIrqEnable  = 16'h001C;
+  localparam logic [15:0] RegMtu        = 16'h0020;
+  localparam logic [15:0] RegUnreach    = 16'h0024;
+  localparam logic [15:0] RegFlowletGap = 16'h0028;
+  localparam logic [15:0] RegCmdFlow    = 16'h0040;
+  localparam logic [15:0] RegCmdArgs    = 16'h0044;
+  localparam logic [15:0] RegCmdDest    = 16'h0048;
+  localparam logic [15:0] RegCmdRate    = 16'h004C;
+  localparam logic [15:0] RegCmdOp      = 16'h0050;
+  localparam logic [15:0] RegCmdStatus  = 16'h0054;
+  localparam logic [15:0] RegCmdData    = 16'h0080;  // 32 words of READ data
+  localparam logic [15:0] RegClassBase  = 16'h0100;
+  localparam logic [15:0] ClassStride   = 16'h0040;
+  localparam logic [15:0] ClsMode       = 16'h0000;  // mode and policy defaults
+  localparam logic [15:0] ClsQuantum    = 16'h0004;
+  localparam logic [15:0] ClsBdp        = 16'h0008;
+  localparam logic [15:0] ClsMaxLag     = 16'h000C;
+  localparam logic [15:0] RegCountBase  = 16'h1000;
+
+  localparam logic [31:0] RccIdValue = 32'h5243_4301;
+
+  // Registers that the units read
+  typedef struct packed {
+    logic [StampW-1:0] flowlet_gap;
+    logic [StampW-1:0] unreach_retry;
+    logic [LenW-1:0]   mtu;
+  } rcc_glb_cfg_t;
+
+  typedef struct packed {
+    logic [StampW-1:0]  max_lag;
+    logic [OffsetW-1:0] bdp;
+    logic [15:0]        quantum;
+    logic [PolicyW-1:0] policy;
+    logic [ModeW-1:0]   mode;
+  } rcc_cls_cfg_t;
+
+  // HELPERS
+  // Serial-arithmetic order of 32-bit offsets: a is later than b
+  function automatic logic seq_gt(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    logic [OffsetW-1:0] diff;
+    diff = a - b;
+    return (diff != '0) && !diff[OffsetW-1];
+  endfunction
+
+  function automatic logic [OffsetW-1:0] seq_max(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    return seq_gt(a, b) ? a : b;
+  endfunction
+
+  // Elapsed time since a stored past time, modulo the stored-time width
+  function automatic logic [StampW-1:0] elapsed(logic [StampW-1:0] now_stamp,
+                                                logic [StampW-1:0] past,
+                                                int unsigned stamp_w);
+    logic [StampW-1:0] diff;
+    logic [StampW-1:0] mask;
+    diff = now_stamp - past;
+    mask = (stamp_w >= StampW) ? '1 : ((StampW'(1) << stamp_w) - StampW'(1));
+    return diff & mask;
+  endfunction
+
+  // Context bank of a flow: XOR-fold of its ID over CtxBankW bits. The row
+  // inside the bank is the flow ID without its low CtxBankW bits.
+  function automatic logic [CtxBankW-1:0] bank_of(logic [FlowIdW-1:0] flow);
+    return flow[3:0] ^ flow[7:4] ^ flow[11:8] ^ flow[15:12];
+  endfunction
+
+endpackage

@@ -1,0 +1,316 @@
+// Resia-CC congestion-control and pacing engine, top level.
+module rcc_top
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+
+    // AXI4-Lite registers
+    input  logic [15:0]  s_axil_awaddr,
+    input  logic [2:0]   s_axil_awprot,
+    input  logic         s_axil_awvalid,
+    output logic         s_axil_awready,
+    input  logic [31:0]  s_axil_wdata,
+    input  logic [3:0]   s_axil_wstrb,
+    input  logic         s_axil_wvalid,
+    output logic         s_axil_wready,
+    output logic [1:0]   s_axil_bresp,
+    output logic         s_axil_bvalid,
+    input  logic         s_axil_bready,
+    input  logic [15:0]  s_axil_araddr,
+    input  logic [2:0]   s_axil_arprot,
+    input  logic         s_axil_arvalid,
+    output logic         s_axil_arready,
+    output logic [31:0]  s_axil_rdata,
+    output logic [1:0]   s_axil_rresp,
+    output logic         s_axil_rvalid,
+    input  logic         s_axil_rready,
+
+    // Feedback events
+    input  logic [191:0] s_axis_fb_tdata,
+    input  logic         s_axis_fb_tvalid,
+    output logic         s_axis_fb_tready,
+
+    // Transmit requests
+    input  logic [63:0]  s_axis_req_tdata,
+    input  logic         s_axis_req_tvalid,
+    output logic         s_axis_req_tready,
+
+    // Transmit decisions, two slots per beat
+    output logic [511:0] m_axis_tx_tdata,
+    output logic         m_axis_tx_tvalid,
+    input  logic         m_axis_tx_tready,
+
+    // Grants
+    output logic [63:0]  m_axis_grant_tdata,
+    output logic         m_axis_grant_tvalid,
+    input  logic         m_axis_grant_tready,
+
+    output logic         irq
+);
+
+  // CONFIGURATION AND TIME
+  rcc_glb_cfg_t                     glb_cfg;
+  rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg;
+  logic         [TimeW-1:0]         now;
+  logic                             init_done;
+  logic                             ctx_init_done;
+  logic                             pacer_init_done;
+
+  assign init_done = ctx_init_done & pacer_init_done;
+
+  // INTER-UNIT SIGNALS
+  logic            cmd_valid;
+  logic            cmd_ready;
+  rcc_cmd_t        cmd;
+  logic            cmd_rsp_valid;
+  rcc_cmd_rsp_t    cmd_rsp;
+  logic            rx_cmd_done;
+  logic            rx_cmd_error;
+
+  logic            rto_valid;
+  logic            rto_ready;
+  logic [FlowIdW-1:0] rto_flow;
+  logic [StampW-1:0]  rto_deadline;
+
+  logic            issue_valid;
+  rcc_fb_evt_t     issue_evt;
+  logic [CtxBanks-1:0] bank_block;
+  logic [CtxBanks-1:0] fb_bank_hold;
+
+  logic            rx_valid;
+  logic            rx_ready;
+  rcc_rx_evt_t     rx_evt;
+  logic            probe_valid;
+  logic            probe_ready;
+  rcc_probe_ack_t  probe_ack;
+
+  logic            ingress_drop_valid;
+  rcc_drop_e       ingress_drop_reason;
+  logic            pipe_drop_valid;
+  rcc_drop_e       pipe_drop_reason;
+  logic [ClassW-1:0] pipe_drop_cls;
+
+  logic            wake_valid;
+  rcc_wake_t       wake;
+
+  logic                tx_rd_valid;
+  logic [FlowIdW-1:0]  tx_rd_flow;
+  logic                tx_rd_data_valid;
+  rcc_fb_ctx_t         tx_rd_fb;
+  rcc_tx_ctx_t         tx_rd_tx;
+  logic                tx_wr_valid;
+  logic [FlowIdW-1:0]  tx_wr_flow;
+  rcc_tx_ctx_t         tx_wr_data;
+  logic [CtxBanks-1:0][2:0] tx_wbuf_free;
+
+  logic [NumClassesMax-1:0] cls_ready;
+  logic [CtxBanks-1:0]      bank_ok;
+  logic                     pop_valid;
+  logic [ClassW-1:0]        pop_cls;
+  logic [FlowIdW-1:0]       pop_flow;
+  logic                     done_valid;
+  rcc_tx_done_t             done;
+
+  rcc_dec_stat_t            dec_stat;
+
+  // CONTROL AND STATISTICS
+  rcc_csr #(
+      .Cfg      (Cfg),
+      .cmd_t    (rcc_cmd_t),
+      .cmd_rsp_t(rcc_cmd_rsp_t)
+  ) u_csr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awprot      (s_axil_awprot),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arprot      (s_axil_arprot),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .init_done_i        (init_done),
+      .now_o              (now),
+      .glb_cfg_o          (glb_cfg),
+      .cls_cfg_o          (cls_cfg),
+      .cmd_valid_o        (cmd_valid),
+      .cmd_ready_i        (cmd_ready),
+      .cmd_o              (cmd),
+      .cmd_rsp_valid_i    (cmd_rsp_valid),
+      .cmd_rsp_i          (cmd_rsp),
+      .rx_cmd_done_i      (rx_cmd_done),
+      .rx_cmd_error_i     (rx_cmd_error),
+      .ingress_drop_valid_i(ingress_drop_valid),
+      .ingress_drop_reason_i(ingress_drop_reason),
+      .pipe_drop_valid_i  (pipe_drop_valid),
+      .pipe_drop_reason_i (pipe_drop_reason),
+      .pipe_drop_cls_i    (pipe_drop_cls),
+      .dec_stat_i         (dec_stat),
+      .irq_o              (irq)
+  );
+
+  // EVENT INGRESS
+  rcc_ingress #(
+      .Cfg       (Cfg),
+      .fb_desc_t (rcc_fb_desc_t),
+      .req_desc_t(rcc_req_desc_t),
+      .evt_t     (rcc_fb_evt_t),
+      .cmd_t     (rcc_cmd_t),
+      .rx_evt_t  (rcc_rx_evt_t),
+      .probe_t   (rcc_probe_ack_t)
+  ) u_ingress (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_enable_i     (init_done),
+      .s_axis_fb_tdata   (s_axis_fb_tdata),
+      .s_axis_fb_tvalid  (s_axis_fb_tvalid),
+      .s_axis_fb_tready  (s_axis_fb_tready),
+      .s_axis_req_tdata  (s_axis_req_tdata),
+      .s_axis_req_tvalid (s_axis_req_tvalid),
+      .s_axis_req_tready (s_axis_req_tready),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .rto_valid_i       (rto_valid),
+      .rto_ready_o       (rto_ready),
+      .rto_flow_i        (rto_flow),
+      .rto_deadline_i    (rto_deadline),
+      .bank_block_i      (bank_block),
+      .fb_bank_hold_o    (fb_bank_hold),
+      .issue_valid_o     (issue_valid),
+      .issue_evt_o       (issue_evt),
+      .rx_valid_o        (rx_valid),
+      .rx_ready_i        (rx_ready),
+      .rx_evt_o          (rx_evt),
+      .probe_valid_o     (probe_valid),
+      .probe_ready_i     (probe_ready),
+      .probe_o           (probe_ack),
+      .drop_valid_o      (ingress_drop_valid),
+      .drop_reason_o     (ingress_drop_reason)
+  );
+
+  // FLOW CONTEXT STORE AND FEEDBACK PIPELINE
+  rcc_ctx_store #(
+      .Cfg      (Cfg),
+      .evt_t    (rcc_fb_evt_t),
+      .fb_ctx_t (rcc_fb_ctx_t),
+      .tx_ctx_t (rcc_tx_ctx_t),
+      .wake_t   (rcc_wake_t),
+      .cmd_rsp_t(rcc_cmd_rsp_t)
+  ) u_ctx_store (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .glb_cfg_i         (glb_cfg),
+      .cls_cfg_i         (cls_cfg),
+      .now_i             (now),
+      .init_done_o       (ctx_init_done),
+      .issue_valid_i     (issue_valid),
+      .issue_evt_i       (issue_evt),
+      .bank_block_o      (bank_block),
+      .tx_rd_valid_i     (tx_rd_valid),
+      .tx_rd_flow_i      (tx_rd_flow),
+      .tx_rd_data_valid_o(tx_rd_data_valid),
+      .tx_rd_fb_o        (tx_rd_fb),
+      .tx_rd_tx_o        (tx_rd_tx),
+      .tx_wr_valid_i     (tx_wr_valid),
+      .tx_wr_flow_i      (tx_wr_flow),
+      .tx_wr_data_i      (tx_wr_data),
+      .tx_wbuf_free_o    (tx_wbuf_free),
+      .wake_valid_o      (wake_valid),
+      .wake_o            (wake),
+      .cmd_rsp_valid_o   (cmd_rsp_valid),
+      .cmd_rsp_o         (cmd_rsp),
+      .drop_valid_o      (pipe_drop_valid),
+      .drop_reason_o     (pipe_drop_reason),
+      .drop_cls_o        (pipe_drop_cls)
+  );
+
+  // TRANSMIT PACER
+  rcc_tx_pacer #(
+      .Cfg   (Cfg),
+      .wake_t(rcc_wake_t),
+      .done_t(rcc_tx_done_t)
+  ) u_tx_pacer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_i       (now),
+      .init_done_o (pacer_init_done),
+      .wake_valid_i(wake_valid),
+      .wake_i      (wake),
+      .bank_ok_i   (bank_ok),
+      .cls_ready_o (cls_ready),
+      .pop_valid_i (pop_valid),
+      .pop_cls_i   (pop_cls),
+      .pop_flow_o  (pop_flow),
+      .done_valid_i(done_valid),
+      .done_i      (done)
+  );
+
+  // TRANSMIT ARBITER
+  rcc_tx_arbiter #(
+      .Cfg     (Cfg),
+      .fb_ctx_t(rcc_fb_ctx_t),
+      .tx_ctx_t(rcc_tx_ctx_t),
+      .done_t  (rcc_tx_done_t),
+      .beat_t  (rcc_tx_beat_t)
+  ) u_tx_arbiter (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .glb_cfg_i         (glb_cfg),
+      .cls_cfg_i         (cls_cfg),
+      .now_i             (now),
+      .cls_ready_i       (cls_ready),
+      .bank_ok_o         (bank_ok),
+      .pop_valid_o       (pop_valid),
+      .pop_cls_o         (pop_cls),
+      .pop_flow_i        (pop_flow),
+      .done_valid_o      (done_valid),
+      .done_o            (done),
+      .fb_bank_hold_i    (fb_bank_hold),
+      .tx_rd_valid_o     (tx_rd_valid),
+      .tx_rd_flow_o      (tx_rd_flow),
+      .tx_rd_data_valid_i(tx_rd_data_valid),
+      .tx_rd_fb_i        (tx_rd_fb),
+      .tx_rd_tx_i        (tx_rd_tx),
+      .tx_wr_valid_o     (tx_wr_valid),
+      .tx_wr_flow_o      (tx_wr_flow),
+      .tx_wr_data_o      (tx_wr_data),
+      .tx_wbuf_free_i    (tx_wbuf_free),
+      .m_axis_tx_tdata   (m_axis_tx_tdata),
+      .m_axis_tx_tvalid  (m_axis_tx_tvalid),
+      .m_axis_tx_tready  (m_axis_tx_tready),
+      .dec_stat_o        (dec_stat)
+  );
+
+  // NOT YET BUILT
+  // The timer unit, grant scheduler, grant pacer and path selector are not
+  // in this build. Receive-side events and probe acknowledgments are taken
+  // and discarded, and receive-side commands complete with an error.
+  assign rto_valid           = 1'b0;
+  assign rto_flow            = '0;
+  assign rto_deadline        = '0;
+  assign rx_ready            = 1'b1;
+  assign probe_ready         = 1'b1;
+  assign rx_cmd_done         = rx_valid && (rx_evt.kind == RxSetup || rx_evt.kind == RxTeardown);
+  assign rx_cmd_error        = 1'b1;
+  assign m_axis_grant_tdata  = '0;
+  assign m_axis_grant_tvalid = 1'b0;
+
+  logic unused_top;
+  assign unused_top = ^{rto_ready, probe_valid, probe_ack, m_axis_grant_tready};
+
+endmodule
