@@ -37,6 +37,8 @@ package rcc_pkg;
   localparam int unsigned FbHazardCycles = 12;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
+  // Most flows in the transmit pipeline at once, pop to done
+  localparam int unsigned TxPipeDepth = 8;
   localparam int unsigned NumClassesMax = 8;
 
   // BUILD CONFIGURATION
@@ -387,7 +389,6 @@ package rcc_pkg;
   // Byte addresses on s_axil. Per-class blocks repeat every ClassStride.
   localparam logic [15:0] RegId         = 16'h0000;
   localparam logic [15:0] RegVersion    = 16'h0004;
-  localparam logic [15:0] RegCtrl       = 16'h0008;
   localparam logic [15:0] RegStatus     = 16'h000C;
   localparam logic [15:0] RegTimeLo     = 16'h0010;
   localparam logic [15:0] RegTimeHi     = 16'h0014;
@@ -396,6 +397,13 @@ package rcc_pkg;
   localparam logic [15:0] RegMtu        = 16'h0020;
   localparam logic [15:0] RegUnreach    = 16'h0024;
   localparam logic [15:0] RegFlowletGap = 16'h0028;
+  localparam logic [15:0] RegEwmaShift  = 16'h002C;
+  localparam logic [15:0] RegHysteresis = 16'h0030;
+  localparam logic [15:0] RegFailThresh = 16'h0034;
+  localparam logic [15:0] RegProbeIntvl = 16'h0038;
+  localparam logic [15:0] RegDlRate     = 16'h003C;
+  localparam logic [15:0] RegDlBurst    = 16'h0058;
+  localparam logic [15:0] RegGrantIntvl = 16'h005C;
   localparam logic [15:0] RegCmdFlow    = 16'h0040;
   localparam logic [15:0] RegCmdArgs    = 16'h0044;
   localparam logic [15:0] RegCmdDest    = 16'h0048;
@@ -409,18 +417,68 @@ package rcc_pkg;
   localparam logic [15:0] ClsQuantum    = 16'h0004;
   localparam logic [15:0] ClsBdp        = 16'h0008;
   localparam logic [15:0] ClsMaxLag     = 16'h000C;
-  localparam logic [15:0] RegCountBase  = 16'h1000;
+  localparam logic [15:0] ClsTargetDly  = 16'h0010;
+  localparam logic [15:0] ClsMdShift    = 16'h0014;
+  localparam logic [15:0] ClsAiRate     = 16'h0018;
+  localparam logic [15:0] ClsAiWindow   = 16'h001C;
+  localparam logic [15:0] ClsRateMin    = 16'h0020;
+  localparam logic [15:0] ClsRateMax    = 16'h0024;
+  localparam logic [15:0] ClsWindowMax  = 16'h0028;
+  localparam logic [15:0] ClsRtoMin     = 16'h002C;
+  localparam logic [15:0] ClsRtoMax     = 16'h0030;
+  localparam logic [15:0] ClsGrantLimit = 16'h0034;
+  localparam logic [15:0] ClsGrantTmo   = 16'h0038;
+  localparam logic [15:0] RegCountBase  = 16'h1000;  // per class, 0x20 apart
+  localparam logic [15:0] RegDropBase   = 16'h1100;  // by reason, 8 apart
+  localparam logic [15:0] RegEventBase  = 16'h1180;  // global event counters
+  localparam logic [15:0] RegPathBase   = 16'h1200;  // per path index, 0x10 apart
 
   localparam logic [31:0] RccIdValue = 32'h5243_4301;
+  localparam logic [31:0] RccVersionValue = 32'h0001_0000;
 
   // Registers that the units read
   typedef struct packed {
+    logic [StampW-1:0] probe_interval;
+    logic [19:0]       hysteresis;      // Q16.4 depth units
+    logic [3:0]        fail_threshold;
+    logic [3:0]        ewma_shift;
     logic [StampW-1:0] flowlet_gap;
     logic [StampW-1:0] unreach_retry;
     logic [LenW-1:0]   mtu;
   } rcc_glb_cfg_t;
 
+  // Receive-side registers
   typedef struct packed {
+    logic [31:0]      grant_interval;  // Q8.24 cycles per byte of the receive link
+    logic [31:0]      downlink_burst;  // token bucket depth, bytes
+    logic [RateW-1:0] downlink_rate;   // Q8.24 bytes per cycle
+  } rcc_rx_cfg_t;
+
+  typedef struct packed {
+    logic [StampW-1:0]  grant_timeout;
+    logic [OffsetW-1:0] grant_limit;
+  } rcc_rx_cls_cfg_t;
+
+  // Grant statistics, one pulse per grant or write-off
+  typedef struct packed {
+    logic               grant_valid;
+    logic [ClassW-1:0]  cls;
+    logic [LenW-1:0]    len;
+    logic               writeoff_valid;
+    logic [OffsetW-1:0] writeoff_bytes;
+    logic               drop_valid;
+  } rcc_grant_stat_t;
+
+  typedef struct packed {
+    logic [StampW-1:0]  rto_max;
+    logic [StampW-1:0]  rto_min;
+    logic [OffsetW-1:0] window_max;
+    logic [RateW-1:0]   rate_max;
+    logic [RateW-1:0]   rate_min;
+    logic [15:0]        ai_window;
+    logic [RateW-1:0]   ai_rate;
+    logic [3:0]         md_shift;
+    logic [StampW-1:0]  target_delay;
     logic [StampW-1:0]  max_lag;
     logic [OffsetW-1:0] bdp;
     logic [15:0]        quantum;
