@@ -1,0 +1,1728 @@
+================================
+Resia-CC interface specification
+================================
+
+Resia-CC is the congestion-control and pacing engine of an 800 Gb/s NIC. It
+sits beside the packet datapath on one clock (450 MHz) and keeps state for up
+to 16,384 flows and 4,096 destinations with 16 paths each. The datapath hands
+it parsed feedback and transmit requests on two AXI4-Stream inputs. The engine
+answers with transmit decisions (which flow sends which bytes, on which path
+and when) and with grants for the flows it receives. Software sets up flows,
+programs classes and reads counters over AXI4-Lite.
+
+Each flow runs in one of three modes, chosen per flow or per traffic class at
+run time. In pull mode a sender transmits one unscheduled bandwidth-delay
+product (BDP) and then only against grants from its receiver. In sender mode a
+rate and window algorithm driven by delay and congestion marks limits it.
+Hybrid mode applies both limits. Every mode keeps the same cumulative byte
+offsets, so a mode change takes effect at a packet boundary and neither loses
+nor double-counts credit.
+
+Inside, two pipelines share the per-flow state. The feedback pipeline applies
+one event per cycle and is the only writer of each flow's feedback word (FB).
+The transmit pipeline makes one decision per cycle and is the only writer of
+each flow's transmit word (TX). Each reads the other's word and never writes
+it. This split shows at the ports in two ways. An event changes what a flow
+may send only from the first transmit pass that reads FB after the event's
+write. A decision already made completes on the values it read.
+
+Units that are not yet in this build are specified here too, marked plainly,
+so that one reference model serves every build.
+
+
+Builds
+======
+
+The engine has one configuration parameter (``Cfg``). Three builds are
+defined. The stored-time width of the narrow build is small, so that tests
+reach the aliasing of stored times in a short simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Full
+     - Layout
+     - Narrow (test)
+   * - num_flows
+     - 16,384
+     - 1,024
+     - 1,024
+   * - num_dests
+     - 4,096
+     - 256
+     - 256
+   * - num_paths
+     - 16
+     - 16
+     - 16
+   * - num_classes
+     - 8
+     - 8
+     - 8
+   * - stamp_w (stored-time width)
+     - 32
+     - 32
+     - 20
+   * - l0_slots (level-0 wheel slots per class)
+     - 1,024
+     - 1,024
+     - 1,024
+   * - dec_queue_depth
+     - 16
+     - 16
+     - 16
+   * - overcommit (grant slots per class)
+     - 8
+     - 8
+     - 8
+
+This build contains the pull-mode path from end to end. The table lists what
+is in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - This build
+   * - Ingress checks, feedback pipeline, FB and TX words, reciprocal
+     - yes
+   * - Pull mode credit, unscheduled window, RTS decisions, rewind
+     - yes
+   * - Level-0 timing wheel, transmit pipeline, DRR over classes
+     - yes
+   * - Registers, flow commands, per-class and drop counters, interrupts
+     - yes
+   * - Sender and hybrid mode arithmetic (rate and window changes)
+     - no, mode accepted and credit checked, rate fixed
+   * - Delay estimator, timer unit, RTO
+     - no, srtt, rttvar and rto stay 0
+   * - Level-1 wheel and overflow list
+     - no, far times clamped to the last level-0 slot
+   * - Grant scheduler, grant pacer (m_axis_grant)
+     - no, RTS and RX_PROG discarded, receive commands fail
+   * - Path selector, probes
+     - no, every decision uses the flow's programmed path
+   * - Forwarding between events of one flow
+     - no, events of one flow issue at least 12 cycles apart
+
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk
+     - in
+     - 1
+     - clock, every port is synchronous to its rising edge
+   * - rst_n
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - s_axil_awaddr, s_axil_araddr
+     - in
+     - 16
+     - register byte address
+   * - s_axil_awprot, s_axil_arprot
+     - in
+     - 3
+     - ignored
+   * - s_axil_awvalid, s_axil_awready
+     - in, out
+     - 1
+     - write address handshake
+   * - s_axil_wdata, s_axil_wstrb
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - s_axil_wvalid, s_axil_wready
+     - in, out
+     - 1
+     - write data handshake
+   * - s_axil_bresp
+     - out
+     - 2
+     - write response, OKAY (0) or SLVERR (2)
+   * - s_axil_bvalid, s_axil_bready
+     - out, in
+     - 1
+     - write response handshake
+   * - s_axil_arvalid, s_axil_arready
+     - in, out
+     - 1
+     - read address handshake
+   * - s_axil_rdata, s_axil_rresp
+     - out
+     - 32, 2
+     - read data, response always OKAY
+   * - s_axil_rvalid, s_axil_rready
+     - out, in
+     - 1
+     - read data handshake
+   * - s_axis_fb_tdata
+     - in
+     - 192
+     - one feedback event per beat
+   * - s_axis_fb_tvalid, s_axis_fb_tready
+     - in, out
+     - 1
+     - feedback handshake
+   * - s_axis_req_tdata
+     - in
+     - 64
+     - one transmit request (POST) per beat
+   * - s_axis_req_tvalid, s_axis_req_tready
+     - in, out
+     - 1
+     - request handshake
+   * - m_axis_tx_tdata
+     - out
+     - 512
+     - two decision slots per beat
+   * - m_axis_tx_tvalid, m_axis_tx_tready
+     - out, in
+     - 1
+     - decision handshake
+   * - m_axis_grant_tdata
+     - out
+     - 64
+     - one grant per beat (not yet in this build, tvalid stays low)
+   * - m_axis_grant_tvalid, m_axis_grant_tready
+     - out, in
+     - 1
+     - grant handshake
+   * - irq
+     - out
+     - 1
+     - interrupt, level, active high
+
+AXI4-Stream
+-----------
+
+A transfer takes place in a cycle where tvalid and tready are both high. The
+streams carry tdata only, with no tlast, tkeep, tid or tuser, and every beat
+is one descriptor. Our outputs follow the AXI4-Stream rule that tvalid and
+tdata stay stable from the cycle tvalid rises until the transfer. Our inputs
+expect the same of the datapath, and a beat is taken only at its transfer. An
+input tready may stay low for any number of cycles, and an output waits for
+tready without limit and without dropping anything.
+
+AXI4-Lite
+---------
+
+The register port is AXI4-Lite with 32-bit data and a 16-bit byte address.
+The low two address bits are ignored. Write address and write data may arrive
+in either order or together, and the write takes effect when both have been
+taken. A write must set all four byte strobes. Any other strobe pattern
+changes nothing and returns SLVERR. One write and one read may be outstanding at a time. When a read
+and a write are taken in the same cycle, their order is free, and a test must
+not depend on it.
+
+Every read returns OKAY. A read of an unmapped address returns 0. A write to
+an unmapped or read-only address changes nothing and returns OKAY. A write
+whose value lies outside the register's legal range changes nothing and
+returns SLVERR. Reserved bits read 0. On a read-write register, a write that
+sets a reserved bit changes nothing and returns SLVERR.
+
+Reset and initialisation
+------------------------
+
+The engine has one clock and one reset, so a reset of the engine is a reset
+of all of it. rst_n is asserted asynchronously, and its release must be
+synchronous to clk. While rst_n is low, every ready and every valid output is
+low, irq is low, and no port accepts a transfer.
+
+A reset returns every register to its reset value, clears every counter and
+the time base, and empties every queue. A decision that was offered on
+m_axis_tx but not taken is lost. After a reset every flow is invalid with
+generation 0, and every field of its FB and TX words is 0.
+
+When rst_n rises, the engine clears its RAMs. STATUS bit 0 (init done) is 0
+during this sequence and rises when it ends, at most 4 x num_flows cycles
+after reset. Until then:
+
+- s_axis_fb_tready and s_axis_req_tready stay low, so no stream transfer
+  takes place. A beat that the datapath offers waits, and is taken normally
+  after init.
+- m_axis_tx_tvalid and m_axis_grant_tvalid stay low.
+- CMD_STATUS and STATUS report a command as busy, and a write to CMD_OP starts
+  nothing.
+- the register port works normally. An access offered in the first cycle after
+  reset is answered normally (its ready may come a few cycles later).
+
+A reset of the engine alone leaves the datapath with decisions and grants of
+flows that no longer exist. Feedback for them is dropped as invalid and
+counted, so the datapath and software set flows up again after a reset.
+
+
+Numbers and time
+================
+
+Offsets
+-------
+
+Sequence and credit are 32-bit cumulative byte offsets per flow. Every flow
+starts at offset 0 when it is set up. An offset a is later than an offset b
+when ``(a - b) mod 2^32`` is between 1 and 2^31 - 1. We write seq_gt(a, b) for
+this test and seq_max(a, b) for a when seq_gt(a, b) and b otherwise. "Beyond"
+in this note means seq_gt, and "not beyond" its negation. A backlog,
+in-flight count or credit is a difference of two offsets modulo 2^32. The
+host keeps post_end within 2^30 of snd_una, and every rule below keeps the
+other offsets of a flow within 2^31 of each other.
+
+Time
+----
+
+The time base ``now`` is a 64-bit count of clock cycles. It is 0 in the first
+cycle after reset and grows by one every cycle. Software can write it (TIME_LO
+then TIME_HI), for example to start a test near a wrap, but only while no
+flow is set up. The ts field of a decision is the full 64-bit time.
+
+A per-flow stored time (elig, last_send, idle_since, last_prog, last_dec)
+holds bits [31:0] of now. Only its low stamp_w bits are significant, and a
+model compares stored times read back over READ in those bits only. Every
+stored time is a past time, and every test on one is an elapsed-time
+comparison::
+
+   elapsed(now, t) = (now - t) mod 2^stamp_w
+   test:  elapsed(now, t) >= bound
+
+Every bound is at most 2^(stamp_w - 2) cycles (2^30 in the full build).
+After an idle period longer than 2^stamp_w cycles, a stored time can read as
+recent, which delays the action that waits on it by at most its bound. The
+maximum-lag rule below then stops any catch-up burst.
+
+Rate and interval
+-----------------
+
+A rate is unsigned Q8.24 in bytes per cycle (32 bits, value raw / 2^24). The
+line rate is about 222 bytes per cycle. A rate is legal when raw >= 256
+(2^-16 bytes per cycle). An interval is unsigned Q16.24 in cycles per byte (40
+bits, value raw / 2^24).
+
+The interval of a rate is computed by a reciprocal (seed table and one Newton
+step). With rate raw value r, the exact interval raw value is 2^48 / r. The
+result i must satisfy::
+
+   | i - 2^48 / r |  <=  2^-16 x 2^48 / r
+
+and saturates at 2^40 - 1. Saturation is reached only near the lowest legal
+rate (r = 256 gives exactly 2^40). The reciprocal is not specified bit by
+bit, so the model checks each interval read back over READ against this bound
+and then uses the value read for pacing.
+
+The spacing after a packet of length L bytes is S = L x interval, a Q30.24
+value in cycles. S is clamped to 2^(stamp_w - 2) cycles (raw
+2^(stamp_w + 22)).
+
+Generation
+----------
+
+Every flow has an 8-bit generation. SETUP sets it to the previous value plus
+one, modulo 256, so the first SETUP after reset gives generation 1. Every
+event, decision and grant carries the generation. An event whose generation
+differs from the flow's is dropped, so a grant for a torn-down flow never
+credits its successor. A flow set up 256 times with no transmit pass in
+between cannot be told from its first setup. A pass follows every SETUP
+within the bounds given under transmit decisions, so this arises only when
+software issues 256 setups of one flow in less time.
+
+Context banks
+-------------
+
+The flow state sits in 16 banks. The bank of a flow is the XOR of the four
+nibbles of its 16-bit ID (bank = f[3:0] ^ f[7:4] ^ f[11:8] ^ f[15:12]). Tests
+that load one bank use flows with equal XOR.
+
+
+Descriptors
+===========
+
+Each descriptor is a packed structure. The tables give the bit positions in
+tdata, with bit 0 the least significant. Reserved input bits must be 0, and a
+beat with a reserved bit set is dropped. Reserved output bits are 0.
+
+Feedback (s_axis_fb, 192 bits)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [191:176]
+     - qdepth
+     - queue depth echoed by the fabric, in the switch's units (ACK and NACK)
+   * - [175:112]
+     - ts_echo
+     - the ts of the decision this feedback answers (ACK)
+   * - [111:80]
+     - offset
+     - ACK: acknowledged end. NACK: offset to resend from. GRANT: new grant
+       end. RTS: demand end. RX_PROG: received end.
+   * - [79:64]
+     - dest
+     - destination (PROBE_ACK only)
+   * - [63:48]
+     - flow
+     - flow ID (every type except PROBE_ACK)
+   * - [47:40]
+     - gen
+     - generation (every type except PROBE_ACK)
+   * - [39:36]
+     - path
+     - path the feedback came back on (ACK, NACK, PROBE_ACK)
+   * - [35]
+     - ecn
+     - congestion experienced echo (ACK)
+   * - [34]
+     - cnp
+     - congestion notification carried on an ACK or NACK
+   * - [33:4]
+     - reserved
+     - must be 0
+   * - [3:0]
+     - kind
+     - event type, below
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - kind
+     - Name
+     - Goes to
+   * - 1
+     - ACK
+     - feedback pipeline
+   * - 2
+     - NACK
+     - feedback pipeline
+   * - 3
+     - GRANT
+     - feedback pipeline
+   * - 4
+     - CNP
+     - feedback pipeline
+   * - 5
+     - RTS
+     - grant scheduler (this build: taken and discarded)
+   * - 6
+     - RX_PROG
+     - grant scheduler (this build: taken and discarded)
+   * - 7
+     - PROBE_ACK
+     - path selector (this build: taken and discarded)
+   * - 0, 8 to 15
+     - none
+     - dropped at ingress (BadType)
+
+The fields that a type does not use are ignored, not checked. The flow field
+is checked against num_flows for every type except PROBE_ACK, and the dest
+field against num_dests for PROBE_ACK only.
+
+Requests (s_axis_req, 64 bits)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [63:32]
+     - post_end
+     - end offset of the bytes the host has posted on the flow
+   * - [31:16]
+     - flow
+     - flow ID
+   * - [15:8]
+     - gen
+     - generation
+   * - [7:4]
+     - reserved
+     - must be 0
+   * - [3:0]
+     - kind
+     - 1 (POST), any other value is dropped (BadType)
+
+Decisions (m_axis_tx, 512 bits)
+-------------------------------
+
+A beat holds two 256-bit slots. Slot 0 is tdata[255:0] and slot 1 is
+tdata[511:256]. Bit positions below are within a slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [255:192]
+     - ts
+     - time of the transmit pass that made the decision
+   * - [191:160]
+     - demand
+     - post_end as the pass read it (0 for a probe)
+   * - [159:128]
+     - seq
+     - first byte offset of a data decision, snd_nxt for an RTS, 0 for a probe
+   * - [127:112]
+     - dest
+     - destination
+   * - [111:96]
+     - flow
+     - flow ID (0 for a probe)
+   * - [95:80]
+     - len
+     - bytes, 1 to MTU for data, 0 for RTS and probe
+   * - [79:72]
+     - gen
+     - generation (0 for a probe)
+   * - [71:68]
+     - path
+     - path
+   * - [67:65]
+     - cls
+     - class (0 for a probe)
+   * - [64]
+     - unsched
+     - data decision lies wholly inside the unscheduled window
+   * - [63:62]
+     - kind
+     - 0 data, 1 RTS, 2 probe (not yet in this build), 3 never sent
+   * - [61:1]
+     - reserved
+     - 0
+   * - [0]
+     - valid
+     - slot holds a decision
+
+Every beat carries a decision in slot 0. Slot 1 holds the next decision in
+order or is empty (valid 0, other bits unspecified). Decisions leave in the
+order they were made, slot 0 before slot 1 and beat after beat. How decisions
+are packed into beats is free. Because a beat stays stable until its
+transfer, a decision made while a beat waits goes out in a later beat.
+
+Grants (m_axis_grant, 64 bits, not yet in this build)
+-----------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [63:32]
+     - grant_end
+     - cumulative grant end offset for the sender
+   * - [31:16]
+     - flow
+     - flow ID at the receiver
+   * - [15:8]
+     - gen
+     - generation learned from the sender's RTS
+   * - [7:3]
+     - reserved
+     - 0
+   * - [2:0]
+     - cls
+     - class
+
+
+Flow state
+==========
+
+Each flow has an FB word and a TX word. READ returns both, and software sees
+them in CMD_DATA0 to CMD_DATA31 as one 711-bit vector {TX, FB} with FB in the
+low bits. Word k of CMD_DATA is bits [32k+31:32k] of the vector, words 23 to
+31 read 0, and bits [31:7] of word 22 read 0. The Words column gives each
+field as a concatenation of word slices, high part first (``{2[3:0],
+1[31:4]}`` means bits [3:0] of word 2 above bits [31:4] of word 1).
+
+FB word
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Vector bits
+     - Field
+     - Words
+     - Meaning
+   * - [0]
+     - valid
+     - 0[0]
+     - flow set up
+   * - [8:1]
+     - gen
+     - 0[8:1]
+     - generation
+   * - [10:9]
+     - mode
+     - 0[10:9]
+     - 0 class default, 1 pull, 2 sender, 3 hybrid
+   * - [13:11]
+     - cls
+     - 0[13:11]
+     - traffic class
+   * - [29:14]
+     - dest
+     - 0[29:14]
+     - destination
+   * - [31:30]
+     - policy
+     - 0[31:30]
+     - 0 class default, 1 spray, 2 flowlet, 3 fixed
+   * - [35:32]
+     - path
+     - 1[3:0]
+     - programmed path
+   * - [67:36]
+     - snd_una
+     - {2[3:0], 1[31:4]}
+     - acknowledged end
+   * - [99:68]
+     - grant_end
+     - {3[3:0], 2[31:4]}
+     - credit limit (grants and unscheduled window)
+   * - [131:100]
+     - post_end
+     - {4[3:0], 3[31:4]}
+     - posted end
+   * - [163:132]
+     - unsched_end
+     - {5[3:0], 4[31:4]}
+     - end of the unscheduled window
+   * - [195:164]
+     - rewind_off
+     - {6[3:0], 5[31:4]}
+     - offset of the last rewind
+   * - [199:196]
+     - rewind_cnt
+     - 6[7:4]
+     - rewinds requested, modulo 16
+   * - [231:200]
+     - rate
+     - {7[7:0], 6[31:8]}
+     - rate, Q8.24 bytes per cycle (R in sender mode)
+   * - [263:232]
+     - window
+     - {8[7:0], 7[31:8]}
+     - window W, bytes
+   * - [295:264]
+     - last_dec
+     - {9[7:0], 8[31:8]}
+     - time of the last decrease
+   * - [327:296]
+     - srtt
+     - {10[7:0], 9[31:8]}
+     - smoothed RTT, cycles x 8
+   * - [359:328]
+     - rttvar
+     - {11[7:0], 10[31:8]}
+     - RTT variance, cycles x 4
+   * - [391:360]
+     - rto
+     - {12[7:0], 11[31:8]}
+     - retransmit timeout, cycles
+   * - [423:392]
+     - last_prog
+     - {13[7:0], 12[31:8]}
+     - time of the last progress
+   * - [463:424]
+     - interval
+     - {14[15:0], 13[31:8]}
+     - interval of rate, Q16.24 cycles per byte
+
+TX word
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Vector bits
+     - Field
+     - Words
+     - Meaning
+   * - [471:464]
+     - gen
+     - 14[23:16]
+     - generation the word was initialised for
+   * - [472]
+     - busy
+     - 14[24]
+     - post_end beyond snd_una when the word was last written
+   * - [504:473]
+     - snd_nxt
+     - {15[24:0], 14[31:25]}
+     - next offset to send
+   * - [536:505]
+     - snd_max
+     - {16[24:0], 15[31:25]}
+     - highest end ever sent, never rewound
+   * - [568:537]
+     - demand_sent
+     - {17[24:0], 16[31:25]}
+     - demand last announced to the receiver
+   * - [600:569]
+     - elig
+     - {18[24:0], 17[31:25]}
+     - eligible time of the last packet, integer cycles
+   * - [624:601]
+     - elig_frac
+     - {19[16:0], 18[31:25]}
+     - fraction of elig, 24 bits
+   * - [638:625]
+     - last_len
+     - 19[30:17]
+     - length of the last data decision
+   * - [642:639]
+     - path
+     - {20[2:0], 19[31]}
+     - path of the last data decision
+   * - [674:643]
+     - last_send
+     - {21[2:0], 20[31:3]}
+     - time of the last data decision
+   * - [678:675]
+     - rewind_cnt
+     - 21[6:3]
+     - rewinds applied, modulo 16
+   * - [710:679]
+     - idle_since
+     - {22[6:0], 21[31:7]}
+     - time the flow last left idle
+
+Effective mode and policy
+-------------------------
+
+The effective mode of a flow is FB.mode, or the MODE field of its class
+register when FB.mode is 0. The class register never holds 0 (it reads as
+pull), so the effective mode is always pull, sender or hybrid. The effective
+policy follows the same rule with the POLICY field. Every rule reads the
+effective value at the time it runs, so a change of a class default reaches
+its flows at their next event or pass and opens no unscheduled window.
+
+Timing of stored times
+----------------------
+
+The transmit pipeline samples now once per pass, and every time it stores or
+compares, and the ts of its decision, is that one value (the pass time). So
+the model knows elig, last_send and idle_since exactly from the decisions.
+
+The feedback pipeline stores the time of its own cycle. Where this note writes
+"the event time", it means a value of now no earlier than the event's
+transfer (or the CMD_OP write of a command) and no later than its completion.
+A model checks such stored times (last_prog, last_dec) within that window.
+From the build that adds sender mode on, the event time of an s_axis_fb or
+s_axis_req event is exactly now in the cycle of its transfer, so that the
+arithmetic below can be modelled bit for bit.
+
+
+Flow commands
+=============
+
+Software runs one flow command at a time. It writes the flow ID to CMD_FLOW
+and the arguments to CMD_ARGS, CMD_DEST and CMD_RATE, then writes the code to
+CMD_OP. The command copies the staging registers when it starts, so they may
+be rewritten at once for the next command. CMD_STATUS bit 0 (busy) is 1 from
+the CMD_OP write until the command completes, and a write to CMD_OP while busy
+or before init done starts nothing and returns OKAY. A command completes
+within 256 cycles under any load on the streams. On completion CMD_STATUS bit
+1 (error) and bits [15:8] (generation) are set, an error also sets IRQ_STATUS
+bit 1, and a READ fills CMD_DATA. Only READ changes CMD_DATA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Op
+     - Name
+     - Effect
+   * - 0
+     - none
+     - starts nothing
+   * - 1
+     - SETUP
+     - set the flow up with a new generation
+   * - 2
+     - TEARDOWN
+     - make the flow invalid
+   * - 3
+     - MODIFY
+     - change mode, policy, path and rate
+   * - 4
+     - READ
+     - copy FB and TX to CMD_DATA
+   * - 5
+     - RX_SETUP
+     - set up the receive side (not yet in this build: completes with error)
+   * - 6
+     - RX_TEARDOWN
+     - tear down the receive side (not yet in this build: completes with
+       error)
+   * - 7
+     - none
+     - completes with error
+
+Before a command starts, the register block checks its fields. A command that
+fails these checks completes with error and changes nothing, and its
+generation field is unspecified.
+
+- every command: CMD_FLOW below num_flows
+- SETUP: CMD_DEST below num_dests
+- SETUP and MODIFY: CMD_RATE legal (raw >= 256)
+- op 7 is unknown
+
+The feedback pipeline then applies the command in order with the flow's
+events. For every command that reaches it, the generation field returns
+FB.gen after the command.
+
+SETUP
+   If the flow is valid, the command fails and nothing changes. Otherwise FB
+   becomes: valid 1, gen + 1, mode, cls, policy and path from CMD_ARGS, dest
+   from CMD_DEST, rate from CMD_RATE, interval = recip(rate), window = BDP of
+   the class, last_dec = last_prog = the event time, and every other field 0
+   (snd_una, grant_end, post_end, unsched_end, rewind_off, rewind_cnt, srtt,
+   rttvar, rto). TX is not written. The flow is woken to be listed at once.
+TEARDOWN
+   If the flow is invalid, the command fails. Otherwise FB.valid becomes 0 and
+   every other field, the generation included, is kept. The flow is not woken.
+MODIFY
+   If the flow is invalid, the command fails. Otherwise mode, policy, path,
+   rate and interval = recip(rate) are replaced. Class and destination stay as
+   set up. When the old effective mode is sender and the new one pull or
+   hybrid, the unscheduled window opens: grant_end = seq_max(grant_end,
+   snd_una + BDP) and unsched_end = snd_una + BDP. A change between pull and
+   hybrid opens none. The flow is woken.
+READ
+   Returns FB and TX as stored, with no error for an invalid flow. Nothing
+   changes.
+
+Command order against events
+----------------------------
+
+A command joins the feedback queue and applies in order with that flow's
+events. An event whose transfer is more than 16 cycles before the CMD_OP
+write applies before the command. An event whose transfer follows the
+completion of the command applies after it. For an event in between, the
+order is free, and a test that compares exact state accepts both.
+
+
+Feedback events
+===============
+
+Common checks
+-------------
+
+Ingress checks every beat in this order, and the first failing check drops
+it: kind (BadType), reserved bits (Reserved), flow below num_flows
+(FlowRange), dest below num_dests for PROBE_ACK (DestRange). An ingress drop
+is counted in the global counter of its reason and sets IRQ_STATUS bit 0.
+
+The feedback pipeline then checks ACK, NACK, GRANT, CNP and POST against FB:
+the flow must be valid (else Invalid) and the event's gen must equal FB.gen
+(else Gen). The type rules below follow, with their own Range and Duplicate
+checks. A pipeline drop is counted in the class FB.cls of the flow as stored,
+which is the old class of a torn-down flow and 0 for a flow never set up.
+Duplicate drops go to the class duplicates counter and every other pipeline
+drop to the class pipeline-drops counter. A dropped event changes nothing else
+and wakes nothing.
+
+When TX.gen differs from FB.gen (the flow was set up again and has not been
+passed since), the feedback pipeline reads TX as freshly initialised: snd_nxt
+= snd_max = demand_sent = FB.snd_una and busy = 0.
+
+Events in every mode
+--------------------
+
+GRANT(offset)
+   Beyond snd_una + 2^30: Range. Not beyond grant_end: Duplicate. Otherwise
+   grant_end = offset, and the flow is woken.
+POST(post_end)
+   Not beyond FB.post_end: Duplicate. Otherwise post_end is raised to the new
+   value. If the flow was idle (TX.snd_nxt = FB.snd_una = old post_end, so
+   nothing is in flight or unsent) and its effective mode is pull or hybrid,
+   the unscheduled window opens: grant_end = seq_max(grant_end, snd_una +
+   BDP) and unsched_end = snd_una + BDP. The flow is woken.
+ACK(offset)
+   Beyond TX.snd_max: Range. Not beyond snd_una: Duplicate. Otherwise snd_una
+   = offset, grant_end = seq_max(grant_end, offset), unsched_end =
+   seq_max(unsched_end, offset), last_prog = the event time, and the flow is
+   woken. Raising grant_end and unsched_end to snd_una keeps them within 2^31
+   of the other offsets on a long transfer.
+NACK(offset)
+   Beyond TX.snd_max, or snd_una beyond offset: Range. Otherwise snd_una,
+   grant_end and unsched_end are raised to offset as for an ACK (last_prog =
+   the event time when snd_una moves), rewind_off = offset, rewind_cnt =
+   rewind_cnt + 1 modulo 16, and the flow is woken. Every NACK in range
+   rewinds, a repeated one included.
+CNP
+   Pull mode: Unsupported (counted, nothing changes). Sender and hybrid mode:
+   a decrease as given under sender-mode arithmetic. This build has no
+   decrease, so every CNP is counted as Unsupported.
+
+The ecn and cnp bits are ignored in pull mode. In this build the ecn, cnp,
+ts_echo and qdepth fields are ignored in every mode.
+
+.. list-table:: Effect of an accepted event by effective mode
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Event
+     - Pull
+     - Sender
+     - Hybrid
+   * - GRANT
+     - raises grant_end
+     - raises grant_end (not used for credit)
+     - raises grant_end
+   * - POST
+     - raises post_end, opens window if idle
+     - raises post_end
+     - raises post_end, opens window if idle
+   * - ACK
+     - advances snd_una, RTT sample (later)
+     - advances snd_una, RTT sample, increase or decrease (later)
+     - as sender
+   * - NACK
+     - rewind
+     - rewind, decrease (later)
+     - as sender
+   * - CNP
+     - Unsupported
+     - decrease (later)
+     - decrease (later)
+
+Feedback latency
+----------------
+
+An event changes FB (the interval included) within 16 cycles of its transfer on
+s_axis_fb, queueing included. To hold this, ingress keeps at most two events
+waiting between transfer and issue and drops s_axis_fb_tready otherwise. A
+transmit pass whose read comes after the write uses the new values, so a
+decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
+reflects it. In this build an event of a flow waits until 12 cycles after the
+previous event of that flow issued, so the 16-cycle bound holds only for an
+event with no event of its flow in the preceding 12 cycles.
+
+
+Transmit decisions
+==================
+
+The pacer lists every flow that may send at the time it becomes eligible.
+When a listed flow is due, the arbiter picks it (DRR over classes) and runs
+one transmit pass for it. A flow is never in two passes at once. Each pass
+reads FB and TX once, at the pass time t, and makes at most one decision.
+
+The pass
+--------
+
+1. If FB is invalid, the pass ends and the flow is dropped from the pacer. If
+   the flow was listed in a class other than FB.cls (it was set up again in
+   another class), the pass ends with no decision and the flow is listed in
+   class FB.cls, due at once.
+2. If TX.gen differs from FB.gen, TX is initialised: gen = FB.gen, snd_nxt =
+   snd_max = demand_sent = FB.snd_una, elig = t, elig_frac = 0, last_len = 0,
+   path = FB.path, rewind_cnt = FB.rewind_cnt, last_send = t, idle_since = t.
+3. If FB.rewind_cnt differs from TX.rewind_cnt, the rewind is applied once:
+   snd_nxt = seq_max(FB.rewind_off, FB.snd_una) and TX.rewind_cnt =
+   FB.rewind_cnt. Then snd_nxt = seq_max(snd_nxt, FB.snd_una).
+4. Eligibility. Let E = elig, F = elig_frac, S = last_len x FB.interval
+   (clamped), T = F + S, N = ceil(T / 2^24) and D = elapsed(t, E). The flow is
+   eligible when D >= N. If not (the interval grew since the last packet), the
+   pass ends with no decision and no TX write, and the flow is listed at
+   E + N.
+5. Backlog and length. backlog = post_end - snd_nxt when post_end is beyond
+   snd_nxt, else 0, and len = min(MTU, backlog). If len = 0, the flow sleeps.
+6. Credit. The flow is credited when snd_nxt + len is not beyond the limit of
+   its effective mode: grant_end in pull mode, snd_una + window in sender
+   mode, both in hybrid mode.
+7. Not credited. In pull or hybrid mode, when post_end is beyond
+   demand_sent, the pass emits an RTS decision and sets demand_sent =
+   post_end. The flow then sleeps. An accepted GRANT, POST, ACK or NACK, or a
+   MODIFY, wakes it.
+8. Credited. The pass emits a data decision and updates TX as below. The path
+   is FB.path in this build (the path selector comes later).
+9. After a data decision, if another packet is possible (the new backlog is
+   non-zero and min(MTU, new backlog) is credited), the flow is listed at its
+   next eligible time. Otherwise it sleeps, and a wake lists it no earlier
+   than that time.
+
+A pass that ends at step 1 or 4 writes nothing, and the next pass redoes its
+rewind and raise. Any other pass writes TX when it initialised TX, applied a
+rewind, raised snd_nxt or made a decision, and only then. Every TX write sets
+busy = seq_gt(post_end, snd_una) from the FB the pass read.
+
+Data decision
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - kind
+     - 0 (data)
+   * - seq, len
+     - snd_nxt, len
+   * - demand
+     - post_end
+   * - unsched
+     - 1 when snd_nxt + len is not beyond unsched_end, else 0
+   * - ts
+     - t
+   * - flow, gen, cls, dest, path
+     - from FB (path from the path selector, later)
+
+TX then becomes: snd_nxt = snd_nxt + len, snd_max = seq_max(snd_max, snd_nxt
++ len), demand_sent = post_end, last_len = len, last_send = t, path = the
+decision's path, and idle_since = t when nothing was in flight before the
+decision (snd_max not beyond FB.snd_una). The new eligible time is set as
+follows, with lag = D - N:
+
+- when last_len was 0 (first packet since TX was initialised) or lag >
+  MAX_LAG of the class, elig = t and elig_frac = 0 (restart).
+- otherwise {elig, elig_frac} = {E, F} + S, that is elig = E + floor(T /
+  2^24) modulo 2^32 and elig_frac = T mod 2^24.
+
+The next eligible time of the flow is then elig + ceil((elig_frac + len x
+interval) / 2^24), with the interval read by the next pass. Because the
+multiplication happens at the next pass, a rate change reaches the very next
+packet. Because the chain runs from eligible times and not from send times,
+a pass made late (crowded slot, backpressure) does not lower the rate, and
+the maximum lag bounds the burst that catches up.
+
+RTS decision
+------------
+
+kind 1, seq = snd_nxt, len = 0, demand = post_end, unsched = 0, ts = t, and
+flow, gen, cls, dest and path from FB (the path becomes TX.path once the path
+selector is built). An RTS changes demand_sent only. RTS
+decisions of one generation carry strictly increasing demand, until the
+timer's RTS resend (later), which repeats the last demand.
+
+Invariants
+----------
+
+The model checks these on every decision:
+
+- no data decision leaves before its eligible time: ts >= E + N as computed
+  at that pass.
+- credit: in pull and hybrid mode seq + len is not beyond the highest
+  grant_end the flow had (grants and unscheduled windows) before the pass.
+  In sender and hybrid mode seq + len is not beyond snd_una + window.
+- data decisions of one generation carry contiguous seq ranges, except where
+  feedback moved snd_nxt. After a NACK, seq restarts at seq_max(rewind_off,
+  snd_una), and seq is never behind the snd_una the pass read.
+- len = min(MTU, backlog) at the pass.
+- no decision of a generation has a ts more than TxPipeDepth cycles after
+  the first read of CMD_STATUS that shows the TEARDOWN of that generation
+  complete.
+
+The model cannot predict the cycle of each pass. It predicts the contents of
+each decision from the flow state, and the timing within the bounds below.
+
+Class scheduling
+----------------
+
+The arbiter serves the classes by deficit round robin. Classes take turns in
+index order. At its turn a class's deficit grows by its QUANTUM, and the class
+is served while it has a due flow and a positive deficit. Each data decision
+charges its len to its class a few cycles after the pick, and a class with no
+due flow at its turn keeps no positive deficit. RTS decisions charge 0.
+
+TxPipeDepth = 8 is the most transmit passes in flight at once. The service
+bound, which tests check, follows from it. Between two consecutive data
+decisions of a class c that has a due, credited flow throughout, every other
+class k sends at most QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.
+
+Output queue
+------------
+
+Decisions wait in a 16-entry queue for m_axis_tx. The arbiter starts a pass
+only when the queue can hold the decisions of every pass in flight, so no
+decision is ever dropped. tvalid is high while the queue holds a decision.
+
+Timing bounds
+-------------
+
+- A flow listed at time T is never passed before T.
+- A flow that is valid, backlogged, credited and past its eligible time makes
+  its decision within 64 cycles of the transfer of the event that made it so,
+  when its class is the only one with due flows and m_axis_tx is ready. In
+  this build add the 12-cycle spacing of events of one flow. A flow idle for
+  more than 2^(stamp_w - 1) cycles may wait up to one level-0 span (1,024
+  cycles) longer, because the pacer can misread its stored time.
+- In this build a time more than 1,023 cycles ahead is listed at the last
+  level-0 slot, and the pass re-checks eligibility and lists the flow again.
+  A listed entry is never moved, so after a SETUP the flow's first pass comes
+  within 1,024 cycles.
+- A pass made late by a crowded slot changes no rate. Over 1,000 packets a
+  flow's rate stays within 0.5% of its programmed rate while up to 64 flows
+  share a slot.
+
+
+Requests that meet
+==================
+
+This section gives the outcome wherever two requests can meet on one flow or
+resource, or states that their order is free.
+
+Events on the two stream ports
+   Events from one port apply in transfer order. Between s_axis_fb and
+   s_axis_req the order is free, whatever the transfer cycles. An event on one
+   port applies after an event of the same flow on the other only when its
+   transfer follows a point where the first is known to have applied (a READ
+   shows it or a decision reflects it). A GRANT and a POST of one flow end in
+   the same FB either way, because both raise with seq_max, but the GRANT may
+   count as Duplicate in one order and not in the other. An ACK and a POST of
+   one flow can differ in outcome: if the ACK applies first and acknowledges
+   everything, the POST finds the flow idle and opens a window, and in the
+   other order it does not. The model accepts either order.
+Two events of one flow on one port
+   They apply in transfer order. In this build the second issues at least 12
+   cycles after the first.
+A command and an event of one flow
+   As given under command order against events.
+Two commands
+   Commands never meet, because software starts one at a time.
+An event and a transmit pass of one flow
+   The pass uses FB as of its read. An event whose write lands after the read
+   reaches the next pass. The event's wake is never lost: if the flow is in a
+   pass when the wake arrives, the pass ends by listing the flow again (at its
+   next eligible time, or at once if the pass dropped it for an invalid FB)
+   instead of sleeping.
+A wake and the end of a pass in one cycle
+   Resolved in one place. The flow is listed exactly once, and never twice.
+Wake of a flow already listed
+   Nothing changes, except that the restart wake of a SETUP makes the entry
+   due at once when it is next handled.
+SETUP of a flow whose old entry is still listed
+   The new generation takes over the old entry. If the class changed, the
+   first pass moves the entry to the new class with no decision. The first
+   data decision is charged to the new class.
+TEARDOWN with decisions in flight
+   Passes that read FB before the TEARDOWN write still make their decisions
+   with the old generation, and those decisions leave the queue normally. The
+   last of them is bounded as given under invariants. Feedback that arrives
+   later is dropped as Invalid, or as Gen once the flow is set up again.
+ACK or NACK for data sent before a rewind
+   Accepted while not beyond snd_max, which is never rewound.
+Several NACKs before a pass
+   The pass applies the last rewind_off once. If 16 NACKs in range land
+   before the next pass, the count wraps and no rewind is applied.
+Two RTS from one flow
+   A flow emits a new RTS only when post_end has moved beyond the demand it
+   last announced, so each carries more demand. The receive side merges RTS
+   demand with seq_max, so a repeated or late RTS changes nothing.
+A mode change and a pass
+   Each pass reads one FB, so each decision follows exactly one mode. The
+   change takes effect at the first pass that reads it.
+A GRANT and a TEARDOWN
+   A GRANT applied before the TEARDOWN raises grant_end, which the next
+   SETUP clears. One applied after is dropped as Invalid or Gen.
+Counter increment and read in one cycle
+   The read returns the value before or after the increment.
+IRQ_STATUS set and clear in one cycle
+   The bit stays set.
+
+
+Registers
+=========
+
+All registers are 32 bits. Access types: RO read-only, RW read and write, W1C
+write 1 to clear, WO write-only (reads 0). Reset values are hexadecimal where
+marked 0x, decimal otherwise.
+
+Global and command registers
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 16 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields and legal range
+   * - 0x0000
+     - ID
+     - RO
+     - 0x52434301
+     - identifies the block
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - interface version
+   * - 0x0008
+     - CTRL
+     - RO
+     - 0
+     - reserved, reads 0
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0x2
+     - [0] init done, [1] command busy (1 during init)
+   * - 0x0010
+     - TIME_LO
+     - RW
+     - 0
+     - read: now[31:0], and latches now[63:32] for TIME_HI. Write: stages the
+       low word
+   * - 0x0014
+     - TIME_HI
+     - RW
+     - 0
+     - read: the latched high word. Write: now = {written, staged}
+   * - 0x0018
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] ingress drop, [1] command error, [2] destination unreachable
+       (later)
+   * - 0x001C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [2:0], as IRQ_STATUS
+   * - 0x0020
+     - MTU
+     - RW
+     - 4096
+     - 64 to 9,216 bytes
+   * - 0x0024
+     - UNREACH_RETRY
+     - RW
+     - 4096
+     - 1 to 2^(stamp_w-2) cycles, used from the path selector on
+   * - 0x0028
+     - FLOWLET_GAP
+     - RW
+     - 2048
+     - 1 to 2^(stamp_w-2) cycles, used from the path selector on
+   * - 0x002C
+     - EWMA_SHIFT
+     - RW
+     - 3
+     - [3:0], 1 to 8 (later)
+   * - 0x0030
+     - HYSTERESIS
+     - RW
+     - 16
+     - [19:0], Q16.4 depth units (later)
+   * - 0x0034
+     - FAIL_THRESHOLD
+     - RW
+     - 3
+     - [3:0], 1 to 15 (later)
+   * - 0x0038
+     - PROBE_INTERVAL
+     - RW
+     - 4500
+     - 1 to 2^(stamp_w-2) cycles (later)
+   * - 0x003C
+     - DOWNLINK_RATE
+     - RW
+     - 0xDE000000
+     - Q8.24 bytes per cycle, at least 256 (later)
+   * - 0x0040
+     - CMD_FLOW
+     - RW
+     - 0
+     - [15:0] flow ID
+   * - 0x0044
+     - CMD_ARGS
+     - RW
+     - 0
+     - [1:0] mode, [4:2] class, [6:5] policy, [10:7] path
+   * - 0x0048
+     - CMD_DEST
+     - RW
+     - 0
+     - [15:0] destination
+   * - 0x004C
+     - CMD_RATE
+     - RW
+     - 0
+     - Q8.24 rate, checked at SETUP and MODIFY
+   * - 0x0050
+     - CMD_OP
+     - WO
+     - 0
+     - [2:0] op, starts the command
+   * - 0x0054
+     - CMD_STATUS
+     - RO
+     - 0x1
+     - [0] busy, [1] error, [15:8] generation
+   * - 0x0058
+     - DOWNLINK_BURST
+     - RW
+     - 8192
+     - MTU to 2^20 bytes (later)
+   * - 0x005C
+     - GRANT_INTERVAL
+     - RW
+     - 0x00012735
+     - Q8.24 cycles per byte of the receive link (later)
+   * - 0x0080 + 4k
+     - CMD_DATA0 to 31
+     - RO
+     - 0
+     - word k of the last READ
+
+STATUS bit 1 and CMD_STATUS bit 0 are the same busy bit, and both read 1
+during init. The write to TIME_HI takes effect in the cycle after its
+transfer, and now counts on from the written value. irq is high when
+IRQ_STATUS AND IRQ_ENABLE is non-zero, at most two cycles after the status
+bit is set, and low at most two cycles after the bits are cleared or
+disabled. Registers marked later exist in this build with their reset
+values, ranges and access types, but the units that use them are not built
+yet, so their values have no effect.
+
+Class registers
+---------------
+
+Class c (0 to 7) has a block at 0x0100 + 0x40 x c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 16 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and legal range
+   * - 0x00
+     - MODE
+     - RW
+     - 0x0000000D
+     - [1:0] default mode (1 pull), [3:2] default policy (3 fixed). A 0
+       written to either field is stored as the reset value of that field.
+   * - 0x04
+     - QUANTUM
+     - RW
+     - 4096
+     - [15:0], MTU (at the time of the write) to 65,535 bytes
+   * - 0x08
+     - BDP
+     - RW
+     - 1048576
+     - 0 to 2^30 bytes
+   * - 0x0C
+     - MAX_LAG
+     - RW
+     - 65536
+     - 0 to 2^(stamp_w-2) cycles
+   * - 0x10
+     - TARGET_DELAY
+     - RW
+     - 6750
+     - 1 to 2^24 - 1 cycles (later)
+   * - 0x14
+     - MD_SHIFT
+     - RW
+     - 2
+     - [3:0], 1 to 8 (later)
+   * - 0x18
+     - AI_RATE
+     - RW
+     - 0x00010000
+     - Q8.24 bytes per cycle per ACK (later)
+   * - 0x1C
+     - AI_WINDOW
+     - RW
+     - 64
+     - bytes per ACK, 0 to 65,535 (later)
+   * - 0x20
+     - RATE_MIN
+     - RW
+     - 0x00010000
+     - Q8.24, 256 to RATE_MAX (later)
+   * - 0x24
+     - RATE_MAX
+     - RW
+     - 0xDE000000
+     - Q8.24, RATE_MIN to 2^32 - 1 (later)
+   * - 0x28
+     - WINDOW_MAX
+     - RW
+     - 2097152
+     - MTU to 2^30 bytes (later)
+   * - 0x2C
+     - RTO_MIN
+     - RW
+     - 45000
+     - 1 to RTO_MAX cycles (later)
+   * - 0x30
+     - RTO_MAX
+     - RW
+     - 4500000
+     - RTO_MIN to 2^(stamp_w-2) cycles, reset clamped to 2^(stamp_w-2) (later)
+   * - 0x34
+     - GRANT_LIMIT
+     - RW
+     - 1048576
+     - MTU to 2^30 bytes (later)
+   * - 0x38
+     - GRANT_TIMEOUT
+     - RW
+     - 90000
+     - 1 to 2^(stamp_w-2) cycles (later)
+
+Counters
+--------
+
+Counters are 64 bits, read-only, cleared by reset only, and they wrap. Reading
+a counter's low word returns bits [31:0] and latches bits [63:32] in one
+holding register shared by all counters. Reading any counter's high word
+returns the holding register. So software reads the low word and then the
+high word of the same counter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Address
+     - Counter
+   * - 0x1000 + 0x20 c + 0x00
+     - decisions of class c, every kind
+   * - 0x1000 + 0x20 c + 0x08
+     - bytes of class c (sum of len)
+   * - 0x1000 + 0x20 c + 0x10
+     - pipeline drops of class c (Invalid, Gen, Range, Unsupported)
+   * - 0x1000 + 0x20 c + 0x18
+     - duplicates of class c
+   * - 0x1100 + 0x08 r
+     - drops with reason r (1 to 9), at ingress and in the pipeline
+   * - 0x1180
+     - RTO events (later)
+   * - 0x1188
+     - RTS resent after a timeout (later)
+   * - 0x1190
+     - grants emitted (later)
+   * - 0x1198
+     - grant bytes written off (later)
+   * - 0x11A0
+     - unreachable retries (later)
+   * - 0x11A8
+     - probes sent (later)
+   * - 0x11B0
+     - receive-side drops (later)
+   * - 0x1200 + 0x10 p + 0x00
+     - data decisions on path index p (later)
+   * - 0x1200 + 0x10 p + 0x08
+     - failures of path index p (later)
+
+Each high word sits at the low word's address + 4.
+
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Case
+     - Where
+     - Reason
+     - Counted and reported
+   * - kind 0 or 8 to 15 on s_axis_fb, kind other than 1 on s_axis_req
+     - ingress
+     - 1 BadType
+     - global counter, IRQ_STATUS[0]
+   * - reserved bit set
+     - ingress
+     - 2 Reserved
+     - global counter, IRQ_STATUS[0]
+   * - flow ID at or above num_flows
+     - ingress
+     - 3 FlowRange
+     - global counter, IRQ_STATUS[0]
+   * - PROBE_ACK dest at or above num_dests
+     - ingress
+     - 4 DestRange
+     - global counter, IRQ_STATUS[0]
+   * - flow invalid
+     - pipeline
+     - 5 Invalid
+     - class pipeline drops
+   * - generation differs from FB.gen
+     - pipeline
+     - 6 Gen
+     - class pipeline drops
+   * - ACK beyond snd_max, NACK outside snd_una to snd_max, GRANT beyond
+       snd_una + 2^30
+     - pipeline
+     - 7 Range
+     - class pipeline drops
+   * - ACK not beyond snd_una, GRANT not beyond grant_end, POST not beyond
+       post_end
+     - pipeline
+     - 8 Duplicate
+     - class duplicates
+   * - CNP in pull mode (every CNP in this build)
+     - pipeline
+     - 9 Unsupported
+     - class pipeline drops
+   * - SETUP of a valid flow, TEARDOWN or MODIFY of an invalid flow, field
+       check failed, op 7, receive command in this build
+     - command
+     - none
+     - CMD_STATUS error, IRQ_STATUS[1]
+   * - register write out of range
+     - registers
+     - none
+     - SLVERR, register unchanged
+   * - all paths of a destination failed (later)
+     - transmit
+     - none
+     - retried after UNREACH_RETRY, counter, IRQ_STATUS[2]
+   * - output backpressure
+     - transmit
+     - none
+     - internal stall, nothing dropped
+
+Reason 0 is never reported. An RTS, RX_PROG or PROBE_ACK that passes the
+ingress checks is discarded in this build without a count.
+
+
+Performance
+===========
+
+These are the targets of the specification. Tests measure them, and the
+known-issues list says where this build falls short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Target and conditions
+   * - Feedback throughput
+     - 0.98 events per cycle over 100,000 cycles with 16,384 active flows,
+       uniformly random flow IDs, 25% back-to-back repeats of one flow, and
+       backpressure on 5% of cycles
+   * - Decision throughput
+     - 0.98 decisions per cycle under the same conditions
+   * - Pacing
+     - no flow before its eligible time, rate over 1,000 packets within 0.5%
+       of the programmed rate with up to 64 flows in one slot
+   * - Feedback latency
+     - 16 cycles from the transfer of a mark to the new interval in FB
+   * - Path balance (later)
+     - with one of 16 paths echoing three times the depth of the others, its
+       share of new packets below 5% within 2,000 feedback events
+
+In this build the 12-cycle spacing of events of one flow limits feedback
+throughput when events repeat, and each flow listed more than 1,023 cycles
+ahead costs one pass per 1,024 cycles.
+
+
+Not yet in this build
+=====================
+
+The rules in this section are the specification for the units built later.
+The formats, gains and rounding are fixed so that the model can be exact.
+Shifts truncate toward zero unless stated. Where a rule below needs a new
+field, the word layouts above will grow, and this note will give the new
+positions.
+
+Sender-mode arithmetic
+----------------------
+
+Sender and hybrid flows keep a rate R (FB.rate, Q8.24) and a window W
+(FB.window, bytes). The interval is recip(R) after every change of R. The
+event time t is the transfer cycle of the event. The class registers give
+TARGET_DELAY, MD_SHIFT (s), AI_RATE, AI_WINDOW, RATE_MIN, RATE_MAX and
+WINDOW_MAX.
+
+An accepted ACK, NACK or CNP signals congestion when any of these holds:
+
+- the event is a CNP or a NACK
+- the ecn or cnp bit is set
+- the event is an ACK with an RTT sample M above TARGET_DELAY
+
+On congestion, if elapsed(t, last_dec) >= srtt >> 3 (srtt before this
+event's sample, and always when srtt is 0), the flow decreases::
+
+   R = min(R, max(R - (R >> s), RATE_MIN))
+   W = min(W, max(W - (W >> s), MTU))
+   last_dec = t
+
+Otherwise congestion changes nothing. An ACK that advances snd_una without
+congestion increases, and an increase never lowers a value::
+
+   R = max(R, min(R + AI_RATE, RATE_MAX))        (33-bit sum)
+   W = max(W, min(W + AI_WINDOW, WINDOW_MAX))
+
+A dropped ACK (Range or Duplicate) has no effect on R, W or the RTT state. In
+sender mode the transmit pass checks credit against snd_una + W. In hybrid
+mode it checks both limits, and the unscheduled window and RTS rules of pull
+mode apply. MODIFY sets R to CMD_RATE. GRANT events still raise grant_end in
+sender mode, so a switch to pull or hybrid finds it current.
+
+Delay estimator
+---------------
+
+An ACK that advances snd_una, in any mode, takes an RTT sample from its
+ts_echo. The 64-bit difference t - ts_echo gives no sample when it is 2^63 or
+more (an echo from the future), and otherwise M = min(difference, 2^24 - 1)
+cycles. srtt is held in cycles x 8 and rttvar in cycles x 4::
+
+   first sample (srtt = 0):  srtt' = 8 M
+                             rttvar' = 2 M
+   later samples:            srtt' = srtt - (srtt >> 3) + M
+                             rttvar' = rttvar - (rttvar >> 2)
+                                       + | M - (srtt' >> 3) |
+   after each sample:        rto = clamp((srtt' >> 3) + rttvar',
+                                         RTO_MIN, RTO_MAX)
+
+The rttvar update uses the new srtt. These gains are 1/8 and 1/4. The
+effective RTO of a flow is clamp(rto, RTO_MIN, RTO_MAX), so a flow with no
+sample yet (rto = 0) uses RTO_MIN.
+
+Timer unit and RTO
+------------------
+
+The timer unit keeps, per flow, an armed bit, a check-pending bit and a
+deadline, and scans every flow at least once every 4,096 cycles. A flow is
+armed when it leaves idle (a data decision with nothing in flight) and on
+every progress, and it stays armed while it waits for credit with backlog. A
+flow waits when it is valid and either has data in flight (TX.snd_max beyond
+snd_una) or, in pull or hybrid mode, has backlog that is not credited.
+
+A check fires when min(elapsed(t, last_prog), elapsed(t, TX.idle_since)) >=
+the effective RTO. It acts no earlier than that and no later than 8,192
+cycles after it, and a flow never has two checks queued. A valid check does
+one of the following:
+
+- data in flight: rewind to snd_una (rewind_off = snd_una, rewind_cnt + 1).
+  In sender and hybrid mode R = min(R, RATE_MIN), W = MTU and last_dec = t.
+  The failure count of the path TX.path of the flow's destination grows by
+  one. The RTO event counter counts it.
+- nothing in flight, backlog waiting for credit (pull or hybrid): resend the
+  RTS. FB gains a 4-bit rts_cnt that the check increments. A pass that finds
+  FB.rts_cnt different from its own copy in TX copies it and sets demand_sent
+  = snd_nxt, so the flow, still uncredited, emits an RTS with demand =
+  post_end. The RTS-resend counter counts it.
+
+Either way rto = min(2 x effective RTO, RTO_MAX) and last_prog = t, so the
+timer is armed again. A check that finds the flow not waiting, or the time not
+reached, changes nothing and disarms or re-arms the timer.
+
+Pacer levels
+------------
+
+Level 0 has 1,024 one-cycle slots per class. Level 1 has 2,048 slots of 512
+cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
+goes to an overflow list that is walked once per level-1 revolution. No flow
+is released before its time. A restart wake of a flow whose old entry sits in
+level 1 or the overflow list makes it due when its slot is cascaded or the
+list is walked, so the first pass after such a SETUP comes within 2^21
+cycles.
+
+Grant scheduler and grant pacer
+-------------------------------
+
+The receive side keeps, per flow, valid, gen, cls, demand_end, granted_end,
+received_end and list state. RX_SETUP makes the entry valid in the class from
+CMD_ARGS with every offset 0, and its generation is taken from the first RTS
+or RX_PROG that follows. RX_TEARDOWN makes it invalid, and a grant of it still
+inside the engine is dropped. An RTS or RX_PROG for an invalid entry, or with
+another generation, is dropped and counted as a receive-side drop.
+
+- RTS(offset): demand_end = seq_max(demand_end, offset).
+- RX_PROG(offset): received_end = seq_max(received_end, offset), and
+  granted_end = seq_max(granted_end, received_end), so unscheduled bytes count
+  as granted.
+- remaining = demand_end - granted_end when demand_end is beyond granted_end,
+  else 0. outstanding = granted_end - received_end.
+
+Each class has 8 active slots. A sender counts from its first grant until its
+granted bytes are received or written off. Waiting senders sit in SRPT
+buckets by floor(log2(remaining)) (bucket 0 to 31, lower is better, first in
+first out within a bucket). A freed slot promotes the head of the best bucket,
+and a stale node (invalid, other generation, already active, or no remaining
+demand) is skipped. When the set is full, an RTS whose bucket is strictly
+better than the worst active sender's demotes that sender (the worst bucket,
+highest slot index on a tie). A demoted sender gets no new grants and keeps
+its slot until its outstanding bytes are received or written off, and only
+then does the slot go to the best waiting sender.
+
+A slot is freed when remaining and outstanding are both 0, on RX_TEARDOWN, or
+on a grant timeout: no grant and no RX_PROG advance for GRANT_TIMEOUT cycles
+while outstanding is non-zero. A timeout writes off the grant, granted_end =
+received_end, and counts the bytes written off. The sender, whose timer resends
+its RTS, then gets new grants.
+
+An active, not demoted sender is eligible for a grant when remaining > 0,
+outstanding < GRANT_LIMIT, elapsed(t, its last grant time) >= ceil(its last
+grant length x GRANT_INTERVAL / 2^24), and the downlink token bucket holds
+len = min(MTU, remaining). The bucket is a Q32.24 byte count that gains
+DOWNLINK_RATE every cycle up to DOWNLINK_BURST and loses len per grant. At
+most one grant leaves per cycle, chosen by DRR across classes (with QUANTUM)
+and, within a class, the smallest remaining (lowest slot index on a tie). A
+grant raises granted_end by len and carries grant_end = granted_end.
+
+Path selector
+-------------
+
+The path table holds, per destination and path, an EWMA of the echoed depth
+(Q16.4, 20 bits, reset 0), an up bit (reset 1) and a failure count (reset 0).
+
+- Sample. Every accepted ACK or NACK updates the entry of FB.dest and the
+  event's path: d = 16 x qdepth - ewma, ewma = ewma + sign(d) x (abs(d) >>
+  EWMA_SHIFT). An ACK also clears the failure count of that entry.
+- Failure. A valid RTO check with data in flight adds one to the count of
+  (FB.dest, TX.path). When the count reaches FAIL_THRESHOLD, the path goes
+  down.
+- Probe. Failed paths are probed in destination then path order, one probe
+  decision per PROBE_INTERVAL cycles (kind 2, dest, path, ts, other fields 0).
+  A PROBE_ACK for (dest, path) brings the path up and clears its count.
+
+Each data decision chooses its path by the effective policy. Fixed uses
+FB.path whatever its state. Flowlet chooses when elapsed(t, TX.last_send) >
+FLOWLET_GAP or TX.path is down, and keeps TX.path otherwise. Spray chooses for
+every decision. A choice works on U, the up paths of the destination in
+ascending order, with n the number of paths in U, the current path c =
+TX.path, and r the 16-bit LFSR value, which then steps once::
+
+   n = 0:               no path
+   n = 1:               U[0]
+   current path c up:   k = (r[7:0] x (n - 1)) >> 8
+                        b = element k of U without c
+                        choose b if ewma[b] + HYSTERESIS < ewma[c], else c
+   current path down:   i = (r[7:0] x n) >> 8
+                        j = (i + 1 + ((r[15:8] x (n - 1)) >> 8)) mod n
+                        choose U[j] if ewma[U[j]] < ewma[U[i]], else U[i]
+
+The LFSR is a 16-bit Fibonacci register, taps 16, 14, 13 and 11, seed 1,
+stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
+value[10]}. It steps once per choice, in decision order.
+
+With no path, the pass makes no decision, the flow is listed again
+UNREACH_RETRY cycles later, the unreachable counter counts it and
+IRQ_STATUS bit 2 is set. Probing goes on meanwhile.
