@@ -1,0 +1,483 @@
+// Grant pacer: sender spacing, downlink token bucket, class choice and output.
+module rcc_grant_pacer
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter type grant_desc_t = rcc_grant_desc_t,
+    parameter type grant_stat_t = rcc_grant_stat_t,
+    localparam int unsigned NumSlots = NumClassesMax * Cfg.overcommit,
+    localparam int unsigned SlotW = $clog2(NumSlots)
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic         [        TimeW-1:0]              now_i,
+    input  rcc_glb_cfg_t                                  glb_cfg_i,
+    input  rcc_cls_cfg_t [NumClassesMax-1:0]              cls_cfg_i,
+    input  rcc_rx_cfg_t                                   rx_cfg_i,
+    input  logic         [     NumSlots-1:0]              slot_live_i,
+    input  logic         [     NumSlots-1:0]              slot_grantable_i,
+    input  logic         [     NumSlots-1:0][OffsetW-1:0] slot_remaining_i,
+    input  logic         [     NumSlots-1:0][OffsetW-1:0] slot_granted_i,
+    input  logic         [     NumSlots-1:0][FlowIdW-1:0] slot_flow_i,
+    input  logic         [     NumSlots-1:0][   GenW-1:0] slot_gen_i,
+    input  logic         [     NumSlots-1:0]              slot_kill_i,
+    output logic                                          grant_valid_o,
+    output logic         [        SlotW-1:0]              grant_slot_o,
+    output logic         [      OffsetW-1:0]              grant_end_o,
+    input  logic                                          writeoff_valid_i,
+    input  logic         [      OffsetW-1:0]              writeoff_bytes_i,
+    input  logic                                          drop_valid_i,
+    output logic         [             63:0]              m_axis_grant_tdata,
+    output logic                                          m_axis_grant_tvalid,
+    input  logic                                          m_axis_grant_tready,
+    output grant_stat_t                                   grant_stat_o
+);
+
+  // PARAMETERS
+  localparam int unsigned PerClass = Cfg.overcommit;
+  localparam int unsigned SlotIdxW = $clog2(PerClass);
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueIdxW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned DeficitW = 20;
+  localparam int unsigned TokenW = 24;  // whole bytes in the bucket
+  localparam int unsigned TokenFracW = RateFracW;
+  localparam int unsigned ProductW = LenW + 32;
+  localparam int unsigned DropCountW = 4;
+  // The spacing of a grant is known this many cycles after its commit.
+  localparam int unsigned SpacingDelay = 3;
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+  localparam logic [StampW-1:0] SpacingClamp = StampW'(64'd1 << (Cfg.stamp_w - 2));
+
+  typedef struct packed {
+    grant_desc_t      desc;
+    logic [SlotW-1:0] slot;
+    logic [LenW-1:0]  len;
+  } queue_entry_t;
+
+  logic [StampW-1:0] now_stamp;
+  assign now_stamp = now_i[StampW-1:0] & StampMask;
+
+  // SENDER SPACING STATE
+  logic [NumSlots-1:0] ready_q;  // spacing since the last grant has passed
+  logic [NumSlots-1:0] hold_q;  // a grant of the slot is in the pipeline
+  logic [NumSlots-1:0][StampW-1:0] due_q;  // last cycle before the slot is ready
+  logic [NumSlots-1:0] eligible;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      eligible[s] = slot_grantable_i[s] && ready_q[s] && !hold_q[s] && !slot_kill_i[s];
+    end
+  end
+
+  // P1: SMALLEST REMAINING PER CLASS
+  logic [NumSlots-1:0] wins;
+  logic [NumClassesMax-1:0][PerClass-1:0] p2_win_q;
+  logic [NumClassesMax-1:0] p2_has_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) begin
+      for (int i = 0; i < PerClass; i++) begin
+        wins[c*PerClass+i] = eligible[c*PerClass+i];
+        for (int j = 0; j < PerClass; j++) begin
+          if (j < i && eligible[c*PerClass+j] &&
+              !(slot_remaining_i[c*PerClass+i] < slot_remaining_i[c*PerClass+j])) begin
+            wins[c*PerClass+i] = 1'b0;
+          end
+          if (j > i && eligible[c*PerClass+j] &&
+              slot_remaining_i[c*PerClass+i] > slot_remaining_i[c*PerClass+j]) begin
+            wins[c*PerClass+i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_win_q <= '0;
+      p2_has_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClassesMax; c++) begin
+        p2_win_q[c] <= wins[c*PerClass+:PerClass];
+        p2_has_q[c] <= (wins[c*PerClass+:PerClass] != '0);
+      end
+    end
+  end
+
+  // P2: CLASS CHOICE BY DEFICIT ROUND ROBIN
+  logic [ClassW-1:0] turn_q;
+  logic [NumClassesMax-1:0][DeficitW-1:0] deficit_q;  // signed
+  logic turn_serve;
+  logic [SlotIdxW-1:0] pick_index;
+  logic [SlotW-1:0] pick_slot;
+  logic pick;
+  logic [LenW-1:0] pick_len;
+  logic [OffsetW-1:0] pick_remaining;
+  logic turn_move;
+  logic [ClassW-1:0] turn_next;
+  logic turn_found;
+
+  assign turn_serve = p2_has_q[turn_q] && ($signed(deficit_q[turn_q]) > 0);
+
+  always_comb begin
+    pick_index = '0;
+    for (int i = 0; i < PerClass; i++) begin
+      if (p2_win_q[turn_q][i]) pick_index = SlotIdxW'(i);
+    end
+    pick_slot = SlotW'({turn_q, pick_index});
+    pick_remaining = slot_remaining_i[pick_slot];
+    if ((pick_remaining >> LenW) != '0 || pick_remaining[LenW-1:0] > glb_cfg_i.mtu) begin
+      pick_len = glb_cfg_i.mtu;
+    end else begin
+      pick_len = pick_remaining[LenW-1:0];
+    end
+    pick = turn_serve && !hold_q[pick_slot] && !slot_kill_i[pick_slot] &&
+        slot_grantable_i[pick_slot] && (pick_len != '0);
+
+    turn_move = !turn_serve;
+    turn_found = 1'b0;
+    turn_next = turn_q;
+    for (int k = NumClassesMax; k >= 1; k--) begin
+      if (p2_has_q[ClassW'(turn_q+ClassW'(k))]) begin
+        turn_found = 1'b1;
+        turn_next  = ClassW'(turn_q + ClassW'(k));
+      end
+    end
+  end
+
+  // P3 registers
+  logic p3_valid_q;
+  logic [SlotW-1:0] p3_slot_q;
+  logic [LenW-1:0] p3_len_q;
+  logic [OffsetW-1:0] p3_granted_q;
+  logic [FlowIdW-1:0] p3_flow_q;
+  logic [GenW-1:0] p3_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid_q <= 1'b0;
+    end else begin
+      p3_valid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p3_slot_q    <= pick_slot;
+    p3_len_q     <= pick_len;
+    p3_granted_q <= slot_granted_i[pick_slot];
+    p3_flow_q    <= slot_flow_i[pick_slot];
+    p3_gen_q     <= slot_gen_i[pick_slot];
+  end
+
+  // P3: TOKENS AND COMMIT
+  logic [TokenW-1:0] tokens_q;
+  logic [TokenFracW-1:0] token_frac_q;
+  logic token_carry_q;
+  logic tokens_ok;
+  logic [QueueCountW-1:0] queue_count_q;
+  logic p4_valid_q;
+  logic queue_room;
+  logic emit;
+  logic [ClassW-1:0] p3_cls;
+
+  assign p3_cls = ClassW'(p3_slot_q >> SlotIdxW);
+  assign tokens_ok = tokens_q >= TokenW'(p3_len_q);
+  assign queue_room = (32'(queue_count_q) + (p4_valid_q ? 32'd1 : 32'd0)) < QueueDepth;
+  assign emit = p3_valid_q && tokens_ok && queue_room && slot_live_i[p3_slot_q] &&
+      !slot_kill_i[p3_slot_q];
+
+  // Token bucket. The fraction carry reaches the whole bytes a cycle late.
+  logic [TokenFracW:0] frac_sum;
+  logic [TokenW:0] refill;
+  logic [TokenW:0] after_grant;
+  logic [TokenW:0] token_cap;
+  logic [TokenW:0] token_next;
+
+  always_comb begin
+    frac_sum = {1'b0, token_frac_q} + {1'b0, rx_cfg_i.downlink_rate[RateFracW-1:0]};
+    refill = {1'b0, tokens_q} + (TokenW + 1)'(rx_cfg_i.downlink_rate[RateW-1:RateFracW]) +
+        (TokenW + 1)'(token_carry_q);
+    after_grant = refill - (TokenW + 1)'(p3_len_q);
+    token_cap = (rx_cfg_i.downlink_burst >> TokenW) != '0 ? '1 :
+        (TokenW + 1)'(rx_cfg_i.downlink_burst);
+    token_next = emit ? after_grant : refill;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tokens_q <= '0;
+      token_frac_q <= '0;
+      token_carry_q <= 1'b0;
+    end else begin
+      if (token_next >= token_cap) begin
+        tokens_q <= TokenW'(token_cap);
+        token_frac_q <= '0;
+        token_carry_q <= 1'b0;
+      end else begin
+        tokens_q <= TokenW'(token_next);
+        token_frac_q <= frac_sum[TokenFracW-1:0];
+        token_carry_q <= frac_sum[TokenFracW];
+      end
+    end
+  end
+
+  // Deficits: the turn moves when its class has no candidate or no deficit
+  logic [NumClassesMax-1:0][DeficitW-1:0] deficit_next;
+
+  for (genvar c = 0; c < NumClassesMax; c++) begin : g_deficit
+    logic [DeficitW-1:0] charged;
+    logic                forfeit;
+    logic                refill_turn;
+
+    assign charged = (emit && p3_cls == ClassW'(c)) ? deficit_q[c] - DeficitW'(p3_len_q) :
+        deficit_q[c];
+    assign forfeit = turn_move && turn_q == ClassW'(c) && !p2_has_q[c] && $signed(charged) > 0;
+    assign refill_turn = turn_move && turn_found && turn_next == ClassW'(c);
+    assign deficit_next[c] = (forfeit ? '0 : charged) +
+        (refill_turn ? DeficitW'(cls_cfg_i[c].quantum) : '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+      deficit_q <= '0;
+    end else begin
+      deficit_q <= deficit_next;
+      if (turn_move && turn_found) turn_q <= turn_next;
+    end
+  end
+
+  // P4: COMMIT TO THE SLOT AND QUEUE
+  logic [SlotW-1:0] p4_slot_q;
+  logic [LenW-1:0] p4_len_q;
+  grant_desc_t p4_desc_q;
+  logic [StampW-1:0] p4_time_q;
+  logic p4_push;
+  logic p4_cancel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_valid_q <= 1'b0;
+    end else begin
+      p4_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p4_slot_q <= p3_slot_q;
+    p4_len_q <= p3_len_q;
+    p4_desc_q <= '0;
+    p4_desc_q.grant_end <= p3_granted_q + OffsetW'(p3_len_q);
+    p4_desc_q.flow <= p3_flow_q;
+    p4_desc_q.gen <= p3_gen_q;
+    p4_desc_q.cls <= p3_cls;
+    p4_time_q <= now_stamp;
+  end
+
+  assign p4_push = p4_valid_q && !slot_kill_i[p4_slot_q];
+  assign p4_cancel = p4_valid_q && slot_kill_i[p4_slot_q];
+  assign grant_valid_o = p4_valid_q;
+  assign grant_slot_o = p4_slot_q;
+  assign grant_end_o = p4_desc_q.grant_end;
+
+  // P5 TO P7: SPACING
+  // S = ceil(len x GRANT_INTERVAL / 2^24), as two 14 x 16 products.
+  logic p5_valid_q;
+  logic [SlotW-1:0] p5_slot_q;
+  logic [StampW-1:0] p5_time_q;
+  logic [LenW+15:0] p5_low_q;
+  logic [LenW+15:0] p5_high_q;
+  logic p6_valid_q;
+  logic [SlotW-1:0] p6_slot_q;
+  logic [StampW-1:0] p6_time_q;
+  logic [StampW-1:0] p6_spacing_q;
+  logic [ProductW:0] p5_sum;
+  logic [ProductW-RateFracW:0] p5_cycles;
+
+  always_comb begin
+    p5_sum = (ProductW + 1)'(p5_low_q) + ((ProductW + 1)'(p5_high_q) << 16) +
+        (ProductW + 1)'((1 << RateFracW) - 1);
+    p5_cycles = p5_sum[ProductW:RateFracW];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_valid_q <= 1'b0;
+      p6_valid_q <= 1'b0;
+    end else begin
+      p5_valid_q <= p4_push;
+      p6_valid_q <= p5_valid_q && !slot_kill_i[p5_slot_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p5_slot_q <= p4_slot_q;
+    p5_time_q <= p4_time_q;
+    p5_low_q <= p4_len_q * rx_cfg_i.grant_interval[15:0];
+    p5_high_q <= p4_len_q * rx_cfg_i.grant_interval[31:16];
+    p6_slot_q <= p5_slot_q;
+    p6_time_q <= p5_time_q;
+    p6_spacing_q <= (StampW'(p5_cycles) > SpacingClamp) ? SpacingClamp : StampW'(p5_cycles);
+  end
+
+  // P7: the slot becomes ready at commit time + S. A spacing already over by
+  // now sets ready at once, since the equality test would miss it.
+  logic p7_write;
+  logic p7_now_ready;
+  logic [StampW-1:0] p7_due;
+
+  assign p7_write = p6_valid_q && !slot_kill_i[p6_slot_q];
+  assign p7_now_ready = p6_spacing_q <= StampW'(SpacingDelay + 1);
+  assign p7_due = (p6_time_q + p6_spacing_q - StampW'(1)) & StampMask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '1;
+      hold_q  <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (due_q[s] == now_stamp) ready_q[s] <= 1'b1;
+      end
+      if (pick) hold_q[pick_slot] <= 1'b1;
+      if (p3_valid_q && !emit) hold_q[p3_slot_q] <= 1'b0;
+      if (p4_push) ready_q[p4_slot_q] <= 1'b0;
+      if (p7_write) begin
+        hold_q[p6_slot_q]  <= 1'b0;
+        ready_q[p6_slot_q] <= p7_now_ready;
+      end
+      // A freed slot starts over for its next sender.
+      for (int s = 0; s < NumSlots; s++) begin
+        if (slot_kill_i[s]) begin
+          ready_q[s] <= 1'b1;
+          hold_q[s]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p7_write) due_q[p6_slot_q] <= p7_due;
+  end
+
+  // OUTPUT QUEUE
+  // Grants wait here for m_axis_grant. A queued grant of a freed slot is
+  // dropped at the head; the one offered on the port is no longer ours.
+  queue_entry_t [QueueDepth-1:0] queue_q;
+  logic [QueueDepth-1:0] queue_cancel_q;
+  logic [QueueIdxW-1:0] queue_rd_q;
+  logic [QueueIdxW-1:0] queue_wr_q;
+  logic queue_empty;
+  logic head_cancel;
+  logic head_drop;
+  logic head_load;
+  logic queue_pop;
+  logic out_valid_q;
+  queue_entry_t out_q;
+  queue_entry_t head;
+
+  assign queue_empty = (queue_count_q == '0);
+  assign head = queue_q[queue_rd_q];
+  assign head_cancel = queue_cancel_q[queue_rd_q] || slot_kill_i[head.slot];
+  assign head_drop = !queue_empty && head_cancel;
+  assign head_load = !queue_empty && !head_cancel && (!out_valid_q || m_axis_grant_tready);
+  assign queue_pop = head_drop || head_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_rd_q <= '0;
+      queue_wr_q <= '0;
+      queue_count_q <= '0;
+      queue_cancel_q <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        if (slot_kill_i[queue_q[e].slot]) queue_cancel_q[e] <= 1'b1;
+      end
+      if (p4_push) begin
+        queue_wr_q <= queue_wr_q + 1'b1;
+        queue_cancel_q[queue_wr_q] <= 1'b0;
+      end
+      if (queue_pop) queue_rd_q <= queue_rd_q + 1'b1;
+      if (p4_push && !queue_pop) queue_count_q <= queue_count_q + 1'b1;
+      else if (!p4_push && queue_pop) queue_count_q <= queue_count_q - 1'b1;
+      if (head_load) out_valid_q <= 1'b1;
+      else if (m_axis_grant_tready) out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_push) begin
+      queue_q[queue_wr_q].desc <= p4_desc_q;
+      queue_q[queue_wr_q].slot <= p4_slot_q;
+      queue_q[queue_wr_q].len  <= p4_len_q;
+    end
+    if (head_load) out_q <= head;
+  end
+
+  assign m_axis_grant_tvalid = out_valid_q;
+  assign m_axis_grant_tdata  = 64'(out_q.desc);
+
+  // STATISTICS
+  // Up to three drops can meet in a cycle. They are counted one per cycle.
+  logic [DropCountW-1:0] drop_pending_q;
+  logic [DropCountW-1:0] drop_total;
+
+  assign drop_total = drop_pending_q + DropCountW'(drop_valid_i) + DropCountW'(p4_cancel) +
+      DropCountW'(head_drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_pending_q <= '0;
+      grant_stat_o   <= '0;
+    end else begin
+      drop_pending_q <= (drop_total != '0) ? drop_total - 1'b1 : '0;
+      grant_stat_o <= '0;
+      grant_stat_o.grant_valid <= out_valid_q && m_axis_grant_tready;
+      grant_stat_o.cls <= out_q.desc.cls;
+      grant_stat_o.len <= out_q.len;
+      grant_stat_o.writeoff_valid <= writeoff_valid_i;
+      grant_stat_o.writeoff_bytes <= writeoff_bytes_i;
+      grant_stat_o.drop_valid <= (drop_total != '0);
+    end
+  end
+
+  logic unused_pacer;
+  assign unused_pacer = ^{now_i[TimeW-1:StampW], glb_cfg_i, cls_cfg_i, p5_sum[RateFracW-1:0],
+                          out_q.slot};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_grant_tvalid && !m_axis_grant_tready
+                   |=> m_axis_grant_tvalid && $stable(
+      m_axis_grant_tdata
+  ))
+  else $error("rcc_grant_pacer: grant changed while offered");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) p4_push |->
+                   (queue_count_q < QueueCountW'(QueueDepth)) || queue_pop)
+  else $error("rcc_grant_pacer: output queue overflow");
+
+  a_grant_length :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |->
+                   p3_len_q != '0 && p3_len_q <= glb_cfg_i.mtu)
+  else $error("rcc_grant_pacer: grant length %0d outside 1 to MTU", p3_len_q);
+
+  // One grant per cycle, never two of one slot in the pipeline
+  a_pick_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> !hold_q[pick_slot])
+  else $error("rcc_grant_pacer: slot picked twice");
+
+  a_tokens_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> tokens_q >= TokenW'(p3_len_q))
+  else $error("rcc_grant_pacer: grant beyond the token bucket");
+
+  a_drop_counter :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_total < DropCountW'(15))
+  else $error("rcc_grant_pacer: drop counter saturated");
+`endif
+
+endmodule
