@@ -1,0 +1,573 @@
+import random
+from fractions import Fraction
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+# BUILD AND TIMING
+NUM_FLOWS = 1024  # test build
+BANKS = 16
+ROWS = NUM_FLOWS // BANKS
+STAMP_W = 20
+HAZARD = 12  # cycles between two events of one flow
+READ_LATENCY = 2  # transmit read request to data, and event issue to data
+WRITE_DELAY = READ_LATENCY + 9  # event issue to its FB write
+EFFECT_DELAY = WRITE_DELAY + 1  # event issue to wake, response and drop
+RECIP_BOUND = Fraction(1, 1 << 16)
+
+MODE_CLASS, MODE_PULL, MODE_SENDER, MODE_HYBRID = 0, 1, 2, 3
+EV_ACK, EV_NACK, EV_GRANT, EV_CNP, EV_POST = 1, 2, 3, 4, 5
+EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ, EV_RTO = 6, 7, 8, 9, 10
+COMMANDS = (EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ)
+DROP_INVALID, DROP_GEN, DROP_RANGE, DROP_DUP, DROP_UNSUP = 5, 6, 7, 8, 9
+MASK32 = (1 << 32) - 1
+
+
+# PACKED STRUCTS
+class Struct:
+    def __init__(self, fields):
+        self.width = sum(width for _, width in fields)
+        self.pos = {}
+        low = self.width
+        for name, width in fields:
+            low -= width
+            self.pos[name] = (low, width)
+
+    def pack(self, values):
+        word = 0
+        for name, value in values.items():
+            low, width = self.pos[name]
+            assert 0 <= value < (1 << width), f"{name}={value:#x} exceeds {width} bits"
+            word |= value << low
+        return word
+
+    def unpack(self, word):
+        return {name: (word >> low) & ((1 << width) - 1) for name, (low, width) in self.pos.items()}
+
+
+FB = Struct([("interval", 40), ("last_prog", 32), ("rto", 32), ("rttvar", 32), ("srtt", 32),
+             ("last_dec", 32), ("window", 32), ("rate", 32), ("rewind_cnt", 4),
+             ("rewind_off", 32), ("unsched_end", 32), ("post_end", 32), ("grant_end", 32),
+             ("snd_una", 32), ("path", 4), ("policy", 2), ("dest", 16), ("cls", 3), ("mode", 2),
+             ("gen", 8), ("valid", 1)])
+TX = Struct([("idle_since", 32), ("rewind_cnt", 4), ("last_send", 32), ("path", 4),
+             ("last_len", 14), ("elig_frac", 24), ("elig", 32), ("demand_sent", 32),
+             ("snd_max", 32), ("snd_nxt", 32), ("busy", 1), ("gen", 8)])
+EVT = Struct([("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3), ("mode", 2),
+              ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16), ("gen", 8),
+              ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
+RSP = Struct([("tx", TX.width), ("fb", FB.width), ("gen", 8), ("error", 1)])
+WAKE = Struct([("flow", 16), ("cls", 3), ("restart", 1)])
+assert FB.width == 464 and TX.width == 247 and EVT.width == 205
+
+
+def bank_of(flow):
+    return (flow ^ (flow >> 4) ^ (flow >> 8) ^ (flow >> 12)) & 0xF
+
+
+def seq_gt(a, b):
+    diff = (a - b) & MASK32
+    return diff != 0 and not diff >> 31
+
+
+def seq_max(a, b):
+    return a if seq_gt(a, b) else b
+
+
+def exact_interval(rate):
+    return Fraction(1 << 48, rate)
+
+
+# REFERENCE MODEL
+class Model:
+    """FB and TX tables with the event rules of the feedback pipeline."""
+
+    def __init__(self, cls_cfg):
+        self.cls_cfg = cls_cfg
+        self.fb = {}
+        self.tx = {}
+
+    def get_fb(self, flow):
+        return dict(self.fb.get(flow, {name: 0 for name in FB.pos}))
+
+    def get_tx(self, flow):
+        return self.tx.get(flow, 0)
+
+    def effective_mode(self, mode, cls):
+        if mode != MODE_CLASS:
+            return mode
+        class_mode = self.cls_cfg[cls]["mode"]
+        return MODE_PULL if class_mode == MODE_CLASS else class_mode
+
+    def apply(self, ev, stamp):
+        """Returns the new FB word (or None) and the side effects."""
+        fb = self.get_fb(ev["flow"])
+        tx_raw = self.get_tx(ev["flow"])
+        tx = TX.unpack(tx_raw)
+        kind = ev["kind"]
+        out = {"wake": None, "rsp": None, "drop": None}
+        new = dict(fb)
+        write = False
+
+        if tx["gen"] != fb["gen"]:
+            snd_nxt = snd_max = fb["snd_una"]
+        else:
+            snd_nxt, snd_max = tx["snd_nxt"], tx["snd_max"]
+        una, off = fb["snd_una"], ev["offset"]
+        bdp = self.cls_cfg[fb["cls"]]["bdp"]
+        window_end = (una + bdp) & MASK32
+        checked = fb["valid"] and ev["gen"] == fb["gen"]
+        check_reason = DROP_GEN if fb["valid"] else DROP_INVALID
+
+        def drop(reason):
+            out["drop"] = (reason, fb["cls"])
+
+        if kind in (EV_ACK, EV_NACK, EV_GRANT, EV_POST, EV_CNP) and not checked:
+            drop(check_reason)
+        elif kind == EV_ACK:
+            if seq_gt(off, snd_max):
+                drop(DROP_RANGE)
+            elif not seq_gt(off, una):
+                drop(DROP_DUP)
+            else:
+                new["snd_una"] = off
+                new["grant_end"] = seq_max(fb["grant_end"], off)
+                new["last_prog"] = stamp
+                write = True
+        elif kind == EV_NACK:
+            if seq_gt(una, off) or seq_gt(off, snd_max):
+                drop(DROP_RANGE)
+            else:
+                new["snd_una"] = seq_max(una, off)
+                new["grant_end"] = seq_max(fb["grant_end"], new["snd_una"])
+                new["rewind_off"] = off
+                new["rewind_cnt"] = (fb["rewind_cnt"] + 1) & 0xF
+                write = True
+        elif kind == EV_GRANT:
+            if seq_gt(off, (una + (1 << 30)) & MASK32):
+                drop(DROP_RANGE)
+            elif not seq_gt(off, fb["grant_end"]):
+                drop(DROP_DUP)
+            else:
+                new["grant_end"] = off
+                write = True
+        elif kind == EV_POST:
+            if not seq_gt(off, fb["post_end"]):
+                drop(DROP_DUP)
+            else:
+                new["post_end"] = off
+                idle = not seq_gt(snd_nxt, una) and una == fb["post_end"]
+                if idle and self.effective_mode(fb["mode"], fb["cls"]) in (MODE_PULL, MODE_HYBRID):
+                    new["grant_end"] = seq_max(fb["grant_end"], window_end)
+                    new["unsched_end"] = window_end
+                write = True
+        elif kind == EV_CNP:
+            drop(DROP_UNSUP)
+        elif kind == EV_SETUP:
+            if fb["valid"]:
+                out["rsp"] = (1, fb["gen"], None, None)
+            else:
+                new = {name: 0 for name in FB.pos}
+                new.update(valid=1, gen=(fb["gen"] + 1) & 0xFF, mode=ev["mode"], cls=ev["acls"],
+                           dest=ev["dest"], policy=ev["policy"], path=ev["apath"],
+                           rate=ev["rate"], window=self.cls_cfg[ev["acls"]]["bdp"],
+                           last_prog=stamp, last_dec=stamp)
+                new["interval"] = ("recip", ev["rate"])
+                write = True
+                out["wake"] = (ev["flow"], ev["acls"], 1)
+                out["rsp"] = (0, new["gen"], new, tx_raw)
+        elif kind == EV_TEARDOWN:
+            if not fb["valid"]:
+                out["rsp"] = (1, fb["gen"], None, None)
+            else:
+                new["valid"] = 0
+                write = True
+                out["rsp"] = (0, fb["gen"], new, tx_raw)
+        elif kind == EV_MODIFY:
+            if not fb["valid"]:
+                out["rsp"] = (1, fb["gen"], None, None)
+            else:
+                old_mode = self.effective_mode(fb["mode"], fb["cls"])
+                new_mode = self.effective_mode(ev["mode"], fb["cls"])
+                new.update(mode=ev["mode"], policy=ev["policy"], path=ev["apath"], rate=ev["rate"])
+                new["interval"] = ("recip", ev["rate"])
+                if old_mode == MODE_SENDER and new_mode in (MODE_PULL, MODE_HYBRID):
+                    new["grant_end"] = seq_max(fb["grant_end"], window_end)
+                    new["unsched_end"] = window_end
+                write = True
+                out["rsp"] = (0, fb["gen"], new, tx_raw)
+        elif kind == EV_READ:
+            out["rsp"] = (0, fb["gen"], fb, tx_raw)
+        else:
+            drop(DROP_UNSUP)
+
+        if write and kind in (EV_ACK, EV_NACK, EV_GRANT, EV_POST, EV_MODIFY):
+            out["wake"] = (ev["flow"], fb["cls"], 0)
+        return (new if write else None), out
+
+
+def check_fb(actual_word, want, what):
+    actual = FB.unpack(actual_word)
+    for name in FB.pos:
+        if name == "interval":
+            continue
+        assert actual[name] == want[name], f"{what}: FB.{name} = {actual[name]:#x}, model {want[name]:#x}"
+    interval = want["interval"]
+    if isinstance(interval, tuple):
+        rate = interval[1]
+        exact = exact_interval(rate)
+        error = abs(Fraction(actual["interval"]) - exact) / exact
+        assert error <= RECIP_BOUND, f"{what}: interval {actual['interval']:#x} for rate {rate:#x}, error {float(error):.3g}"
+    else:
+        assert actual["interval"] == interval, f"{what}: FB.interval {actual['interval']:#x}, model {interval:#x}"
+
+
+# TESTBENCH
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.now = (1 << STAMP_W) - 300  # stored stamps wrap early in the run
+        self.cls_cfg = []
+        for _ in range(8):
+            self.cls_cfg.append({"bdp": self.rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
+                                 "mode": self.rng.randrange(4)})
+        self.model = Model(self.cls_cfg)
+        self.pending_reads = {}  # data cycle -> flow
+        self.pending_events = {}  # evaluation cycle -> (event, stamp, issue cycle)
+        self.pending_writes = {}  # write cycle -> (flow, FB word)
+        self.expect = {}  # effect cycle -> side effects
+        self.last_issue = {}
+        self.cmd_busy = False
+        self.counts = {"reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
+                       "blocked": 0}
+        self.drop_reasons = {}
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.issue_valid_i.value = 0
+        dut.issue_evt_i.value = 0
+        dut.tx_rd_valid_i.value = 0
+        dut.tx_rd_flow_i.value = 0
+        dut.tx_wr_valid_i.value = 0
+        dut.tx_wr_flow_i.value = 0
+        dut.tx_wr_data_i.value = 0
+
+    def tick(self):
+        self.dut.now_i.value = self.now
+        self.now = (self.now + 1) & ((1 << 64) - 1)
+        self.cycle += 1
+
+    async def reset(self):
+        dut = self.dut
+        self.drive_idle()
+        bdp = mode = 0
+        for index, cfg in enumerate(self.cls_cfg):
+            bdp |= cfg["bdp"] << (32 * index)
+            mode |= cfg["mode"] << (2 * index)
+        dut.cls_bdp_i.value = bdp
+        dut.cls_mode_i.value = mode
+        dut.now_i.value = self.now
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.model = Model(self.cls_cfg)
+        self.pending_reads.clear()
+        self.pending_events.clear()
+        self.pending_writes.clear()
+        self.expect.clear()
+        self.last_issue.clear()
+        self.cmd_busy = False
+        # One write per row, all banks at once
+        edges = 0
+        while True:
+            await FallingEdge(dut.clk)
+            edges += 1
+            if int(dut.init_done_o.value):
+                break
+            assert edges <= ROWS + 2, "init did not end"
+        assert edges == ROWS, f"init took {edges} cycles"
+        self.cycle = 0
+
+    # CHECKS AT THE START OF A CYCLE
+    def check_outputs(self):
+        dut = self.dut
+        now_cycle = self.cycle
+        flow = self.pending_reads.pop(now_cycle, None)
+        data_valid = int(dut.tx_rd_data_valid_o.value)
+        assert data_valid == (flow is not None), f"cycle {now_cycle}: read data valid {data_valid}"
+        if flow is not None:
+            check_fb(int(dut.tx_rd_fb_o.value), self.model.get_fb(flow), f"read of flow {flow:#x}")
+            tx_word = int(dut.tx_rd_tx_o.value)
+            assert tx_word == self.model.get_tx(flow), \
+                f"read of flow {flow:#x}: TX {tx_word:#x}, model {self.model.get_tx(flow):#x}"
+
+        # The event sees every write issued up to the cycle before this one
+        pending = self.pending_events.pop(now_cycle, None)
+        if pending is not None:
+            event, stamp, issued = pending
+            new_fb, effects = self.model.apply(event, stamp)
+            if new_fb is not None:
+                self.pending_writes[issued + WRITE_DELAY] = (event["flow"], new_fb)
+            self.expect[issued + EFFECT_DELAY] = effects
+
+        effects = self.expect.pop(now_cycle, {"wake": None, "rsp": None, "drop": None})
+        wake_valid = int(dut.wake_valid_o.value)
+        assert wake_valid == (effects["wake"] is not None), \
+            f"cycle {now_cycle}: wake {wake_valid}, model {effects['wake']}"
+        if wake_valid:
+            wake = WAKE.unpack(int(dut.wake_o.value))
+            assert (wake["flow"], wake["cls"], wake["restart"]) == effects["wake"], \
+                f"wake {wake} model {effects['wake']}"
+            self.counts["wakes"] += 1
+        rsp_valid = int(dut.cmd_rsp_valid_o.value)
+        assert rsp_valid == (effects["rsp"] is not None), f"cycle {now_cycle}: response {rsp_valid}"
+        if rsp_valid:
+            rsp = RSP.unpack(int(dut.cmd_rsp_o.value))
+            error, gen, fb, tx_raw = effects["rsp"]
+            assert rsp["error"] == error and rsp["gen"] == gen, \
+                f"response {rsp['error']},{rsp['gen']} model {error},{gen}"
+            if fb is not None:
+                check_fb(rsp["fb"], fb, "response FB")
+                assert rsp["tx"] == tx_raw, "response TX"
+            self.cmd_busy = False
+            self.counts["rsps"] += 1
+        drop_valid = int(dut.drop_valid_o.value)
+        assert drop_valid == (effects["drop"] is not None), \
+            f"cycle {now_cycle}: drop {drop_valid}, model {effects['drop']}"
+        if drop_valid:
+            got = (int(dut.drop_reason_o.value), int(dut.drop_cls_o.value))
+            assert got == effects["drop"], f"drop {got}, model {effects['drop']}"
+            self.counts["drops"] += 1
+            self.drop_reasons[got[0]] = self.drop_reasons.get(got[0], 0) + 1
+
+        write = self.pending_writes.pop(now_cycle, None)
+        if write is not None:
+            self.model.fb[write[0]] = write[1]
+
+    # STIMULUS
+    def random_tx(self, flow):
+        rng = self.rng
+        fb = self.model.get_fb(flow)
+        gen = fb["gen"] if rng.random() < 0.8 else rng.randrange(256)
+        base = fb["snd_una"]
+        snd_max = (base + rng.choice([0, rng.randrange(1 << 20)])) & MASK32
+        snd_nxt = (base + rng.randrange(((snd_max - base) & MASK32) + 1)) & MASK32
+        return TX.pack({"idle_since": rng.getrandbits(32), "rewind_cnt": rng.randrange(16),
+                        "last_send": rng.getrandbits(32), "path": rng.randrange(16),
+                        "last_len": rng.randrange(1 << 14), "elig_frac": rng.getrandbits(24),
+                        "elig": rng.getrandbits(32), "demand_sent": rng.getrandbits(32),
+                        "snd_max": snd_max, "snd_nxt": snd_nxt, "busy": rng.randrange(2),
+                        "gen": gen})
+
+    def random_rate(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.1:
+            return 256
+        if pick < 0.2:
+            return MASK32
+        return rng.randrange(256, 1 << rng.randrange(9, 33))
+
+    def command(self, kind, flow):
+        rng = self.rng
+        ev = {name: 0 for name in EVT.pos}
+        ev.update(kind=kind, flow=flow, rate=self.random_rate(), dest=rng.randrange(256),
+                  apath=rng.randrange(16), policy=rng.randrange(4), acls=rng.randrange(8),
+                  mode=rng.randrange(4))
+        return ev
+
+    def random_event(self, flow, allow_cmd):
+        rng = self.rng
+        fb = self.model.get_fb(flow)
+        tx = TX.unpack(self.model.get_tx(flow))
+        una = fb["snd_una"]
+        choices = [EV_ACK] * 3 + [EV_NACK] + [EV_GRANT] * 3 + [EV_POST] * 3 + [EV_CNP]
+        if allow_cmd:
+            choices += [EV_SETUP] * 2 + [EV_TEARDOWN, EV_MODIFY, EV_MODIFY, EV_READ]
+        if rng.random() < 0.01:
+            choices = [EV_RTO]
+        kind = rng.choice(choices)
+        if kind in COMMANDS:
+            return self.command(kind, flow)
+        ev = {name: 0 for name in EVT.pos}
+        ev["kind"] = kind
+        ev["flow"] = flow
+        ev["gen"] = fb["gen"] if rng.random() < 0.9 else rng.randrange(256)
+        ev["qdepth"] = rng.getrandbits(16)
+        ev["ts_echo"] = rng.getrandbits(64)
+        span = max(1, (tx["snd_max"] - una) & MASK32)
+        if kind in (EV_ACK, EV_NACK):
+            delta = rng.choice([rng.randrange(span + 1), rng.randrange(span + 4096),
+                                -rng.randrange(4096), 0])
+        elif kind == EV_GRANT:
+            delta = rng.choice([rng.randrange(1 << 20), (1 << 30) + rng.randrange(-2, 3),
+                                -rng.randrange(4096),
+                                ((fb["grant_end"] - una) & MASK32) + rng.randrange(-100, 100)])
+        elif kind == EV_POST:
+            delta = ((fb["post_end"] - una) & MASK32) + rng.choice(
+                [rng.randrange(1 << 16), 0, -rng.randrange(100)])
+        else:
+            delta = rng.getrandbits(32)
+        ev["offset"] = (una + delta) & MASK32
+        return ev
+
+    def issue(self, ev):
+        dut = self.dut
+        dut.issue_valid_i.value = 1
+        dut.issue_evt_i.value = EVT.pack(ev)
+        self.last_issue[ev["flow"]] = self.cycle
+        stamp = self.now & ((1 << STAMP_W) - 1)
+        self.pending_events[self.cycle + READ_LATENCY] = (ev, stamp, self.cycle)
+        if ev["kind"] in COMMANDS:
+            self.cmd_busy = True
+        self.counts["events"] += 1
+
+    async def run(self, cycles, flows, p_read=0.5, p_write=0.4, p_event=0.8, p_cmd=0.1,
+                  read_flows=None):
+        dut = self.dut
+        rng = self.rng
+        read_flows = read_flows or flows
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            self.check_outputs()
+
+            # Transmit read first: it blocks its bank for the event
+            read_flow = None
+            dut.tx_rd_valid_i.value = 0
+            if rng.random() < p_read:
+                read_flow = rng.choice(read_flows)
+                dut.tx_rd_valid_i.value = 1
+                dut.tx_rd_flow_i.value = read_flow
+                self.pending_reads[self.cycle + READ_LATENCY] = read_flow
+                self.counts["reads"] += 1
+            await Timer(1, unit="ns")
+            block = int(dut.bank_block_o.value)
+            free = int(dut.tx_wbuf_free_o.value)
+            if read_flow is not None:
+                assert block >> bank_of(read_flow) & 1, "bank of the transmit read not blocked"
+
+            # Event
+            dut.issue_valid_i.value = 0
+            if rng.random() < p_event:
+                candidates = [f for f in flows
+                              if self.cycle - self.last_issue.get(f, -HAZARD) >= HAZARD]
+                if candidates:
+                    flow = rng.choice(candidates)
+                    if block >> bank_of(flow) & 1:
+                        self.counts["blocked"] += 1
+                    else:
+                        allow_cmd = not self.cmd_busy and rng.random() < p_cmd
+                        self.issue(self.random_event(flow, allow_cmd))
+
+            # Transmit write
+            dut.tx_wr_valid_i.value = 0
+            if rng.random() < p_write:
+                flow = rng.choice(read_flows)
+                if (free >> (3 * bank_of(flow))) & 7:
+                    data = self.random_tx(flow)
+                    dut.tx_wr_valid_i.value = 1
+                    dut.tx_wr_flow_i.value = flow
+                    dut.tx_wr_data_i.value = data
+                    self.model.tx[flow] = data
+                    self.counts["writes"] += 1
+            self.tick()
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.check_outputs()
+            self.drive_idle()
+            self.tick()
+
+    async def drain(self):
+        await self.idle(EFFECT_DELAY + READ_LATENCY + 2)
+        assert not self.expect and not self.pending_reads and not self.pending_events
+
+    async def setup_flows(self, flows):
+        for flow in flows:
+            await FallingEdge(self.dut.clk)
+            self.check_outputs()
+            self.drive_idle()
+            self.issue(self.command(EV_SETUP, flow))
+            self.tick()
+            await self.idle(EFFECT_DELAY)
+
+
+async def start(dut, seed):
+    # The layouts above follow the package, so a changed word fails here first
+    widths = {"tx_rd_fb_o": FB.width, "tx_rd_tx_o": TX.width, "issue_evt_i": EVT.width,
+              "cmd_rsp_o": RSP.width, "wake_o": WAKE.width}
+    for name, width in widths.items():
+        assert len(getattr(dut, name)) == width, f"{name} is {len(getattr(dut, name))} bits, layout {width}"
+    # Reset is held before the first clock edge, so no assertion samples it unset
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut, seed)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def test_init_reads_zero(dut):
+    """After init every word reads zero, and init takes one cycle per row."""
+    bench = await start(dut, 1)
+    flows = bench.rng.sample(range(NUM_FLOWS), 200)
+    await bench.run(300, flows, p_read=1.0, p_write=0.0, p_event=0.0)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_commands(dut):
+    """SETUP, MODIFY, READ and TEARDOWN with their errors, one at a time."""
+    bench = await start(dut, 2)
+    flows = [3, 17, 0x3FF, 0x110]
+    await bench.setup_flows(flows)
+    await bench.setup_flows(flows)  # SETUP of a valid flow is an error
+    await bench.run(400, flows, p_read=0.5, p_write=0.3, p_event=0.3, p_cmd=1.0)
+    await bench.drain()
+    assert bench.counts["rsps"] >= 8 + 10, bench.counts
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Events, transmit reads and writes on a set of flows, every cycle."""
+    bench = await start(dut, 3)
+    flows = bench.rng.sample(range(NUM_FLOWS), 64)
+    await bench.setup_flows(flows[:48])
+    await bench.run(6000, flows, p_read=0.6, p_write=0.5, p_event=0.9, p_cmd=0.05)
+    await bench.drain()
+    dut._log.info("counts %s drops %s", bench.counts, bench.drop_reasons)
+    assert bench.counts["wakes"] > 500 and bench.counts["drops"] > 200, bench.counts
+    for reason in (DROP_INVALID, DROP_GEN, DROP_RANGE, DROP_DUP, DROP_UNSUP):
+        assert bench.drop_reasons.get(reason, 0) > 0, f"drop reason {reason} never seen"
+
+
+@cocotb.test()
+async def test_one_bank(dut):
+    """Every flow in one bank: reads and events contend, write buffers fill."""
+    bench = await start(dut, 4)
+    flows = [f for f in range(NUM_FLOWS) if bank_of(f) == 5][:40]
+    await bench.setup_flows(flows[:20])
+    await bench.run(3000, flows, p_read=0.3, p_write=0.6, p_event=1.0, p_cmd=0.05)
+    await bench.drain()
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts["events"] > 3000 // 6, bench.counts
+    assert bench.counts["blocked"] > 0, bench.counts
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in mid-traffic clears every table, and the first cycle after init works."""
+    bench = await start(dut, 5)
+    flows = bench.rng.sample(range(NUM_FLOWS), 32)
+    await bench.setup_flows(flows[:16])
+    await bench.run(500, flows)
+    await bench.reset()
+    await bench.run(600, flows, p_read=0.8, p_write=0.5, p_event=0.9)
+    await bench.drain()

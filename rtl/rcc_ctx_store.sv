@@ -1,0 +1,718 @@
+// Flow context store: banked FB and TX tables and the feedback pipeline.
+module rcc_ctx_store
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg       = RccCfgFull,
+    parameter type      evt_t     = rcc_fb_evt_t,
+    parameter type      fb_ctx_t  = rcc_fb_ctx_t,
+    parameter type      tx_ctx_t  = rcc_tx_ctx_t,
+    parameter type      wake_t    = rcc_wake_t,
+    parameter type      cmd_rsp_t = rcc_cmd_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration and time
+    input  rcc_glb_cfg_t                     glb_cfg_i,
+    input  rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
+    input  logic         [        TimeW-1:0] now_i,
+    output logic                             init_done_o,
+
+    // Feedback events from ingress
+    input  logic                issue_valid_i,
+    input  evt_t                issue_evt_i,
+    output logic [CtxBanks-1:0] bank_block_o,
+
+    // Transmit read
+    input  logic                  tx_rd_valid_i,
+    input  logic    [FlowIdW-1:0] tx_rd_flow_i,
+    output logic                  tx_rd_data_valid_o,
+    output fb_ctx_t               tx_rd_fb_o,
+    output tx_ctx_t               tx_rd_tx_o,
+
+    // Transmit write
+    input  logic                        tx_wr_valid_i,
+    input  logic    [ FlowIdW-1:0]      tx_wr_flow_i,
+    input  tx_ctx_t                     tx_wr_data_i,
+    output logic    [CtxBanks-1:0][2:0] tx_wbuf_free_o,
+
+    // Side effects
+    output logic                   wake_valid_o,
+    output wake_t                  wake_o,
+    output logic                   cmd_rsp_valid_o,
+    output cmd_rsp_t               cmd_rsp_o,
+    output logic                   drop_valid_o,
+    output rcc_drop_e              drop_reason_o,
+    output logic      [ClassW-1:0] drop_cls_o
+);
+
+  // SIZES
+  localparam int unsigned Rows = Cfg.num_flows / CtxBanks;
+  localparam int unsigned RowW = $clog2(Rows);
+  localparam int unsigned WbufDepth = Cfg.wbuf_depth;
+  localparam int unsigned CountW = $clog2(WbufDepth + 1);
+  localparam int unsigned FreeW = 3;
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+
+  // PIPELINE STAGES
+  // Stage 0 is the issue cycle, which sends the RAM read. Read data, merged
+  // with the write buffers, is on hand in StageData and is registered into
+  // the first modify stage. The reciprocal takes the new rate from the
+  // second modify stage's output, and the FB write enters the write buffer
+  // in StageWrite.
+  // Transmit read data comes straight from the RAM data flops, so the RAM's
+  // request-to-data time is the transmit read latency.
+  localparam int unsigned RamReadCycles = TxReadLatency;
+  localparam int unsigned StageData = RamReadCycles;
+  localparam int unsigned StageM1 = StageData + 1;
+  localparam int unsigned StageM2 = StageM1 + 1;
+  localparam int unsigned StageRecip = StageM2 + 1;
+  localparam int unsigned StageWrite = StageRecip + RecipLatency;
+
+  localparam int unsigned NumPorts = 2;
+  localparam int unsigned PortTx = 0;
+  localparam int unsigned PortFb = 1;
+
+  if (Rows < 2 || Rows * CtxBanks != Cfg.num_flows) begin : g_rows_check
+    $error(
+        "rcc_ctx_store: num_flows must be a multiple of %0d and at least %0d",
+        CtxBanks,
+        2 * CtxBanks
+    );
+  end
+  // A read takes writes issued up to its data cycle minus one, so an event
+  // FbHazardCycles after another of its flow must not issue before the
+  // first one's write.
+  if (FbHazardCycles + RamReadCycles < StageWrite + 1) begin : g_hazard_check
+    $error(
+        "rcc_ctx_store: FbHazardCycles %0d is short of the write at stage %0d",
+        FbHazardCycles,
+        StageWrite
+    );
+  end
+  if (WbufDepth < 2 || WbufDepth >= (1 << FreeW)) begin : g_wbuf_check
+    $error("rcc_ctx_store: wbuf_depth %0d does not fit the free-entry port", WbufDepth);
+  end
+
+  typedef logic [RowW-1:0] row_t;
+
+  // Event fields the pipeline keeps
+  typedef struct packed {
+    rcc_cmd_args_t            args;
+    logic [OffsetW-1:0]       offset;
+    logic [FlowIdW-1:0] flow;
+    logic [GenW-1:0]          gen;
+    rcc_ev_kind_e             kind;
+    logic [StampW-1:0]        stamp;   // now at issue
+  } ev_rec_t;
+
+  // Result of the event, carried to the write stage
+  typedef struct packed {
+    fb_ctx_t                  fb;
+    logic [FlowIdW-1:0] flow;
+    logic                     write;
+    logic                     recip;
+    logic                     wake;
+    logic                     restart;
+    logic [ClassW-1:0]        cls;
+    logic                     rsp;
+    logic                     rsp_error;
+    logic [GenW-1:0]          rsp_gen;
+    logic                     drop;
+    rcc_drop_e                drop_reason;
+  } result_t;
+
+  function automatic row_t row_of(logic [FlowIdW-1:0] flow);
+    return row_t'(flow >> CtxBankW);
+  endfunction
+
+  // INIT
+  logic init_active_q;
+  row_t init_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_row_q    <= '0;
+    end else if (init_active_q) begin
+      init_row_q <= init_row_q + row_t'(1);
+      if (init_row_q == row_t'(Rows - 1)) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_active_q;
+
+  // REQUESTS
+  // Requests before init ends are ignored.
+  logic                             tx_rd_fire;
+  logic                             issue_fire;
+  logic                             tx_wr_fire;
+  logic [CtxBankW-1:0]              tx_rd_bank;
+  logic [CtxBankW-1:0]              issue_bank;
+  logic [CtxBankW-1:0]              tx_wr_bank;
+  logic [NumPorts-1:0]              rd_fire;
+  logic [NumPorts-1:0][FlowIdW-1:0] rd_flow;
+
+  assign tx_rd_fire = tx_rd_valid_i && init_done_o;
+  assign issue_fire = issue_valid_i && init_done_o;
+  assign tx_wr_fire = tx_wr_valid_i && init_done_o;
+  assign tx_rd_bank = bank_of(tx_rd_flow_i);
+  assign issue_bank = bank_of(issue_evt_i.flow);
+  assign tx_wr_bank = bank_of(tx_wr_flow_i);
+
+  assign rd_fire[PortTx] = tx_rd_fire;
+  assign rd_flow[PortTx] = tx_rd_flow_i;
+  assign rd_fire[PortFb] = issue_fire;
+  assign rd_flow[PortFb] = issue_evt_i.flow;
+
+  // WRITE STAGE
+  logic    [StageWrite:StageRecip] result_valid_q;
+  result_t [StageWrite:StageRecip] result_q;
+  logic                            recip_valid;
+  logic    [        IntervalW-1:0] recip_interval;
+  result_t                         write_result;
+  fb_ctx_t                         write_fb;
+  logic                            write_valid;
+  logic                            write_fire;
+  logic    [         CtxBankW-1:0] write_bank;
+
+  always_comb begin
+    write_result = result_q[StageWrite];
+    write_fb     = write_result.fb;
+    if (write_result.recip) begin
+      write_fb.interval = recip_interval;
+    end
+  end
+
+  assign write_valid = result_valid_q[StageWrite];
+  assign write_fire  = write_valid && write_result.write;
+  assign write_bank  = bank_of(write_result.flow);
+
+  // BANKS
+  logic    [CtxBanks-1:0]             bank_tx_rd;
+  logic    [CtxBanks-1:0]             bank_fb_rd;
+  logic    [CtxBanks-1:0]             bank_read;
+  logic    [CtxBanks-1:0]             fb_drain;
+  logic    [CtxBanks-1:0]             tx_drain;
+  logic    [CtxBanks-1:0]             fb_full;
+  logic    [CtxBanks-1:0][CountW-1:0] fb_resv_q;  // in flight plus buffered
+  logic    [CtxBanks-1:0]             fb_search_hit;
+  fb_ctx_t [CtxBanks-1:0]             fb_search_data;
+  logic    [CtxBanks-1:0]             tx_search_hit;
+  tx_ctx_t [CtxBanks-1:0]             tx_search_data;
+  fb_ctx_t [CtxBanks-1:0]             fb_rdata;
+  tx_ctx_t [CtxBanks-1:0]             tx_rdata;
+
+  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_bank
+    row_t                 read_row;
+    row_t                 search_row_q;
+    logic                 fb_empty;
+    row_t                 fb_head_row;
+    fb_ctx_t              fb_head_data;
+    logic    [CountW-1:0] fb_count;
+    logic                 tx_empty;
+    row_t                 tx_head_row;
+    tx_ctx_t              tx_head_data;
+    logic    [CountW-1:0] tx_count;
+    logic                 fb_ram_req;
+    logic                 fb_ram_we;
+    row_t                 fb_ram_addr;
+    fb_ctx_t              fb_ram_wdata;
+    logic                 tx_ram_req;
+    logic                 tx_ram_we;
+    row_t                 tx_ram_addr;
+    tx_ctx_t              tx_ram_wdata;
+    logic                 fb_issue;
+    logic                 fb_release;
+
+    assign bank_tx_rd[bank] = tx_rd_fire && (tx_rd_bank == CtxBankW'(bank));
+    assign bank_fb_rd[bank] = issue_fire && (issue_bank == CtxBankW'(bank));
+    assign bank_read[bank]  = bank_tx_rd[bank] || bank_fb_rd[bank];
+    assign read_row         = bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : row_of(issue_evt_i.flow);
+
+    // Write buffers drain in cycles without a read
+    assign fb_drain[bank]   = init_done_o && !bank_read[bank] && !fb_empty;
+    assign tx_drain[bank]   = init_done_o && !bank_read[bank] && !tx_empty;
+
+    rcc_ctx_wbuf #(
+        .Depth (WbufDepth),
+        .RowW  (RowW),
+        .data_t(fb_ctx_t)
+    ) u_fb_wbuf (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_i       (write_fire && (write_bank == CtxBankW'(bank))),
+        .push_row_i   (row_of(write_result.flow)),
+        .push_data_i  (write_fb),
+        .pop_i        (fb_drain[bank]),
+        .empty_o      (fb_empty),
+        .head_row_o   (fb_head_row),
+        .head_data_o  (fb_head_data),
+        .count_o      (fb_count),
+        .search_row_i (search_row_q),
+        .search_hit_o (fb_search_hit[bank]),
+        .search_data_o(fb_search_data[bank])
+    );
+
+    rcc_ctx_wbuf #(
+        .Depth (WbufDepth),
+        .RowW  (RowW),
+        .data_t(tx_ctx_t)
+    ) u_tx_wbuf (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_i       (tx_wr_fire && (tx_wr_bank == CtxBankW'(bank))),
+        .push_row_i   (row_of(tx_wr_flow_i)),
+        .push_data_i  (tx_wr_data_i),
+        .pop_i        (tx_drain[bank]),
+        .empty_o      (tx_empty),
+        .head_row_o   (tx_head_row),
+        .head_data_o  (tx_head_data),
+        .count_o      (tx_count),
+        .search_row_i (search_row_q),
+        .search_hit_o (tx_search_hit[bank]),
+        .search_data_o(tx_search_data[bank])
+    );
+
+    // The buffers are searched the cycle after the read, when every write
+    // issued up to the read cycle is in them.
+    always_ff @(posedge clk) begin
+      if (bank_read[bank]) begin
+        search_row_q <= read_row;
+      end
+    end
+
+    assign tx_wbuf_free_o[bank] = FreeW'(WbufDepth) - FreeW'(tx_count);
+
+    // Room for the FB writes of every event in flight to this bank
+    assign fb_issue = bank_fb_rd[bank];
+    assign fb_release = write_valid && !write_result.write && (write_bank == CtxBankW'(bank));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fb_resv_q[bank] <= '0;
+      end else begin
+        fb_resv_q[bank] <= fb_resv_q[bank] + CountW'(fb_issue) - CountW'(fb_release) -
+            CountW'(fb_drain[bank]);
+      end
+    end
+
+    assign fb_full[bank] = fb_resv_q[bank] >= CountW'(WbufDepth);
+    assign bank_block_o[bank] = !init_done_o || fb_full[bank] ||
+        (tx_rd_valid_i && (tx_rd_bank == CtxBankW'(bank)));
+
+    // RAM access: init, then a read, else a drain
+    assign fb_ram_req = init_active_q || bank_read[bank] || fb_drain[bank];
+    assign fb_ram_we = init_active_q || !bank_read[bank];
+    assign fb_ram_addr = init_active_q ? init_row_q : (bank_read[bank] ? read_row : fb_head_row);
+    assign fb_ram_wdata = init_active_q ? '0 : fb_head_data;
+    assign tx_ram_req = init_active_q || bank_read[bank] || tx_drain[bank];
+    assign tx_ram_we = init_active_q || !bank_read[bank];
+    assign tx_ram_addr = init_active_q ? init_row_q : (bank_read[bank] ? read_row : tx_head_row);
+    assign tx_ram_wdata = init_active_q ? '0 : tx_head_data;
+
+    rcc_ram_sp #(
+        .Depth(Rows),
+        .Width($bits(fb_ctx_t))
+    ) u_fb_ram (
+        .clk    (clk),
+        .req_i  (fb_ram_req),
+        .we_i   (fb_ram_we),
+        .addr_i (fb_ram_addr),
+        .wdata_i(fb_ram_wdata),
+        .rdata_o(fb_rdata[bank])
+    );
+
+    rcc_ram_sp #(
+        .Depth(Rows),
+        .Width($bits(tx_ctx_t))
+    ) u_tx_ram (
+        .clk    (clk),
+        .req_i  (tx_ram_req),
+        .we_i   (tx_ram_we),
+        .addr_i (tx_ram_addr),
+        .wdata_i(tx_ram_wdata),
+        .rdata_o(tx_rdata[bank])
+    );
+  end
+
+  // READ PORTS
+  // Port 0 serves the transmit pipeline and port 1 the feedback pipeline.
+  // Stage 1 takes the write-buffer search, and every stage up to the data
+  // takes the writes issued in its cycle, so a read reflects every write
+  // issued up to the cycle before its data.
+  logic    [NumPorts-1:0] port_valid;
+  fb_ctx_t [NumPorts-1:0] port_fb;
+  tx_ctx_t [NumPorts-1:0] port_tx;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    logic    [  StageData:1]               valid_q;
+    logic    [  StageData:1][ FlowIdW-1:0] flow_q;
+    logic    [  StageData:1][CtxBankW-1:0] bank_q;
+    logic    [  StageData:2]               fb_hit_q;
+    fb_ctx_t [  StageData:2]               fb_q;
+    logic    [  StageData:2]               tx_hit_q;
+    tx_ctx_t [  StageData:2]               tx_q;
+    logic    [StageData-1:1]               fb_hit;
+    fb_ctx_t [StageData-1:1]               fb_word;
+    logic    [StageData-1:1]               tx_hit;
+    tx_ctx_t [StageData-1:1]               tx_word;
+
+    always_comb begin
+      fb_hit[1]  = fb_search_hit[bank_q[1]];
+      fb_word[1] = fb_search_data[bank_q[1]];
+      tx_hit[1]  = tx_search_hit[bank_q[1]];
+      tx_word[1] = tx_search_data[bank_q[1]];
+      for (int unsigned stage = 2; stage < StageData; stage++) begin
+        fb_hit[stage]  = fb_hit_q[stage];
+        fb_word[stage] = fb_q[stage];
+        tx_hit[stage]  = tx_hit_q[stage];
+        tx_word[stage] = tx_q[stage];
+      end
+      for (int unsigned stage = 1; stage < StageData; stage++) begin
+        if (write_fire && (write_result.flow == flow_q[stage])) begin
+          fb_hit[stage]  = 1'b1;
+          fb_word[stage] = write_fb;
+        end
+        if (tx_wr_fire && (tx_wr_flow_i == flow_q[stage])) begin
+          tx_hit[stage]  = 1'b1;
+          tx_word[stage] = tx_wr_data_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= {valid_q[StageData-1:1], rd_fire[port]};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_fire[port]) begin
+        flow_q[1] <= rd_flow[port];
+        bank_q[1] <= bank_of(rd_flow[port]);
+      end
+      for (int unsigned stage = 2; stage <= StageData; stage++) begin
+        if (valid_q[stage-1]) begin
+          flow_q[stage]   <= flow_q[stage-1];
+          bank_q[stage]   <= bank_q[stage-1];
+          fb_hit_q[stage] <= fb_hit[stage-1];
+          fb_q[stage]     <= fb_word[stage-1];
+          tx_hit_q[stage] <= tx_hit[stage-1];
+          tx_q[stage]     <= tx_word[stage-1];
+        end
+      end
+    end
+
+    assign port_valid[port] = valid_q[StageData];
+    assign port_fb[port] = fb_hit_q[StageData] ? fb_q[StageData] : fb_rdata[bank_q[StageData]];
+    assign port_tx[port] = tx_hit_q[StageData] ? tx_q[StageData] : tx_rdata[bank_q[StageData]];
+  end
+
+  assign tx_rd_data_valid_o = port_valid[PortTx];
+  assign tx_rd_fb_o         = port_fb[PortTx];
+  assign tx_rd_tx_o         = port_tx[PortTx];
+
+  // FEEDBACK PIPELINE: ISSUE AND READ
+  logic    [StageM2:1] ev_valid_q;
+  ev_rec_t [StageM2:1] ev_q;
+  ev_rec_t             issue_rec;
+
+  always_comb begin
+    issue_rec.args   = issue_evt_i.args;
+    issue_rec.offset = issue_evt_i.offset;
+    issue_rec.flow   = issue_evt_i.flow;
+    issue_rec.gen    = issue_evt_i.gen;
+    issue_rec.kind   = issue_evt_i.kind;
+    issue_rec.stamp  = now_i[StampW-1:0] & StampMask;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid_q <= '0;
+    end else begin
+      ev_valid_q <= {ev_valid_q[StageM2-1:1], issue_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_fire) begin
+      ev_q[1] <= issue_rec;
+    end
+    for (int unsigned stage = 2; stage <= StageM2; stage++) begin
+      if (ev_valid_q[stage-1]) begin
+        ev_q[stage] <= ev_q[stage-1];
+      end
+    end
+  end
+
+  // Words as read, at the first modify stage
+  fb_ctx_t m1_fb_q;
+  tx_ctx_t m1_tx_q;
+
+  always_ff @(posedge clk) begin
+    if (port_valid[PortFb]) begin
+      m1_fb_q <= port_fb[PortFb];
+      m1_tx_q <= port_tx[PortFb];
+    end
+  end
+
+  // MODIFY STAGES
+  result_t result;
+
+  rcc_fb_modify #(
+      .fb_ctx_t(fb_ctx_t),
+      .tx_ctx_t(tx_ctx_t)
+  ) u_modify (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cls_cfg_i    (cls_cfg_i),
+      .valid_i      (ev_valid_q[StageM1]),
+      .kind_i       (ev_q[StageM1].kind),
+      .gen_i        (ev_q[StageM1].gen),
+      .offset_i     (ev_q[StageM1].offset),
+      .args_i       (ev_q[StageM1].args),
+      .stamp_i      (ev_q[StageM1].stamp),
+      .fb_i         (m1_fb_q),
+      .tx_i         (m1_tx_q),
+      .fb_o         (result.fb),
+      .write_o      (result.write),
+      .recip_o      (result.recip),
+      .wake_o       (result.wake),
+      .restart_o    (result.restart),
+      .cls_o        (result.cls),
+      .rsp_o        (result.rsp),
+      .rsp_error_o  (result.rsp_error),
+      .rsp_gen_o    (result.rsp_gen),
+      .drop_o       (result.drop),
+      .drop_reason_o(result.drop_reason)
+  );
+
+  assign result.flow = ev_q[StageM2].flow;
+
+  // A command response carries the TX word. Commands are one at a time, so
+  // one register holds it until the response.
+  tx_ctx_t cmd_tx_q;
+
+  always_ff @(posedge clk) begin
+    if (ev_valid_q[StageM1] &&
+        (ev_q[StageM1].kind inside {EvSetup, EvTeardown, EvModify, EvRead})) begin
+      cmd_tx_q <= m1_tx_q;
+    end
+  end
+
+  // RECIPROCAL STAGES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= '0;
+    end else begin
+      result_valid_q <= {result_valid_q[StageWrite-1:StageRecip], ev_valid_q[StageM2]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ev_valid_q[StageM2]) begin
+      result_q[StageRecip] <= result;
+    end
+    for (int unsigned stage = StageRecip + 1; stage <= StageWrite; stage++) begin
+      if (result_valid_q[stage-1]) begin
+        result_q[stage] <= result_q[stage-1];
+      end
+    end
+  end
+
+  rcc_rate_unit u_rate_unit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .recip_valid_i   (result_valid_q[StageRecip] && result_q[StageRecip].recip),
+      .recip_rate_i    (result_q[StageRecip].fb.rate),
+      .recip_valid_o   (recip_valid),
+      .recip_interval_o(recip_interval)
+  );
+
+  // SIDE EFFECTS
+  // Sent the cycle after the FB write enters its write buffer, where every
+  // transmit read already finds it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid_o    <= 1'b0;
+      cmd_rsp_valid_o <= 1'b0;
+      drop_valid_o    <= 1'b0;
+    end else begin
+      wake_valid_o    <= write_valid && write_result.wake;
+      cmd_rsp_valid_o <= write_valid && write_result.rsp;
+      drop_valid_o    <= write_valid && write_result.drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wake_o.flow     <= write_result.flow;
+    wake_o.cls      <= write_result.cls;
+    wake_o.restart  <= write_result.restart;
+    cmd_rsp_o.tx    <= cmd_tx_q;
+    cmd_rsp_o.fb    <= write_fb;
+    cmd_rsp_o.gen   <= write_result.rsp_gen;
+    cmd_rsp_o.error <= write_result.rsp_error;
+    drop_reason_o   <= write_result.drop_reason;
+    drop_cls_o      <= write_result.cls;
+  end
+
+  // Global registers, and event fields for CC and the path selector, are
+  // read by later stages that are not built.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{glb_cfg_i, now_i[TimeW-1:StampW], issue_evt_i.qdepth,
+                           issue_evt_i.ts_echo, issue_evt_i.path, issue_evt_i.ecn,
+                           issue_evt_i.cnp, recip_valid};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_issue_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_i |-> init_done_o)
+  else $error("rcc_ctx_store: event issued before init ended");
+
+  a_tx_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_rd_valid_i || tx_wr_valid_i) |-> init_done_o)
+  else $error("rcc_ctx_store: transmit access before init ended");
+
+  a_issue_not_tx_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid_i && tx_rd_valid_i |-> issue_bank != tx_rd_bank)
+  else $error("rcc_ctx_store: event issued to the bank the transmit side reads");
+
+  a_issue_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_i |-> !bank_block_o[issue_bank])
+  else $error("rcc_ctx_store: event issued to a blocked bank");
+
+  a_tx_wr_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_wr_valid_i |-> tx_wbuf_free_o[tx_wr_bank] != '0)
+  else $error("rcc_ctx_store: transmit write without write-buffer room");
+
+  a_flow_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!issue_valid_i || 32'(issue_evt_i.flow) < Cfg.num_flows) &&
+      (!tx_rd_valid_i || 32'(tx_rd_flow_i) < Cfg.num_flows) &&
+      (!tx_wr_valid_i || 32'(tx_wr_flow_i) < Cfg.num_flows))
+  else $error("rcc_ctx_store: flow beyond num_flows");
+
+  a_known_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid_i |-> issue_evt_i.kind inside {EvAck, EvNack, EvGrant, EvCnp, EvPost, EvSetup,
+                                                 EvTeardown, EvModify, EvRead, EvRtoCheck})
+  else $error("rcc_ctx_store: unknown event kind");
+
+  a_recip_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recip_valid == (write_valid && write_result.recip))
+  else $error("rcc_ctx_store: reciprocal out of step with the write stage");
+
+  // Events of one flow FbHazardCycles apart, and one command at a time
+  logic flow_in_flight;
+  logic cmd_in_flight;
+
+  always_comb begin
+    flow_in_flight = 1'b0;
+    cmd_in_flight  = 1'b0;
+    for (int unsigned stage = 1; stage <= StageM2; stage++) begin
+      if (stage < FbHazardCycles && ev_valid_q[stage] && ev_q[stage].flow == issue_evt_i.flow) begin
+        flow_in_flight = 1'b1;
+      end
+      if (ev_valid_q[stage] && ev_q[stage].kind inside {EvSetup, EvTeardown, EvModify, EvRead})
+      begin
+        cmd_in_flight = 1'b1;
+      end
+    end
+    for (int unsigned stage = StageRecip; stage <= StageWrite; stage++) begin
+      if (stage < FbHazardCycles && result_valid_q[stage] &&
+          result_q[stage].flow == issue_evt_i.flow) begin
+        flow_in_flight = 1'b1;
+      end
+      if (result_valid_q[stage] && result_q[stage].rsp) begin
+        cmd_in_flight = 1'b1;
+      end
+    end
+  end
+
+  a_one_event_per_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_i |-> !flow_in_flight)
+  else $error("rcc_ctx_store: second event of flow %0h inside the hazard window", issue_evt_i.flow);
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid_i && (issue_evt_i.kind inside {EvSetup, EvTeardown, EvModify, EvRead})
+      |-> !cmd_in_flight)
+  else $error("rcc_ctx_store: second command in the pipeline");
+
+  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_bank_check
+    a_resv_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) fb_resv_q[bank] <= CountW'(WbufDepth))
+    else $error("rcc_ctx_store: FB write-buffer reservations beyond its depth");
+
+    a_resv_covers_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n) g_bank[bank].fb_count <= fb_resv_q[bank])
+    else $error("rcc_ctx_store: FB write buffer holds more than its reservations");
+  end
+
+  // Every read returns the newest word written up to the cycle before its
+  // data. The shadow tables hold every write as it is issued.
+  localparam int unsigned FlowIndexW = $clog2(Cfg.num_flows);
+
+  fb_ctx_t shadow_fb        [Cfg.num_flows];
+  tx_ctx_t shadow_tx        [Cfg.num_flows];
+  logic    shadow_fb_written[Cfg.num_flows];
+  logic    shadow_tx_written[Cfg.num_flows];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned flow = 0; flow < Cfg.num_flows; flow ++) begin
+        shadow_fb_written[flow] <= 1'b0;
+        shadow_tx_written[flow] <= 1'b0;
+      end
+    end else begin
+      if (write_fire) begin
+        shadow_fb_written[write_result.flow[FlowIndexW-1:0]] <= 1'b1;
+      end
+      if (tx_wr_fire) begin
+        shadow_tx_written[tx_wr_flow_i[FlowIndexW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_fire) begin
+      shadow_fb[write_result.flow[FlowIndexW-1:0]] <= write_fb;
+    end
+    if (tx_wr_fire) begin
+      shadow_tx[tx_wr_flow_i[FlowIndexW-1:0]] <= tx_wr_data_i;
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
+    logic    [FlowIndexW-1:0] flow;
+    fb_ctx_t                  want_fb;
+    tx_ctx_t                  want_tx;
+
+    assign flow    = g_port[port].flow_q[StageData][FlowIndexW-1:0];
+    assign want_fb = shadow_fb_written[flow] ? shadow_fb[flow] : '0;
+    assign want_tx = shadow_tx_written[flow] ? shadow_tx[flow] : '0;
+
+    a_read_fb_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[port] |-> port_fb[port] == want_fb)
+    else $error("rcc_ctx_store: port %0d read of flow %0h returned a stale FB word", port, flow);
+
+    a_read_tx_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[port] |-> port_tx[port] == want_tx)
+    else $error("rcc_ctx_store: port %0d read of flow %0h returned a stale TX word", port, flow);
+  end
+`endif
+
+endmodule
