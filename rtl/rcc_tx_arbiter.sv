@@ -1,0 +1,333 @@
+// Transmit arbiter: deficit round-robin over classes, transmit pipeline and decision output.
+module rcc_tx_arbiter
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter type fb_ctx_t = rcc_fb_ctx_t,
+    parameter type tx_ctx_t = rcc_tx_ctx_t,
+    parameter type done_t = rcc_tx_done_t,
+    parameter type beat_t = rcc_tx_beat_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input rcc_glb_cfg_t                     glb_cfg_i,
+    input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
+    input logic         [        TimeW-1:0] now_i,
+
+    // Pacer
+    input  logic  [NumClassesMax-1:0] cls_ready_i,
+    output logic  [     CtxBanks-1:0] bank_ok_o,
+    output logic                      pop_valid_o,
+    output logic  [       ClassW-1:0] pop_cls_o,
+    input  logic  [      FlowIdW-1:0] pop_flow_i,
+    output logic                      done_valid_o,
+    output done_t                     done_o,
+
+    // Context store
+    input  logic    [CtxBanks-1:0]      fb_bank_hold_i,
+    output logic                        tx_rd_valid_o,
+    output logic    [ FlowIdW-1:0]      tx_rd_flow_o,
+    input  logic                        tx_rd_data_valid_i,
+    input  fb_ctx_t                     tx_rd_fb_i,
+    input  tx_ctx_t                     tx_rd_tx_i,
+    output logic                        tx_wr_valid_o,
+    output logic    [ FlowIdW-1:0]      tx_wr_flow_o,
+    output tx_ctx_t                     tx_wr_data_o,
+    input  logic    [CtxBanks-1:0][2:0] tx_wbuf_free_i,
+
+    // Decisions, two slots per beat
+    output logic [$bits(beat_t)-1:0] m_axis_tx_tdata,
+    output logic                     m_axis_tx_tvalid,
+    input  logic                     m_axis_tx_tready,
+
+    output rcc_dec_stat_t dec_stat_o
+);
+
+  localparam int unsigned QueueDepth = Cfg.dec_queue_depth;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned DeficitW = 20;  // signed, quantum plus refunds in flight
+
+  // PIPELINE
+  logic                            active_q;
+  logic          [       LenW-1:0] debit_q;  // MTU debited per pop
+  logic                            room;
+  logic          [QueueCountW-1:0] queue_count;
+  logic                            refund_valid;
+  logic          [     ClassW-1:0] refund_cls;
+  logic          [       LenW-1:0] refund_len;
+  logic                            push_valid;
+  rcc_decision_t                   push_dec;
+
+  rcc_tx_pipe #(
+      .Cfg     (Cfg),
+      .fb_ctx_t(fb_ctx_t),
+      .tx_ctx_t(tx_ctx_t),
+      .done_t  (done_t),
+      .dec_t   (rcc_decision_t)
+  ) u_pipe (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cls_cfg_i         (cls_cfg_i),
+      .now_i             (now_i),
+      .pop_valid_i       (pop_valid_o),
+      .pop_cls_i         (pop_cls_o),
+      .pop_flow_i        (pop_flow_i),
+      .pop_debit_i       (debit_q),
+      .fb_bank_hold_i    (fb_bank_hold_i),
+      .tx_wbuf_free_i    (tx_wbuf_free_i),
+      .bank_ok_o         (bank_ok_o),
+      .queue_count_i     (queue_count),
+      .room_o            (room),
+      .tx_rd_valid_o     (tx_rd_valid_o),
+      .tx_rd_flow_o      (tx_rd_flow_o),
+      .tx_rd_data_valid_i(tx_rd_data_valid_i),
+      .tx_rd_fb_i        (tx_rd_fb_i),
+      .tx_rd_tx_i        (tx_rd_tx_i),
+      .tx_wr_valid_o     (tx_wr_valid_o),
+      .tx_wr_flow_o      (tx_wr_flow_o),
+      .tx_wr_data_o      (tx_wr_data_o),
+      .refund_valid_o    (refund_valid),
+      .refund_cls_o      (refund_cls),
+      .refund_o          (refund_len),
+      .push_valid_o      (push_valid),
+      .push_dec_o        (push_dec),
+      .done_valid_o      (done_valid_o),
+      .done_o            (done_o),
+      .dec_stat_o        (dec_stat_o)
+  );
+
+  // Pops start the cycle after reset ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // CLASS ROUND ROBIN
+  // The class holding the turn is served while its deficit is positive. A
+  // pop is debited one MTU at once and refunded the unused part when the
+  // pass ends, so a turn overshoots by at most one MTU plus the refunds still
+  // in flight, and a class with quantum >= MTU is served in every round.
+  // When the turn moves, it goes in the same cycle to the next ready class
+  // whose deficit plus quantum is positive. Ready classes passed over on the
+  // way get their quantum too.
+  logic [NumClassesMax-1:0][DeficitW-1:0] deficit_q;
+  logic [NumClassesMax-1:0][DeficitW-1:0] quantum_q;
+  logic [NumClassesMax-1:0]               topped_q;
+  logic [NumClassesMax-1:0]               drained_q;
+  logic [NumClassesMax-1:0]               debited_q;
+  logic [         LenW-1:0]               debit_amount_q;
+  logic [NumClassesMax-1:0]               positive_q;
+  logic [NumClassesMax-1:0]               refill_q;
+  logic [       ClassW-1:0]               turn_q;
+  logic [NumClassesMax-1:0][DeficitW-1:0] deficit;
+  logic [NumClassesMax-1:0]               candidate;
+  logic [NumClassesMax-1:0]               passed;
+  logic [NumClassesMax-1:0]               first;
+  logic [NumClassesMax-1:0]               topped;
+  logic [NumClassesMax-1:0]               drained;
+  logic [NumClassesMax-1:0]               debited;
+  logic [NumClassesMax-1:0]               positive_next;
+  logic [NumClassesMax-1:0]               refill_next;
+  logic                                   stay;
+  logic                                   found;
+  logic [       ClassW-1:0]               next_cls;
+  logic                                   advance;
+
+  function automatic logic above_zero(logic [DeficitW-1:0] value);
+    return !value[DeficitW-1] && (value != '0);
+  endfunction
+
+  // Deficits
+  // The turn decisions of a cycle are held in flops and applied to the
+  // deficit in the next one, together with the refund landing then. The
+  // pick only reads two flags per class, which are chosen by the decisions
+  // from tests on every outcome, so the ready bits, which arrive late, never
+  // reach an adder. A refund is seen by the pick a cycle after it lands, and
+  // one landing while its class runs dry is dropped with the rest.
+  always_comb begin
+    for (int k = 0; k < NumClassesMax; k++) begin
+      logic [DeficitW-1:0] refund;
+      logic [DeficitW-1:0] debit;
+      refund = (refund_valid && refund_cls == ClassW'(k)) ? DeficitW'(refund_len) : '0;
+      deficit[k] = (drained_q[k] ? '0 : deficit_q[k]) + (topped_q[k] ? quantum_q[k] : '0)
+          - (debited_q[k] ? DeficitW'(debit_amount_q) : '0) + refund;
+
+      debit = DeficitW'(debit_q);
+      unique case ({
+        topped[k], drained[k], debited[k]
+      })
+        3'b100: begin
+          positive_next[k] = above_zero(deficit[k] + quantum_q[k]);
+          refill_next[k]   = above_zero(deficit[k] + quantum_q[k] + quantum_q[k]);
+        end
+        3'b101: begin
+          positive_next[k] = above_zero(deficit[k] + quantum_q[k] - debit);
+          refill_next[k]   = above_zero(deficit[k] + quantum_q[k] + quantum_q[k] - debit);
+        end
+        3'b010: begin
+          positive_next[k] = 1'b0;
+          refill_next[k]   = above_zero(quantum_q[k]);
+        end
+        3'b001: begin
+          positive_next[k] = above_zero(deficit[k] - debit);
+          refill_next[k]   = above_zero(deficit[k] + quantum_q[k] - debit);
+        end
+        default: begin
+          positive_next[k] = above_zero(deficit[k]);
+          refill_next[k]   = above_zero(deficit[k] + quantum_q[k]);
+        end
+      endcase
+    end
+  end
+
+  // Classes strictly after the turn and before class k, in round-robin order
+  logic [NumClassesMax-1:0][NumClassesMax-1:0] ahead_of;
+
+  always_comb begin
+    for (int k = 0; k < NumClassesMax; k++) begin
+      for (int j = 0; j < NumClassesMax; j++) begin
+        logic [ClassW-1:0] rank_k;
+        logic [ClassW-1:0] rank_j;
+        rank_k = ClassW'(k) - turn_q - ClassW'(1);
+        rank_j = ClassW'(j) - turn_q - ClassW'(1);
+        ahead_of[k][j] = rank_j < rank_k;
+      end
+    end
+  end
+
+  // Turn and pop
+  always_comb begin
+    candidate = cls_ready_i & refill_q;
+    stay      = cls_ready_i[turn_q] && positive_q[turn_q];
+
+    next_cls  = '0;
+    for (int k = 0; k < NumClassesMax; k++) begin
+      first[k]  = candidate[k] && !(|(candidate & ahead_of[k]));
+      passed[k] = cls_ready_i[k] && !candidate[k] && !(|(candidate & ahead_of[k]));
+      next_cls  = next_cls | (first[k] ? ClassW'(k) : '0);
+    end
+    found       = |candidate;
+
+    advance     = active_q && room && !stay;
+    pop_valid_o = active_q && room && (stay || found);
+    pop_cls_o   = stay ? turn_q : next_cls;
+
+    topped      = '0;
+    drained     = '0;
+    debited     = '0;
+    if (advance) begin
+      topped = passed | first;
+      // The class ran dry during its turn: what it had left is dropped
+      drained[turn_q] = !cls_ready_i[turn_q] && positive_q[turn_q];
+    end
+    if (pop_valid_o) begin
+      debited[pop_cls_o] = 1'b1;
+    end
+  end
+
+  // Quantum and MTU are copied into flops, so a register write takes effect
+  // a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum_q      <= '0;
+      debit_q        <= '0;
+      debit_amount_q <= '0;
+      deficit_q      <= '0;
+      topped_q       <= '0;
+      drained_q      <= '0;
+      debited_q      <= '0;
+      positive_q     <= '0;
+      refill_q       <= '0;
+      turn_q         <= '0;
+    end else begin
+      for (int k = 0; k < NumClassesMax; k++) begin
+        quantum_q[k] <= DeficitW'(cls_cfg_i[k].quantum);
+      end
+      debit_q        <= glb_cfg_i.mtu;
+      debit_amount_q <= debit_q;
+      deficit_q      <= deficit;
+      topped_q       <= topped;
+      drained_q      <= drained;
+      debited_q      <= debited;
+      positive_q     <= positive_next;
+      refill_q       <= refill_next;
+      if (advance && found) begin
+        turn_q <= next_cls;
+      end
+    end
+  end
+
+  // DECISION QUEUE AND OUTPUT BEAT
+  logic          out_valid;
+  logic          out_pair;
+  rcc_decision_t out_first;
+  rcc_decision_t out_second;
+  beat_t         beat;
+
+  rcc_dec_queue #(
+      .entry_t(rcc_decision_t),
+      .Depth  (QueueDepth)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_i      (push_valid),
+      .data_i      (push_dec),
+      .count_o     (queue_count),
+      .out_valid_o (out_valid),
+      .out_pair_o  (out_pair),
+      .out_ready_i (m_axis_tx_tready),
+      .out_first_o (out_first),
+      .out_second_o(out_second)
+  );
+
+  always_comb begin
+    beat = '0;
+    if (out_valid) begin
+      beat.slot0       = out_first;
+      beat.slot0.valid = 1'b1;
+      if (out_pair) begin
+        beat.slot1       = out_second;
+        beat.slot1.valid = 1'b1;
+      end
+    end
+  end
+
+  assign m_axis_tx_tdata  = beat;
+  assign m_axis_tx_tvalid = out_valid;
+
+  // Global registers other than the MTU are not used here
+  logic unused_cfg;
+  assign unused_cfg = ^glb_cfg_i;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [     CtxBankW-1:0] pop_bank;
+  logic [$bits(beat_t)-1:0] tdata_q;
+
+  assign pop_bank = bank_of(pop_flow_i);
+
+  always_ff @(posedge clk) begin
+    tdata_q <= m_axis_tx_tdata;
+  end
+
+  a_pop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> cls_ready_i[pop_cls_o]);
+
+  a_pop_bank_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> bank_ok_o[pop_bank]);
+
+  a_tx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tx_tvalid && !m_axis_tx_tready |=> m_axis_tx_tvalid && m_axis_tx_tdata == tdata_q);
+
+  // A class is popped only while its deficit, with its quantum when the turn
+  // moves to it, is positive
+  a_pop_deficit :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> stay || refill_q[pop_cls_o]);
+`endif
+
+endmodule
