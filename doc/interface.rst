@@ -856,8 +856,10 @@ GRANT(offset)
    grant_end = offset, and the flow is woken.
 POST(post_end)
    Not beyond FB.post_end: Duplicate. Otherwise post_end is raised to the new
-   value. If the flow was idle (TX.snd_nxt = FB.snd_una = old post_end, so
-   nothing is in flight or unsent) and its effective mode is pull or hybrid,
+   value. If the flow was idle (TX.snd_nxt not beyond FB.snd_una, and
+   FB.snd_una = old post_end, so nothing is in flight or unsent; a TX.snd_nxt
+   behind snd_una after a rewind counts as idle) and its effective mode is
+   pull or hybrid,
    the unscheduled window opens: grant_end = seq_max(grant_end, snd_una +
    BDP) and unsched_end = snd_una + BDP. The flow is woken.
 ACK(offset)
@@ -935,8 +937,9 @@ The pass
 
 1. If FB is invalid, the pass ends and the flow is dropped from the pacer. If
    the flow was listed in a class other than FB.cls (it was set up again in
-   another class), the pass ends with no decision and the flow is listed in
-   class FB.cls, due at once.
+   another class), the pass goes on in class FB.cls: its decision carries
+   FB.cls and the flow is listed again in FB.cls. The popped class is the
+   one charged for the pick.
 2. If TX.gen differs from FB.gen, TX is initialised: gen = FB.gen, snd_nxt =
    snd_max = demand_sent = FB.snd_una, elig = t, elig_frac = 0, last_len = 0,
    path = FB.path, rewind_cnt = FB.rewind_cnt, last_send = t, idle_since = t.
@@ -964,10 +967,10 @@ The pass
    next eligible time. Otherwise it sleeps, and a wake lists it no earlier
    than that time.
 
-A pass that ends at step 1 or 4 writes nothing, and the next pass redoes its
-rewind and raise. Any other pass writes TX when it initialised TX, applied a
-rewind, raised snd_nxt or made a decision, and only then. Every TX write sets
-busy = seq_gt(post_end, snd_una) from the FB the pass read.
+A pass writes TX only when it emits a data or RTS decision. A pass without
+a decision writes nothing, and the next pass redoes the initialisation,
+rewind and raise of steps 2 and 3, which gives the same result. Every TX
+write sets busy = 1. An RTS decision keeps TX.path and the eligible time.
 
 Data decision
 -------------
@@ -1044,9 +1047,11 @@ Class scheduling
 
 The arbiter serves the classes by deficit round robin. Classes take turns in
 index order. At its turn a class's deficit grows by its QUANTUM, and the class
-is served while it has a due flow and a positive deficit. Each data decision
-charges its len to its class a few cycles after the pick, and a class with no
-due flow at its turn keeps no positive deficit. RTS decisions charge 0.
+is served while it has a due flow and a positive deficit. Each pick is
+charged one MTU at once, and a few cycles later MTU - len is returned (all of
+it when the pass makes no data decision), so RTS decisions and passes
+without a decision cost nothing in the end. A class with no due flow at its
+turn keeps no positive deficit.
 
 TxPipeDepth = 8 is the most transmit passes in flight at once. The service
 bound, which tests check, follows from it. Between two consecutive data
