@@ -1,0 +1,25 @@
+rtl/rcc_pkg.sv
+rtl/rcc_ram_sp.sv
+rtl/rcc_fifo.sv
+rtl/rcc_fifo_dual_push.sv
+rtl/rcc_axis_skid.sv
+rtl/rcc_lfsr.sv
+rtl/rcc_csr_regs.sv
+rtl/rcc_csr_count.sv
+rtl/rcc_csr.sv
+rtl/rcc_ingress.sv
+rtl/rcc_rate_unit.sv
+rtl/rcc_ctx_wbuf.sv
+rtl/rcc_fb_modify.sv
+rtl/rcc_ctx_store.sv
+rtl/rcc_wheel_l0.sv
+rtl/rcc_ready_list.sv
+rtl/rcc_tx_pacer.sv
+rtl/rcc_tx_pipe.sv
+rtl/rcc_dec_queue.sv
+rtl/rcc_tx_arbiter.sv
+rtl/rcc_grant_sched.sv
+rtl/rcc_grant_pacer.sv
+rtl/rcc_path_probe.sv
+rtl/rcc_path_sel.sv
+rtl/rcc_top.sv

@@ -1,0 +1,2 @@
+-f rtl/rcc.f
+rtl/rcc_top_layout.sv
