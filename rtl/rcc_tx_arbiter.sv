@@ -6,7 +6,8 @@ module rcc_tx_arbiter
     parameter type fb_ctx_t = rcc_fb_ctx_t,
     parameter type tx_ctx_t = rcc_tx_ctx_t,
     parameter type done_t = rcc_tx_done_t,
-    parameter type beat_t = rcc_tx_beat_t
+    parameter type beat_t = rcc_tx_beat_t,
+    parameter int unsigned ChooseLatency = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,11 +37,31 @@ module rcc_tx_arbiter
     output tx_ctx_t                     tx_wr_data_o,
     input  logic    [CtxBanks-1:0][2:0] tx_wbuf_free_i,
 
+    // Path selector
+    output logic                      choose_valid_o,
+    output logic        [DestIdW-1:0] choose_dest_o,
+    output logic        [  PathW-1:0] choose_cur_o,
+    output rcc_policy_e               choose_policy_o,
+    output logic                      choose_gap_o,
+    input  logic                      choose_valid_i,
+    input  logic        [  PathW-1:0] choose_path_i,
+    input  logic                      choose_none_i,
+    input  logic                      probe_dec_valid_i,
+    output logic                      probe_dec_ready_o,
+    input  logic        [DestIdW-1:0] probe_dec_dest_i,
+    input  logic        [  PathW-1:0] probe_dec_path_i,
+
+    // Timer unit
+    output logic               timer_req_valid_o,
+    output logic [FlowIdW-1:0] timer_req_flow_o,
+    output logic [ StampW-1:0] timer_req_deadline_o,
+
     // Decisions, two slots per beat
     output logic [$bits(beat_t)-1:0] m_axis_tx_tdata,
     output logic                     m_axis_tx_tvalid,
     input  logic                     m_axis_tx_tready,
 
+    output logic          unreach_o,
     output rcc_dec_stat_t dec_stat_o
 );
 
@@ -60,41 +81,59 @@ module rcc_tx_arbiter
   rcc_decision_t                   push_dec;
 
   rcc_tx_pipe #(
-      .Cfg     (Cfg),
-      .fb_ctx_t(fb_ctx_t),
-      .tx_ctx_t(tx_ctx_t),
-      .done_t  (done_t),
-      .dec_t   (rcc_decision_t)
+      .Cfg          (Cfg),
+      .fb_ctx_t     (fb_ctx_t),
+      .tx_ctx_t     (tx_ctx_t),
+      .done_t       (done_t),
+      .dec_t        (rcc_decision_t),
+      .ChooseLatency(ChooseLatency)
   ) u_pipe (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cls_cfg_i         (cls_cfg_i),
-      .now_i             (now_i),
-      .pop_valid_i       (pop_valid_o),
-      .pop_cls_i         (pop_cls_o),
-      .pop_flow_i        (pop_flow_i),
-      .pop_debit_i       (debit_q),
-      .fb_bank_hold_i    (fb_bank_hold_i),
-      .tx_wbuf_free_i    (tx_wbuf_free_i),
-      .bank_ok_o         (bank_ok_o),
-      .queue_count_i     (queue_count),
-      .room_o            (room),
-      .tx_rd_valid_o     (tx_rd_valid_o),
-      .tx_rd_flow_o      (tx_rd_flow_o),
-      .tx_rd_data_valid_i(tx_rd_data_valid_i),
-      .tx_rd_fb_i        (tx_rd_fb_i),
-      .tx_rd_tx_i        (tx_rd_tx_i),
-      .tx_wr_valid_o     (tx_wr_valid_o),
-      .tx_wr_flow_o      (tx_wr_flow_o),
-      .tx_wr_data_o      (tx_wr_data_o),
-      .refund_valid_o    (refund_valid),
-      .refund_cls_o      (refund_cls),
-      .refund_o          (refund_len),
-      .push_valid_o      (push_valid),
-      .push_dec_o        (push_dec),
-      .done_valid_o      (done_valid_o),
-      .done_o            (done_o),
-      .dec_stat_o        (dec_stat_o)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .glb_cfg_i           (glb_cfg_i),
+      .cls_cfg_i           (cls_cfg_i),
+      .now_i               (now_i),
+      .pop_valid_i         (pop_valid_o),
+      .pop_cls_i           (pop_cls_o),
+      .pop_flow_i          (pop_flow_i),
+      .pop_debit_i         (debit_q),
+      .fb_bank_hold_i      (fb_bank_hold_i),
+      .tx_wbuf_free_i      (tx_wbuf_free_i),
+      .bank_ok_o           (bank_ok_o),
+      .queue_count_i       (queue_count),
+      .room_o              (room),
+      .tx_rd_valid_o       (tx_rd_valid_o),
+      .tx_rd_flow_o        (tx_rd_flow_o),
+      .tx_rd_data_valid_i  (tx_rd_data_valid_i),
+      .tx_rd_fb_i          (tx_rd_fb_i),
+      .tx_rd_tx_i          (tx_rd_tx_i),
+      .tx_wr_valid_o       (tx_wr_valid_o),
+      .tx_wr_flow_o        (tx_wr_flow_o),
+      .tx_wr_data_o        (tx_wr_data_o),
+      .refund_valid_o      (refund_valid),
+      .refund_cls_o        (refund_cls),
+      .refund_o            (refund_len),
+      .choose_valid_o      (choose_valid_o),
+      .choose_dest_o       (choose_dest_o),
+      .choose_cur_o        (choose_cur_o),
+      .choose_policy_o     (choose_policy_o),
+      .choose_gap_o        (choose_gap_o),
+      .choose_valid_i      (choose_valid_i),
+      .choose_path_i       (choose_path_i),
+      .choose_none_i       (choose_none_i),
+      .probe_dec_valid_i   (probe_dec_valid_i),
+      .probe_dec_ready_o   (probe_dec_ready_o),
+      .probe_dec_dest_i    (probe_dec_dest_i),
+      .probe_dec_path_i    (probe_dec_path_i),
+      .timer_req_valid_o   (timer_req_valid_o),
+      .timer_req_flow_o    (timer_req_flow_o),
+      .timer_req_deadline_o(timer_req_deadline_o),
+      .push_valid_o        (push_valid),
+      .push_dec_o          (push_dec),
+      .done_valid_o        (done_valid_o),
+      .done_o              (done_o),
+      .unreach_o           (unreach_o),
+      .dec_stat_o          (dec_stat_o)
   );
 
   // Pops start the cycle after reset ends
@@ -298,10 +337,6 @@ module rcc_tx_arbiter
 
   assign m_axis_tx_tdata  = beat;
   assign m_axis_tx_tvalid = out_valid;
-
-  // Global registers other than the MTU are not used here
-  logic unused_cfg;
-  assign unused_cfg = ^glb_cfg_i;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

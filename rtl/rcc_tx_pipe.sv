@@ -6,12 +6,13 @@ module rcc_tx_pipe
     parameter type fb_ctx_t = rcc_fb_ctx_t,
     parameter type tx_ctx_t = rcc_tx_ctx_t,
     parameter type done_t = rcc_tx_done_t,
-    parameter type dec_t = rcc_decision_t
+    parameter type dec_t = rcc_decision_t,
+    parameter int unsigned ChooseLatency = 5
 ) (
     input logic clk,
     input logic rst_n,
 
-
+    input rcc_glb_cfg_t                     glb_cfg_i,
     input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
     input logic         [        TimeW-1:0] now_i,
 
@@ -43,18 +44,42 @@ module rcc_tx_pipe
     output logic [ClassW-1:0] refund_cls_o,
     output logic [  LenW-1:0] refund_o,
 
+    // Path choice, answered ChooseLatency cycles after the request
+    output logic                      choose_valid_o,
+    output logic        [DestIdW-1:0] choose_dest_o,
+    output logic        [  PathW-1:0] choose_cur_o,
+    output rcc_policy_e               choose_policy_o,
+    output logic                      choose_gap_o,
+    input  logic                      choose_valid_i,
+    input  logic        [  PathW-1:0] choose_path_i,
+    input  logic                      choose_none_i,
+
+    // Probe decisions from the path selector
+    input  logic               probe_dec_valid_i,
+    output logic               probe_dec_ready_o,
+    input  logic [DestIdW-1:0] probe_dec_dest_i,
+    input  logic [  PathW-1:0] probe_dec_path_i,
+
+    // Timer arm with an absolute deadline
+    output logic               timer_req_valid_o,
+    output logic [FlowIdW-1:0] timer_req_flow_o,
+    output logic [ StampW-1:0] timer_req_deadline_o,
+
     // Results
     output logic          push_valid_o,
     output dec_t          push_dec_o,
     output logic          done_valid_o,
     output done_t         done_o,
+    output logic          unreach_o,
     output rcc_dec_stat_t dec_stat_o
 );
 
   // STAGES
   // A pop in cycle 0 reads the context in cycle 1 and gets its data in
-  // cycle 3. The TX write, decision push and statistics leave in cycle 8 and
-  // the completion in cycle 9. The pipeline never stalls.
+  // cycle 3. The outcome is known in cycle 7, which asks for a path. The
+  // answer lands in cycle 12, and the TX write, decision push, refund, timer
+  // arm and statistics leave in cycle 13, the completion in cycle 14. The
+  // pipeline never stalls.
   localparam int unsigned StageRead = 1;
   localparam int unsigned StageData = StageRead + TxReadLatency;
   localparam int unsigned StageCtx = StageData + 1;
@@ -62,12 +87,18 @@ module rcc_tx_pipe
   localparam int unsigned StageElig = StageDiff + 1;
   localparam int unsigned StageMake = StageElig + 1;
   localparam int unsigned StageEmit = StageMake + 1;
-  localparam int unsigned StageDone = StageEmit + 1;
+  localparam int unsigned StagePath = StageMake + ChooseLatency;
+  localparam int unsigned StageWrite = StagePath + 1;
+  localparam int unsigned StageDone = StageWrite + 1;
 
   localparam int unsigned QueueDepth = Cfg.dec_queue_depth;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  localparam int unsigned PendingW = $clog2(StageEmit + 1);
-  localparam int unsigned BusyW = $clog2(StageEmit + 1);
+  localparam int unsigned PendingW = $clog2(StageWrite + 1);
+  localparam int unsigned BusyW = $clog2(StageWrite + 1);
+
+  if (ChooseLatency < 2) begin : g_latency_check
+    $error("rcc_tx_pipe: ChooseLatency %0d must be at least 2", ChooseLatency);
+  end
 
   // Fixed-point widths: length times interval is Q30.24 cycles
   localparam int unsigned SplitW = 20;
@@ -87,7 +118,8 @@ module rcc_tx_pipe
     PassWait,
     PassSleep,
     PassRts,
-    PassData
+    PassData,
+    PassUnreach
   } pass_e;
 
   // Spacing: the two partial products summed and clamped
@@ -126,6 +158,8 @@ module rcc_tx_pipe
     logic [DestIdW-1:0]    dest;
     logic [PathW-1:0]      path;
     logic [ModeW-1:0]      mode;
+    logic [PolicyW-1:0]    policy;
+    logic [StampW-1:0]     rto;
     logic [OffsetW-1:0]    snd_una;
     logic [OffsetW-1:0]    grant_end;
     logic [OffsetW-1:0]    post_end;
@@ -154,6 +188,9 @@ module rcc_tx_pipe
     logic [PathW-1:0]      path;
     logic                  use_grant;
     logic                  use_window;
+    logic [PolicyW-1:0]    policy;
+    logic                  gap;
+    logic [StampW-1:0]     rto;
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
@@ -190,6 +227,9 @@ module rcc_tx_pipe
     logic [PathW-1:0]      path;
     logic                  use_grant;
     logic                  use_window;
+    logic [PolicyW-1:0]    policy;
+    logic                  gap;
+    logic [StampW-1:0]     deadline;
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
@@ -232,6 +272,10 @@ module rcc_tx_pipe
     pass_e                 pass;
     logic [LenW-1:0]       refund;
     logic                  another;
+    logic [PolicyW-1:0]    policy;
+    logic                  gap;
+    logic [StampW-1:0]     deadline;
+    logic                  arm_wait;
     logic [GenW-1:0]       gen;
     logic [ClassW-1:0]     cls;
     logic [DestIdW-1:0]    dest;
@@ -260,7 +304,13 @@ module rcc_tx_pipe
   typedef struct packed {
     slot_t             slot;
     pass_e             pass;
+    logic [LenW-1:0]   refund;
     logic              another;
+    logic              ask;
+    logic              idle;
+    logic              arm_wait;
+    logic [StampW-1:0] deadline;
+    logic [StampW-1:0] retry_time;
     logic [ClassW-1:0] cls;
     logic [StampW-1:0] now;
     logic [WideW-1:0]  elig_new;
@@ -279,7 +329,9 @@ module rcc_tx_pipe
   diff_t                       diff_q;
   elig_t                       elig_q;
   make_t                       make_q;
-  emit_t                       emit_q;
+  emit_t [StagePath:StageEmit] hold_q;
+  emit_t                       path_q;
+  emit_t                       write_q;
   done_t                       done_q;
 
   slot_t                       read_d;
@@ -289,6 +341,7 @@ module rcc_tx_pipe
   elig_t                       elig_d;
   make_t                       make_d;
   emit_t                       emit_d;
+  emit_t                       write_d;
   done_t                       done_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,16 +353,19 @@ module rcc_tx_pipe
   end
 
   always_ff @(posedge clk) begin
-    read_q <= read_d;
-    wait_q <= read_slot;
-    data_q <= wait_q;
-    ctx_q  <= ctx_d;
-    diff_q <= diff_d;
-    elig_q <= elig_d;
-    make_q <= make_d;
-    emit_q <= emit_d;
-    done_q <= done_d;
+    read_q  <= read_d;
+    wait_q  <= read_slot;
+    data_q  <= wait_q;
+    ctx_q   <= ctx_d;
+    diff_q  <= diff_d;
+    elig_q  <= elig_d;
+    make_q  <= make_d;
+    hold_q  <= {hold_q[StagePath-1:StageEmit], emit_d};
+    write_q <= write_d;
+    done_q  <= done_d;
   end
+
+  assign path_q = hold_q[StagePath];
 
   // POP AND READ REQUEST
   // The bank is filled in one stage later, from the flow flop, to keep the
@@ -342,7 +398,7 @@ module rcc_tx_pipe
   always_comb begin
     for (int b = 0; b < CtxBanks; b++) begin
       read_hit[b]   = live_q[StageRead] && (read_slot.bank == CtxBankW'(b));
-      retire_hit[b] = live_q[StageEmit] && (emit_q.slot.bank == CtxBankW'(b));
+      retire_hit[b] = live_q[StageWrite] && (write_q.slot.bank == CtxBankW'(b));
       bank_busy[b]  = bank_busy_q[b] + BusyW'(read_hit[b]);
       bank_ok_o[b]  = !fb_bank_hold_i[b] && (BusyW'(tx_wbuf_free_i[b]) > bank_busy[b]);
     end
@@ -360,7 +416,7 @@ module rcc_tx_pipe
 
   always_comb begin
     pending = '0;
-    for (int s = StageRead; s <= StageEmit; s++) begin
+    for (int s = StageRead; s <= StageWrite; s++) begin
       pending = pending + PendingW'(live_q[s]);
     end
   end
@@ -391,6 +447,8 @@ module rcc_tx_pipe
     ctx_d.dest        = fb_in.dest;
     ctx_d.path        = fb_in.path;
     ctx_d.mode        = fb_in.mode;
+    ctx_d.policy      = fb_in.policy;
+    ctx_d.rto         = fb_in.rto;
     ctx_d.snd_una     = fb_in.snd_una;
     ctx_d.grant_end   = fb_in.grant_end;
     ctx_d.post_end    = fb_in.post_end;
@@ -422,9 +480,13 @@ module rcc_tx_pipe
   end
 
   // STEP 1: RAISE SND_NXT, ELAPSED TIME, FIRST MULTIPLY
+  // The effective RTO is the stored one clamped to the class limits, so a
+  // flow with no RTT sample yet (rto 0) gets the minimum.
   rcc_cls_cfg_t               ctx_cls_cfg;
   logic         [  ModeW-1:0] ctx_mode;
+  logic         [PolicyW-1:0] ctx_policy;
   logic         [OffsetW-1:0] window_end;
+  logic         [ StampW-1:0] rto_low;
 
   always_comb begin
     ctx_cls_cfg = cls_cfg_i[ctx_q.cls];
@@ -432,44 +494,53 @@ module rcc_tx_pipe
     if (ctx_mode == ModeClass) begin
       ctx_mode = (ctx_cls_cfg.mode == ModeClass) ? ModePull : ctx_cls_cfg.mode;
     end
+    ctx_policy = ctx_q.policy;
+    if (ctx_policy == PolicyClass) begin
+      ctx_policy = (ctx_cls_cfg.policy == PolicyClass) ? PolicyFixed : ctx_cls_cfg.policy;
+    end
     window_end = ctx_q.snd_una + ctx_q.window;
+    rto_low    = (ctx_q.rto > ctx_cls_cfg.rto_min) ? ctx_q.rto : ctx_cls_cfg.rto_min;
   end
 
   always_comb begin
-    diff_d                   = '0;
-    diff_d.slot              = ctx_q.slot;
-    diff_d.now               = ctx_q.now;
-    diff_d.fb_valid          = ctx_q.fb_valid;
-    diff_d.gen               = ctx_q.gen;
-    diff_d.cls               = ctx_q.cls;
-    diff_d.dest              = ctx_q.dest;
-    diff_d.path              = ctx_q.path;
-    diff_d.use_grant         = (ctx_mode == ModePull) || (ctx_mode == ModeHybrid);
-    diff_d.use_window        = (ctx_mode == ModeSender) || (ctx_mode == ModeHybrid);
-    diff_d.snd_nxt           = seq_max(ctx_q.nxt_sel, ctx_q.snd_una);
-    diff_d.idle              = !seq_gt(ctx_q.nxt_sel, ctx_q.snd_una);
-    diff_d.post_end          = ctx_q.post_end;
-    diff_d.grant_end         = ctx_q.grant_end;
-    diff_d.window_end        = window_end;
-    diff_d.unsched_end       = ctx_q.unsched_end;
-    diff_d.interval          = ctx_q.interval;
-    diff_d.rewind_cnt        = ctx_q.rewind_cnt;
-    diff_d.since_elig        = elapsed(ctx_q.now[StampW-1:0], ctx_q.elig, Cfg.stamp_w);
-    diff_d.lag_limit         = (ctx_cls_cfg.max_lag > SpanClamp) ? SpanClamp : ctx_cls_cfg.max_lag;
-    diff_d.part_lo           = PartW'(ctx_q.last_len) * PartW'(ctx_q.interval[SplitW-1:0]);
-    diff_d.part_hi           = PartW'(ctx_q.last_len) * PartW'(ctx_q.interval[IntervalW-1:SplitW]);
-    diff_d.rts_want          = seq_gt(ctx_q.post_end, ctx_q.demand_sent);
-    diff_d.post_above_max    = seq_gt(ctx_q.post_end, ctx_q.snd_max);
-    diff_d.fits_grant_post   = fits(ctx_q.grant_end - ctx_q.post_end);
-    diff_d.fits_window_post  = fits(window_end - ctx_q.post_end);
+    diff_d = '0;
+    diff_d.slot = ctx_q.slot;
+    diff_d.now = ctx_q.now;
+    diff_d.fb_valid = ctx_q.fb_valid;
+    diff_d.gen = ctx_q.gen;
+    diff_d.cls = ctx_q.cls;
+    diff_d.dest = ctx_q.dest;
+    diff_d.path = ctx_q.path;
+    diff_d.use_grant = (ctx_mode == ModePull) || (ctx_mode == ModeHybrid);
+    diff_d.use_window = (ctx_mode == ModeSender) || (ctx_mode == ModeHybrid);
+    diff_d.policy = ctx_policy;
+    diff_d.gap = elapsed(ctx_q.now[StampW-1:0], ctx_q.last_send, Cfg.stamp_w) >
+        glb_cfg_i.flowlet_gap;
+    diff_d.rto = (rto_low < ctx_cls_cfg.rto_max) ? rto_low : ctx_cls_cfg.rto_max;
+    diff_d.snd_nxt = seq_max(ctx_q.nxt_sel, ctx_q.snd_una);
+    diff_d.idle = !seq_gt(ctx_q.snd_max, ctx_q.snd_una);
+    diff_d.post_end = ctx_q.post_end;
+    diff_d.grant_end = ctx_q.grant_end;
+    diff_d.window_end = window_end;
+    diff_d.unsched_end = ctx_q.unsched_end;
+    diff_d.interval = ctx_q.interval;
+    diff_d.rewind_cnt = ctx_q.rewind_cnt;
+    diff_d.since_elig = elapsed(ctx_q.now[StampW-1:0], ctx_q.elig, Cfg.stamp_w);
+    diff_d.lag_limit = (ctx_cls_cfg.max_lag > SpanClamp) ? SpanClamp : ctx_cls_cfg.max_lag;
+    diff_d.part_lo = PartW'(ctx_q.last_len) * PartW'(ctx_q.interval[SplitW-1:0]);
+    diff_d.part_hi = PartW'(ctx_q.last_len) * PartW'(ctx_q.interval[IntervalW-1:SplitW]);
+    diff_d.rts_want = seq_gt(ctx_q.post_end, ctx_q.demand_sent);
+    diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
+    diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
+    diff_d.fits_window_post = fits(window_end - ctx_q.post_end);
     diff_d.fits_unsched_post = fits(ctx_q.unsched_end - ctx_q.post_end);
-    diff_d.snd_max           = ctx_q.snd_max;
-    diff_d.elig              = ctx_q.elig;
-    diff_d.elig_frac         = ctx_q.elig_frac;
-    diff_d.last_len          = ctx_q.last_len;
-    diff_d.tx_path           = ctx_q.tx_path;
-    diff_d.last_send         = ctx_q.last_send;
-    diff_d.idle_since        = ctx_q.idle_since;
+    diff_d.snd_max = ctx_q.snd_max;
+    diff_d.elig = ctx_q.elig;
+    diff_d.elig_frac = ctx_q.elig_frac;
+    diff_d.last_len = ctx_q.last_len;
+    diff_d.tx_path = ctx_q.tx_path;
+    diff_d.last_send = ctx_q.last_send;
+    diff_d.idle_since = ctx_q.idle_since;
   end
 
   // STEP 2: BACKLOG, LENGTH AND CREDIT OFFSETS
@@ -510,6 +581,9 @@ module rcc_tx_pipe
     elig_d.path              = diff_q.path;
     elig_d.use_grant         = diff_q.use_grant;
     elig_d.use_window        = diff_q.use_window;
+    elig_d.policy            = diff_q.policy;
+    elig_d.gap               = diff_q.gap;
+    elig_d.deadline          = diff_q.now[StampW-1:0] + diff_q.rto;
     elig_d.snd_nxt           = diff_q.snd_nxt;
     elig_d.idle              = diff_q.idle;
     elig_d.post_end          = diff_q.post_end;
@@ -597,51 +671,66 @@ module rcc_tx_pipe
   end
 
   always_comb begin
-    make_d             = '0;
-    make_d.slot        = elig_q.slot;
-    make_d.now         = elig_q.now;
-    make_d.pass        = pass;
-    make_d.refund      = (pass == PassData) ? elig_q.slot.debit - elig_q.len : elig_q.slot.debit;
-    make_d.another     = elig_q.more && next_credited;
-    make_d.gen         = elig_q.gen;
-    make_d.cls         = elig_q.fb_valid ? elig_q.cls : elig_q.slot.pop_cls;
-    make_d.dest        = elig_q.dest;
-    make_d.path        = elig_q.path;
-    make_d.post_end    = elig_q.post_end;
-    make_d.rewind_cnt  = elig_q.rewind_cnt;
-    make_d.lag         = !lag_gap[GapW-1];
-    make_d.next_elig   = elig_wide + WideW'(elig_q.prod);
-    make_d.wait_time   = wait_sum[WideW-1:EligFracW];
-    make_d.part_lo     = PartW'(elig_q.len) * PartW'(elig_q.interval[SplitW-1:0]);
-    make_d.part_hi     = PartW'(elig_q.len) * PartW'(elig_q.interval[IntervalW-1:SplitW]);
-    make_d.seq         = elig_q.snd_nxt;
+    make_d = '0;
+    make_d.slot = elig_q.slot;
+    make_d.now = elig_q.now;
+    make_d.pass = pass;
+    make_d.refund = (pass == PassData) ? elig_q.slot.debit - elig_q.len : elig_q.slot.debit;
+    make_d.another = elig_q.more && next_credited;
+    make_d.policy = elig_q.policy;
+    make_d.gap = elig_q.gap;
+    make_d.deadline = elig_q.deadline;
+    make_d.arm_wait    = elig_q.use_grant && elig_q.has_backlog
+        && ((pass == PassRts) || (pass == PassSleep));
+    make_d.gen = elig_q.gen;
+    make_d.cls = elig_q.fb_valid ? elig_q.cls : elig_q.slot.pop_cls;
+    make_d.dest = elig_q.dest;
+    make_d.path = elig_q.path;
+    make_d.post_end = elig_q.post_end;
+    make_d.rewind_cnt = elig_q.rewind_cnt;
+    make_d.lag = !lag_gap[GapW-1];
+    make_d.next_elig = elig_wide + WideW'(elig_q.prod);
+    make_d.wait_time = wait_sum[WideW-1:EligFracW];
+    make_d.part_lo = PartW'(elig_q.len) * PartW'(elig_q.interval[SplitW-1:0]);
+    make_d.part_hi = PartW'(elig_q.len) * PartW'(elig_q.interval[IntervalW-1:SplitW]);
+    make_d.seq = elig_q.snd_nxt;
     make_d.snd_nxt_new = (pass == PassData) ? snd_end : elig_q.snd_nxt;
     make_d.snd_max_new = (pass == PassData) && end_above_max ? snd_end : elig_q.snd_max;
-    make_d.len         = elig_q.len;
-    make_d.unsched     = elig_q.full ? elig_q.fits_unsched_one : elig_q.fits_unsched_post;
-    make_d.idle        = elig_q.idle;
-    make_d.elig        = elig_q.elig;
-    make_d.elig_frac   = elig_q.elig_frac;
-    make_d.last_len    = elig_q.last_len;
-    make_d.tx_path     = elig_q.tx_path;
-    make_d.last_send   = elig_q.last_send;
-    make_d.idle_since  = elig_q.idle_since;
+    make_d.len = elig_q.len;
+    make_d.unsched = elig_q.full ? elig_q.fits_unsched_one : elig_q.fits_unsched_post;
+    make_d.idle = elig_q.idle;
+    make_d.elig = elig_q.elig;
+    make_d.elig_frac = elig_q.elig_frac;
+    make_d.last_len = elig_q.last_len;
+    make_d.tx_path = elig_q.tx_path;
+    make_d.last_send = elig_q.last_send;
+    make_d.idle_since = elig_q.idle_since;
   end
 
   // STEP 4: DECISION AND TX WORD
-  logic             make_data;
-  logic [WideW-1:0] elig_new;
-  logic [WideW-1:0] now_wide;
+  // A data decision goes out on the programmed path here. When the policy
+  // asks for a choice, the answer replaces it at the path stage.
+  logic              make_data;
+  logic [ WideW-1:0] elig_new;
+  logic [ WideW-1:0] now_wide;
+  logic [StampW-1:0] retry_gap;
 
   assign make_data = make_q.pass == PassData;
   assign now_wide  = {make_q.now[StampW-1:0], {EligFracW{1'b0}}};
   assign elig_new  = make_q.lag ? now_wide : make_q.next_elig;
+  assign retry_gap = (glb_cfg_i.unreach_retry > SpanClamp) ? SpanClamp : glb_cfg_i.unreach_retry;
 
   always_comb begin
     emit_d = '0;
     emit_d.slot = make_q.slot;
     emit_d.pass = make_q.pass;
+    emit_d.refund = make_q.refund;
     emit_d.another = make_q.another;
+    emit_d.ask = make_q.policy != PolicyFixed;
+    emit_d.idle = make_q.idle;
+    emit_d.arm_wait = make_q.arm_wait;
+    emit_d.deadline = make_q.deadline;
+    emit_d.retry_time = make_q.now[StampW-1:0] + retry_gap;
     emit_d.cls = make_q.cls;
     emit_d.now = make_q.now[StampW-1:0];
     emit_d.elig_new = elig_new;
@@ -678,57 +767,116 @@ module rcc_tx_pipe
     emit_d.dec.flow    = make_q.slot.flow;
     emit_d.dec.len     = make_data ? 16'(make_q.len) : '0;
     emit_d.dec.gen     = make_q.gen;
-    emit_d.dec.path    = make_q.path;
+    emit_d.dec.path    = make_data ? make_q.path : make_q.tx_path;
     emit_d.dec.cls     = make_q.cls;
     emit_d.dec.unsched = make_data && make_q.unsched;
     emit_d.dec.kind    = make_data ? DecData : DecRts;
     emit_d.dec.valid   = 1'b1;
   end
 
-  // Deficit refund, the cycle after the outcome is known
-  assign refund_valid_o = live_q[StageMake];
-  assign refund_cls_o   = make_q.slot.pop_cls;
-  assign refund_o       = make_q.refund;
+  // Path request, from the outcome flops
+  assign choose_valid_o  = live_q[StageMake] && make_data && (make_q.policy != PolicyFixed);
+  assign choose_dest_o   = make_q.dest;
+  assign choose_cur_o    = make_q.tx_path;
+  assign choose_policy_o = rcc_policy_e'(make_q.policy);
+  assign choose_gap_o    = make_q.gap;
 
-  // STEP 5: WRITE, PUSH AND THE NEXT TIME
+  // STEP 5: PATH ANSWER
+  // With no path up, the pass ends like a pass without a decision and the
+  // flow is listed again after the retry time.
+  logic path_asked;
+
+  assign path_asked = live_q[StagePath] && (path_q.pass == PassData) && path_q.ask;
+
+  always_comb begin
+    write_d = path_q;
+    if (path_asked) begin
+      write_d.dec.path = choose_path_i;
+      write_d.tx.path  = choose_path_i;
+      if (choose_none_i) begin
+        write_d.pass   = PassUnreach;
+        write_d.refund = path_q.slot.debit;
+      end
+    end
+  end
+
+  // STEP 6: WRITE, PUSH, REFUND, ARM AND THE NEXT TIME
   // The pacer gets a time no earlier than the decision time and at most a
   // quarter of the stamp range after it, so it can tell past from future
   // modulo the stamp width. A pass that found the flow eligible and sent
   // nothing reports the decision time itself.
-  logic             emit_dec;
+  logic             write_dec;
+  logic             dec_push;
+  logic             probe_take;
+  dec_t             probe_dec;
   logic [WideW-1:0] next_sum;
   logic [WideW-1:0] next_ahead;
 
-  assign emit_dec      = (emit_q.pass == PassData) || (emit_q.pass == PassRts);
-  assign tx_wr_valid_o = live_q[StageEmit] && emit_dec;
-  assign tx_wr_flow_o  = emit_q.slot.flow;
-  assign tx_wr_data_o  = emit_q.tx;
-  assign push_valid_o  = live_q[StageEmit] && emit_dec;
-  assign push_dec_o    = emit_q.dec;
+  assign write_dec = (write_q.pass == PassData) || (write_q.pass == PassRts);
+  assign dec_push = live_q[StageWrite] && write_dec;
+  assign tx_wr_valid_o = dec_push;
+  assign tx_wr_flow_o = write_q.slot.flow;
+  assign tx_wr_data_o = write_q.tx;
+
+  // Deficit refund: the pop was debited one MTU
+  assign refund_valid_o = live_q[StageWrite];
+  assign refund_cls_o = write_q.slot.pop_cls;
+  assign refund_o = write_q.refund;
+
+  // A flow leaving idle, or waiting uncredited with backlog, arms its timer
+  assign timer_req_valid_o = live_q[StageWrite]
+      && (((write_q.pass == PassData) && write_q.idle) || write_q.arm_wait);
+  assign timer_req_flow_o = write_q.slot.flow;
+  assign timer_req_deadline_o = write_q.deadline;
+
+  assign unreach_o = live_q[StageWrite] && (write_q.pass == PassUnreach);
+
+  // Probe decisions take a free push slot. They leave room for this cycle's
+  // pop on top of every pass in flight, so the pop check needs no probe term.
+  assign probe_dec_ready_o = !dec_push
+      && ((QueueCountW + 1)'(pending) + (QueueCountW + 1)'(queue_count_i) + (QueueCountW + 1)'(2)
+          <= (QueueCountW + 1)'(QueueDepth));
+  assign probe_take = probe_dec_valid_i && probe_dec_ready_o;
+
+  always_comb begin
+    probe_dec       = '0;
+    probe_dec.ts    = now_i;
+    probe_dec.dest  = probe_dec_dest_i;
+    probe_dec.path  = probe_dec_path_i;
+    probe_dec.kind  = DecProbe;
+    probe_dec.valid = 1'b1;
+  end
+
+  assign push_valid_o = dec_push || probe_take;
+  assign push_dec_o   = dec_push ? write_q.dec : probe_dec;
 
   always_comb begin
     dec_stat_o       = '0;
-    dec_stat_o.valid = live_q[StageEmit] && emit_dec;
-    dec_stat_o.cls   = emit_q.cls;
-    dec_stat_o.len   = LenW'(emit_q.dec.len);
-    dec_stat_o.kind  = emit_q.dec.kind;
+    dec_stat_o.valid = push_valid_o;
+    dec_stat_o.cls   = push_dec_o.cls;
+    dec_stat_o.len   = LenW'(push_dec_o.len);
+    dec_stat_o.kind  = push_dec_o.kind;
   end
 
   always_comb begin
-    next_sum         = emit_q.elig_new + WideW'(emit_q.prod) + WideW'(FracOnes);
-    next_ahead       = emit_q.elig_ahead + WideW'(emit_q.prod) + WideW'(FracOnes);
+    next_sum         = write_q.elig_new + WideW'(write_q.prod) + WideW'(FracOnes);
+    next_ahead       = write_q.elig_ahead + WideW'(write_q.prod) + WideW'(FracOnes);
     done_d           = '0;
-    done_d.flow      = emit_q.slot.flow;
-    done_d.cls       = emit_q.cls;
-    done_d.time_next = emit_q.now;
-    unique case (emit_q.pass)
+    done_d.flow      = write_q.slot.flow;
+    done_d.cls       = write_q.cls;
+    done_d.time_next = write_q.now;
+    unique case (write_q.pass)
       PassDiscard: done_d.action = DoneDiscard;
       PassWait: begin
         done_d.action    = DoneReinsert;
-        done_d.time_next = emit_q.wait_time;
+        done_d.time_next = write_q.wait_time;
+      end
+      PassUnreach: begin
+        done_d.action    = DoneReinsert;
+        done_d.time_next = write_q.retry_time;
       end
       PassData: begin
-        done_d.action = emit_q.another ? DoneReinsert : DoneSleep;
+        done_d.action = write_q.another ? DoneReinsert : DoneSleep;
         if (!next_ahead[WideW-1]) begin
           done_d.time_next = next_sum[WideW-1:EligFracW];
         end
@@ -737,7 +885,7 @@ module rcc_tx_pipe
     endcase
   end
 
-  // STEP 6: COMPLETION
+  // STEP 7: COMPLETION
   assign done_valid_o = live_q[StageDone];
   assign done_o       = done_q;
 
@@ -748,6 +896,12 @@ module rcc_tx_pipe
     fb_in,
     tx_in,
     tx_rd_data_valid_i,
+    glb_cfg_i.mtu,
+    glb_cfg_i.probe_interval,
+    glb_cfg_i.hysteresis,
+    glb_cfg_i.fail_threshold,
+    glb_cfg_i.ewma_shift,
+    write_q.ask,
     elig_q.grant_end,
     elig_q.window_end,
     wait_sum[EligFracW-1:0],
@@ -764,7 +918,7 @@ module rcc_tx_pipe
 
   always_ff @(posedge clk) begin
     popped_flow_q <= {popped_flow_q[StageDone-1:StageRead], pop_flow_i};
-    done_now_q    <= emit_q.now;
+    done_now_q    <= write_q.now;
   end
 
   always_comb begin
@@ -815,6 +969,34 @@ module rcc_tx_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       (QueueCountW + 1)'(pending) + (QueueCountW + 1)'(queue_count_i)
       <= (QueueCountW + 1)'(QueueDepth));
+
+  // Every path request is answered at the path stage of its pass, and only then
+  a_choose_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) choose_valid_i == path_asked);
+  a_choose_policy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      choose_valid_o |-> choose_policy_o == PolicySpray || choose_policy_o == PolicyFlowlet);
+
+  // A probe offer is held until taken, and takes only a free push slot
+  a_probe_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_dec_valid_i && !probe_dec_ready_o |=> probe_dec_valid_i
+      && $stable(
+      probe_dec_dest_i
+  ) && $stable(
+      probe_dec_path_i
+  ));
+  a_probe_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_take |-> !dec_push);
+
+  // An unreachable pass writes no TX and makes no decision
+  a_unreach_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) unreach_o |-> !tx_wr_valid_o && !dec_push);
+
+  // The timer is armed by a data decision or by an uncredited sleep with backlog
+  a_timer_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_req_valid_o |-> (dec_push && write_q.dec.kind == DecData) || write_q.arm_wait);
 `endif
 
 endmodule
