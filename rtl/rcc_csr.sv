@@ -54,6 +54,7 @@ module rcc_csr
     input rcc_drop_e                    pipe_drop_reason_i,
     input logic            [ClassW-1:0] pipe_drop_cls_i,
     input rcc_dec_stat_t                dec_stat_i,
+    input logic                         unreach_i,
     input rcc_grant_stat_t              grant_stat_i,
 
     output logic irq_o
@@ -273,6 +274,7 @@ module rcc_csr
       .pipe_drop_cls_i      (pipe_drop_cls_i),
       .dec_stat_i           (dec_stat_i),
       .grant_stat_i         (grant_stat_i),
+      .unreach_i            (unreach_i),
       .ingress_drop_o       (ingress_drop)
   );
 
@@ -427,8 +429,7 @@ module rcc_csr
   assign busy_view   = cmd_busy_q || !init_done_i;
 
   // INTERRUPTS
-  // A new event wins over a clear in the same cycle. Destination
-  // unreachable has no source until the path selector exists.
+  // A new event wins over a clear in the same cycle
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
   logic [IrqW-1:0] irq_status_next;
@@ -438,7 +439,7 @@ module rcc_csr
     irq_set              = '0;
     irq_set[IrqBadDesc]  = ingress_drop;
     irq_set[IrqCmdError] = cmd_reject || ((done_fb || done_rx) && done_error);
-    irq_set[IrqUnreach]  = 1'b0;
+    irq_set[IrqUnreach]  = unreach_i;
     irq_clear            = we_irq_status ? w_data_q[IrqW-1:0] : '0;
     irq_status_next      = (irq_status_q & ~irq_clear) | irq_set;
     irq_enable_next      = we_irq_enable ? w_data_q[IrqW-1:0] : irq_enable_q;

@@ -20,6 +20,7 @@ module rcc_csr_count
     input  logic            [ClassW-1:0] pipe_drop_cls_i,
     input  rcc_dec_stat_t                dec_stat_i,
     input  rcc_grant_stat_t              grant_stat_i,
+    input  logic                         unreach_i,
     output logic                         ingress_drop_o
 );
 
@@ -68,6 +69,7 @@ module rcc_csr_count
   rcc_drop_e                    pdrop_reason_q;
   logic            [ClassW-1:0] pdrop_cls_q;
   rcc_grant_stat_t              grant_q;
+  logic                         unreach_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,6 +80,7 @@ module rcc_csr_count
       pdrop_reason_q <= DropNone;
       pdrop_cls_q    <= '0;
       grant_q        <= '0;
+      unreach_q      <= 1'b0;
     end else begin
       dec_q          <= dec_stat_i;
       idrop_valid_q  <= ingress_drop_valid_i;
@@ -86,6 +89,7 @@ module rcc_csr_count
       pdrop_reason_q <= pipe_drop_reason_i;
       pdrop_cls_q    <= pipe_drop_cls_i;
       grant_q        <= grant_stat_i;
+      unreach_q      <= unreach_i;
     end
   end
 
@@ -93,8 +97,9 @@ module rcc_csr_count
 
   // COUNTERS
   // A pipeline drop counts against its class as a duplicate or a drop, and
-  // against its reason. RTO events, resent RTS and unreachable retries have
-  // no source in this build and read 0.
+  // against its reason. RTO events and resent RTS have
+  // no source in this build and read 0. Probes count apart from the
+  // classes.
   logic [CounterW-1:0] count_dec_q      [            NumClasses];
   logic [CounterW-1:0] count_bytes_q    [            NumClasses];
   logic [CounterW-1:0] count_pdrop_q    [            NumClasses];
@@ -104,6 +109,7 @@ module rcc_csr_count
   logic [CounterW-1:0] count_writeoff_q;
   logic [CounterW-1:0] count_probes_q;
   logic [CounterW-1:0] count_rx_drops_q;
+  logic [CounterW-1:0] count_unreach_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,9 +126,10 @@ module rcc_csr_count
       count_writeoff_q <= '0;
       count_probes_q   <= '0;
       count_rx_drops_q <= '0;
+      count_unreach_q  <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        if (dec_q.valid && dec_q.cls == ClassW'(c)) begin
+        if (dec_q.valid && dec_q.kind != DecProbe && dec_q.cls == ClassW'(c)) begin
           count_dec_q[c]   <= count_dec_q[c] + CounterW'(1);
           count_bytes_q[c] <= count_bytes_q[c] + CounterW'(dec_q.len);
         end
@@ -152,6 +159,9 @@ module rcc_csr_count
       end
       if (grant_q.drop_valid) begin
         count_rx_drops_q <= count_rx_drops_q + CounterW'(1);
+      end
+      if (unreach_q) begin
+        count_unreach_q <= count_unreach_q + CounterW'(1);
       end
     end
   end
@@ -205,6 +215,7 @@ module rcc_csr_count
         EventWriteoff: rd_count = count_writeoff_q;
         EventProbes:   rd_count = count_probes_q;
         EventRxDrops:  rd_count = count_rx_drops_q;
+        EventUnreach:  rd_count = count_unreach_q;
         default:       rd_count = '0;
       endcase
     end else if (rd_addr_i >= RegPathBase && rd_addr_i < PathEnd) begin
@@ -232,8 +243,7 @@ module rcc_csr_count
     grant_q.cls,
     grant_q.len,
     EventRto,
-    EventRtsResent,
-    EventUnreach
+    EventRtsResent
   };
 
   // ASSERTIONS
