@@ -54,12 +54,16 @@ module rcc_top
   // CONFIGURATION AND TIME
   rcc_glb_cfg_t                     glb_cfg;
   rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg;
+  rcc_rx_cfg_t                      rx_cfg;
+  rcc_rx_cls_cfg_t [NumClassesMax-1:0] rx_cls_cfg;
   logic         [TimeW-1:0]         now;
   logic                             init_done;
   logic                             ctx_init_done;
   logic                             pacer_init_done;
+  logic                             grant_init_done;
+  logic                             path_init_done;
 
-  assign init_done = ctx_init_done & pacer_init_done;
+  assign init_done = ctx_init_done & pacer_init_done & grant_init_done & path_init_done;
 
   // INTER-UNIT SIGNALS
   logic            cmd_valid;
@@ -116,6 +120,47 @@ module rcc_top
 
   rcc_dec_stat_t            dec_stat;
 
+  // Path selection, probes and timer arms
+  logic                choose_req_valid;
+  logic [DestIdW-1:0]  choose_req_dest;
+  logic [PathW-1:0]    choose_req_cur;
+  rcc_policy_e         choose_req_policy;
+  logic                choose_req_gap;
+  logic                choose_rsp_valid;
+  logic [PathW-1:0]    choose_rsp_path;
+  logic                choose_rsp_none;
+  logic                probe_dec_valid;
+  logic                probe_dec_ready;
+  logic [DestIdW-1:0]  probe_dec_dest;
+  logic [PathW-1:0]    probe_dec_path;
+  logic                timer_arm_valid;
+  logic [FlowIdW-1:0]  timer_arm_flow;
+  logic [StampW-1:0]   timer_arm_deadline;
+  logic                tx_unreach;
+
+  logic                path_fail;
+  logic [PathW-1:0]    path_fail_path;
+  rcc_grant_stat_t          grant_stat;
+
+  // Receive side
+  localparam int unsigned GrantSlots = NumClassesMax * Cfg.overcommit;
+  localparam int unsigned GrantSlotW = $clog2(GrantSlots);
+
+  logic            [GrantSlots-1:0]                  slot_live;
+  logic            [GrantSlots-1:0]                  slot_grantable;
+  logic            [GrantSlots-1:0][OffsetW-1:0]     slot_remaining;
+  logic            [GrantSlots-1:0][OffsetW-1:0]     slot_granted;
+  logic            [GrantSlots-1:0][FlowIdW-1:0]     slot_flow;
+  logic            [GrantSlots-1:0][GenW-1:0]        slot_gen;
+  logic            [GrantSlots-1:0]                  slot_kill;
+  logic                                              slot_grant_valid;
+  logic            [GrantSlotW-1:0]                  slot_grant_slot;
+  logic            [OffsetW-1:0]                     slot_grant_end;
+  logic                                              sched_writeoff_valid;
+  logic            [OffsetW-1:0]                     sched_writeoff_bytes;
+  logic                                              sched_drop_valid;
+
+
   // CONTROL AND STATISTICS
   rcc_csr #(
       .Cfg      (Cfg),
@@ -147,6 +192,8 @@ module rcc_top
       .now_o              (now),
       .glb_cfg_o          (glb_cfg),
       .cls_cfg_o          (cls_cfg),
+      .rx_cfg_o           (rx_cfg),
+      .rx_cls_cfg_o       (rx_cls_cfg),
       .cmd_valid_o        (cmd_valid),
       .cmd_ready_i        (cmd_ready),
       .cmd_o              (cmd),
@@ -160,6 +207,8 @@ module rcc_top
       .pipe_drop_reason_i (pipe_drop_reason),
       .pipe_drop_cls_i    (pipe_drop_cls),
       .dec_stat_i         (dec_stat),
+      .unreach_i          (tx_unreach),
+      .grant_stat_i       (grant_stat),
       .irq_o              (irq)
   );
 
@@ -290,27 +339,138 @@ module rcc_top
       .tx_wr_flow_o      (tx_wr_flow),
       .tx_wr_data_o      (tx_wr_data),
       .tx_wbuf_free_i    (tx_wbuf_free),
+      .choose_valid_o      (choose_req_valid),
+      .choose_dest_o       (choose_req_dest),
+      .choose_cur_o        (choose_req_cur),
+      .choose_policy_o     (choose_req_policy),
+      .choose_gap_o        (choose_req_gap),
+      .choose_valid_i      (choose_rsp_valid),
+      .choose_path_i       (choose_rsp_path),
+      .choose_none_i       (choose_rsp_none),
+      .probe_dec_valid_i   (probe_dec_valid),
+      .probe_dec_ready_o   (probe_dec_ready),
+      .probe_dec_dest_i    (probe_dec_dest),
+      .probe_dec_path_i    (probe_dec_path),
+      .timer_req_valid_o   (timer_arm_valid),
+      .timer_req_flow_o    (timer_arm_flow),
+      .timer_req_deadline_o(timer_arm_deadline),
       .m_axis_tx_tdata   (m_axis_tx_tdata),
       .m_axis_tx_tvalid  (m_axis_tx_tvalid),
       .m_axis_tx_tready  (m_axis_tx_tready),
+      .unreach_o         (tx_unreach),
       .dec_stat_o        (dec_stat)
   );
 
+  // GRANT SCHEDULER
+  rcc_grant_sched #(
+      .Cfg     (Cfg),
+      .rx_evt_t(rcc_rx_evt_t)
+  ) u_grant_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now_i           (now),
+      .rx_cls_cfg_i    (rx_cls_cfg),
+      .init_done_o     (grant_init_done),
+      .rx_valid_i      (rx_valid),
+      .rx_ready_o      (rx_ready),
+      .rx_evt_i        (rx_evt),
+      .rx_cmd_done_o   (rx_cmd_done),
+      .rx_cmd_error_o  (rx_cmd_error),
+      .slot_live_o     (slot_live),
+      .slot_grantable_o(slot_grantable),
+      .slot_remaining_o(slot_remaining),
+      .slot_granted_o  (slot_granted),
+      .slot_flow_o     (slot_flow),
+      .slot_gen_o      (slot_gen),
+      .slot_kill_o     (slot_kill),
+      .grant_valid_i   (slot_grant_valid),
+      .grant_slot_i    (slot_grant_slot),
+      .grant_end_i     (slot_grant_end),
+      .writeoff_valid_o(sched_writeoff_valid),
+      .writeoff_bytes_o(sched_writeoff_bytes),
+      .drop_valid_o    (sched_drop_valid)
+  );
+
+  // GRANT PACER
+  rcc_grant_pacer #(
+      .Cfg         (Cfg),
+      .grant_desc_t(rcc_grant_desc_t),
+      .grant_stat_t(rcc_grant_stat_t)
+  ) u_grant_pacer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now_i              (now),
+      .glb_cfg_i          (glb_cfg),
+      .cls_cfg_i          (cls_cfg),
+      .rx_cfg_i           (rx_cfg),
+      .slot_live_i        (slot_live),
+      .slot_grantable_i   (slot_grantable),
+      .slot_remaining_i   (slot_remaining),
+      .slot_granted_i     (slot_granted),
+      .slot_flow_i        (slot_flow),
+      .slot_gen_i         (slot_gen),
+      .slot_kill_i        (slot_kill),
+      .grant_valid_o      (slot_grant_valid),
+      .grant_slot_o       (slot_grant_slot),
+      .grant_end_o        (slot_grant_end),
+      .writeoff_valid_i   (sched_writeoff_valid),
+      .writeoff_bytes_i   (sched_writeoff_bytes),
+      .drop_valid_i       (sched_drop_valid),
+      .m_axis_grant_tdata (m_axis_grant_tdata),
+      .m_axis_grant_tvalid(m_axis_grant_tvalid),
+      .m_axis_grant_tready(m_axis_grant_tready),
+      .grant_stat_o       (grant_stat)
+  );
+
+  // PATH SELECTOR
+  // Depth samples and failures come from the feedback pipeline, which does
+  // not yet report them, so every path keeps its reset EWMA and stays up.
+  rcc_path_sel #(
+      .Cfg        (Cfg),
+      .glb_cfg_t  (rcc_glb_cfg_t),
+      .probe_ack_t(rcc_probe_ack_t)
+  ) u_path_sel (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .glb_cfg_i        (glb_cfg),
+      .now_i            (now),
+      .init_done_o      (path_init_done),
+      .choose_valid_i   (choose_req_valid),
+      .choose_dest_i    (choose_req_dest),
+      .choose_cur_i     (choose_req_cur),
+      .choose_policy_i  (choose_req_policy),
+      .choose_gap_i     (choose_req_gap),
+      .choose_valid_o   (choose_rsp_valid),
+      .choose_path_o    (choose_rsp_path),
+      .choose_none_o    (choose_rsp_none),
+      .sample_valid_i   (1'b0),
+      .sample_dest_i    ('0),
+      .sample_path_i    ('0),
+      .sample_qdepth_i  ('0),
+      .sample_ack_i     (1'b0),
+      .fail_valid_i     (1'b0),
+      .fail_dest_i      ('0),
+      .fail_path_i      ('0),
+      .probe_valid_i    (probe_valid),
+      .probe_ready_o    (probe_ready),
+      .probe_i          (probe_ack),
+      .probe_dec_valid_o(probe_dec_valid),
+      .probe_dec_ready_i(probe_dec_ready),
+      .probe_dec_dest_o (probe_dec_dest),
+      .probe_dec_path_o (probe_dec_path),
+      .path_fail_o      (path_fail),
+      .path_fail_path_o (path_fail_path)
+  );
+
   // NOT YET BUILT
-  // The timer unit, grant scheduler, grant pacer and path selector are not
-  // in this build. Receive-side events and probe acknowledgments are taken
-  // and discarded, and receive-side commands complete with an error.
-  assign rto_valid           = 1'b0;
-  assign rto_flow            = '0;
-  assign rto_deadline        = '0;
-  assign rx_ready            = 1'b1;
-  assign probe_ready         = 1'b1;
-  assign rx_cmd_done         = rx_valid && (rx_evt.kind == RxSetup || rx_evt.kind == RxTeardown);
-  assign rx_cmd_error        = 1'b1;
-  assign m_axis_grant_tdata  = '0;
-  assign m_axis_grant_tvalid = 1'b0;
+  // The timer unit is not in this build, so no RTO check is raised and arms
+  // go nowhere.
+  assign rto_valid    = 1'b0;
+  assign rto_flow     = '0;
+  assign rto_deadline = '0;
 
   logic unused_top;
-  assign unused_top = ^{rto_ready, probe_valid, probe_ack, m_axis_grant_tready};
+  assign unused_top = ^{rto_ready, timer_arm_valid, timer_arm_flow, timer_arm_deadline, path_fail,
+                        path_fail_path};
 
 endmodule
