@@ -1053,7 +1053,7 @@ it when the pass makes no data decision), so RTS decisions and passes
 without a decision cost nothing in the end. A class with no due flow at its
 turn keeps no positive deficit.
 
-TxPipeDepth = 8 is the most transmit passes in flight at once. The service
+TxPipeDepth = 14 is the most transmit passes in flight at once. The service
 bound, which tests check, follows from it. Between two consecutive data
 decisions of a class c that has a due, credited flow throughout, every other
 class k sends at most QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.

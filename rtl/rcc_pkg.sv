@@ -38,7 +38,7 @@ package rcc_pkg;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
   // Most flows in the transmit pipeline at once, pop to done
-  localparam int unsigned TxPipeDepth = 8;
+  localparam int unsigned TxPipeDepth = 14;
   localparam int unsigned NumClassesMax = 8;
 
   // BUILD CONFIGURATION
