@@ -1,0 +1,46 @@
+// Unit test harness of rcc_timer on the narrow stored-time build.
+module tb_timer_narrow
+  import rcc_pkg::*;
+#(
+    parameter int unsigned CfgSel = 1
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic [  TimeW-1:0] now_i,
+    output logic               init_done_o,
+    input  logic               tx_req_valid_i,
+    input  logic [FlowIdW-1:0] tx_req_flow_i,
+    input  logic [ StampW-1:0] tx_req_deadline_i,
+    input  logic               fb_req_valid_i,
+    input  logic [        1:0] fb_req_kind_i,
+    input  logic [FlowIdW-1:0] fb_req_flow_i,
+    input  logic [ StampW-1:0] fb_req_deadline_i,
+    input  logic [ StampW-1:0] fb_req_check_i,
+    output logic               rto_valid_o,
+    input  logic               rto_ready_i,
+    output logic [FlowIdW-1:0] rto_flow_o,
+    output logic [ StampW-1:0] rto_deadline_o
+);
+
+  tb_timer #(
+      .CfgSel(CfgSel)
+  ) u_tb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now_i            (now_i),
+      .init_done_o      (init_done_o),
+      .tx_req_valid_i   (tx_req_valid_i),
+      .tx_req_flow_i    (tx_req_flow_i),
+      .tx_req_deadline_i(tx_req_deadline_i),
+      .fb_req_valid_i   (fb_req_valid_i),
+      .fb_req_kind_i    (fb_req_kind_i),
+      .fb_req_flow_i    (fb_req_flow_i),
+      .fb_req_deadline_i(fb_req_deadline_i),
+      .fb_req_check_i   (fb_req_check_i),
+      .rto_valid_o      (rto_valid_o),
+      .rto_ready_i      (rto_ready_i),
+      .rto_flow_o       (rto_flow_o),
+      .rto_deadline_o   (rto_deadline_o)
+  );
+
+endmodule
