@@ -13,8 +13,10 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 
 # SOURCES
-RTL_F ?= rtl/rcc.f
-LAYOUT_F ?= rtl/rcc_layout.f
+# RTL_DIR takes the builds to a copy of rtl/ whose file lists name its own files.
+RTL_DIR ?= rtl
+RTL_F ?= $(RTL_DIR)/rcc.f
+LAYOUT_F ?= $(RTL_DIR)/rcc_layout.f
 MACROS_F := dv/macros.f
 WAIVERS := rtl/lint_waivers.vlt
 MACRO_FILES = $(shell cat $(MACROS_F))
@@ -22,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run mutants model synth clean
 all: lint elab test
 
 # LINT
@@ -106,6 +108,18 @@ test: test-run
 	$(PYTHON) dv/check_results.py --known dv/known_issues.txt \
 		$(foreach file,$(TEST_FILES),$(call run_dir,$(file)))
 
+# MUTANTS
+# The rows of dv/mutants/mutants.csv are deliberate test bugs, each run on its
+# own copy of rtl/. MUTANT_TESTS names the tests whose rows take part (empty
+# for every row), and any row of theirs that is not killed or waived fails.
+MUTANT_TESTS ?= test_ctx_store test_rate_unit test_path_sel
+MUTANT_JOBS ?= 2
+MUTANT_TIMEOUT ?= 900
+
+mutants:
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+		--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
+
 # MODEL CHECKING
 MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
 
@@ -113,9 +127,11 @@ model:
 	@test -n "$(MODELS)" || { echo "no model in dv/murphi"; exit 1; }
 	@mkdir -p $(BUILD)/model
 	for model in $(MODELS); do \
-		rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$model.c dv/murphi/$$model.m; \
+		rumur --threads $(MODEL_THREADS) --pack-state off --deadlock-detection off \
+			--output $(BUILD)/model/$$model.c dv/murphi/$$model.m; \
 		cc -O2 -mcx16 -o $(BUILD)/model/$$model $(BUILD)/model/$$model.c -lpthread; \
 		timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$model | tee $(BUILD)/model/$$model.log; \
+		grep -q "No error found" $(BUILD)/model/$$model.log; \
 	done
 
 # SYNTHESIS

@@ -1,0 +1,175 @@
+Design review
+=============
+
+Resia-CC keeps each flow's state in two tables with one writer each, FB for
+the feedback pipeline and TX for the transmit pipeline, and lets credit,
+acknowledgment and demand travel as cumulative offsets that only grow. The
+plan was reviewed against the requirements by reviewers who had no part in
+it. They worked concrete cases through it (operations meeting on one flow or
+bank, full queues, errors, wrap and mode changes) and recomputed its
+budgets. A second review, held after the first fixes, added four cases. Every
+fault below was shown with a failing case, and the plan now carries each
+fix.
+
+The covering column names a run or test only where it exists. A Murphi run
+is part of ``make model`` and is described in ``dv/murphi/README.rst``. Each
+of those models keeps the earlier rule behind a constant, and the run with
+that constant cleared reproduces the failing case. Rows marked planned have
+no test yet.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The deadline of an idle flow passes and its RTO check reads TX with
+       nothing in flight. Before the check writes back, a POST wakes the
+       flow, which sends and arms its timer. The check then disarms the new
+       deadline, and when that packet is lost the flow never retransmits.
+     - high
+     - The timer unit alone writes the deadline table. Arm and refresh
+       always write a new deadline, and a disarm takes effect only while the
+       entry still holds the deadline that its check carried. The check also
+       treats posted but unacknowledged bytes as a reason to stay armed.
+     - ``make model``, pipeline.m, invariant no lost timer. Planned:
+       directed top-level test that lands a POST and a send inside a check,
+       drops the packet and expects an RTO.
+   * - DR2
+     - A sender-mode flow sends 400 KB and an RTO rewinds it to 0. The late
+       cumulative ACK for 400 KB lies beyond the rewound snd_nxt and is
+       dropped, so the flow resends one MTU at a time forever.
+     - high
+     - TX keeps snd_max, which is never rewound. ACK and NACK ranges are
+       checked against snd_max, and every pop raises snd_nxt to snd_una.
+     - ``make model``, credit.m, liveness backlog drains. Planned: directed
+       test with an RTO followed by a late cumulative ACK beyond the rewind
+       point.
+   * - DR3
+     - A listed flow is torn down and set up again. TX still holds the old
+       generation's snd_nxt, the POST idle test reads it, no unscheduled
+       window opens and the new flow waits for credit it never asked for.
+     - high
+     - The feedback pipeline reads a TX word of another generation as
+       freshly initialised. The idle test of a POST uses FB alone
+       (post_end equal to snd_una), so a rewound snd_nxt cannot hide an idle
+       flow either.
+     - ``make model``, credit.m, assertion idle flow missed its window.
+       Planned: directed test of teardown and setup of a listed flow, then a
+       POST, expecting unscheduled data.
+   * - DR4
+     - A flow sleeps for 2^31 to 2^32 cycles. Its 32-bit eligible time then
+       reads as seconds in the future and it waits up to 4.8 s. The decrease
+       guard and the last-progress time alias the same way.
+     - high
+     - Every stored time is a past time and is tested by an unsigned
+       elapsed-time comparison against a bound of at most 2^30 cycles. A
+       misread delays by at most that bound, and the maximum-lag rule caps
+       any catch-up. The stored-time width is a configuration field.
+     - Planned: unit and top-level tests on the narrow stored-time build,
+       idle past the alias point, with the service bound and no-burst
+       checks.
+   * - DR5
+     - 64 flows of one bank share a wheel slot. 64 pops in a row read that
+       TX bank, its write buffer never drains and overflows, and feedback for
+       the bank waits past the 16-cycle budget.
+     - high
+     - The bank is an XOR-fold of the flow ID. A pop needs write-buffer
+       room for every TX write already in flight to its bank, and a
+       feedback event that has waited a cycle takes the bank.
+     - ``make model``, pipeline.m, write buffer and starvation assertions
+       on one shared bank. Planned: top-level test with flow IDs at a stride
+       of 16 in one slot, measuring mark latency in that bank.
+   * - DR6
+     - Every level-0 insert is a read-modify-write of a slot's head and
+       tail. At 0.98 decisions per cycle one class's slot table needs about
+       2.6 accesses per cycle on a single port.
+     - high
+     - Slot occupancy bits sit in flops, and each class's level-0 slot table
+       is banked on the slot's low bits with an insert queue per bank.
+     - Planned: throughput test with every flow in one class, and a wheel
+       unit test at one insert and one release per cycle.
+   * - DR7
+     - Level 0 spans exactly one 1,024-cycle level-1 slot, so about 1,000
+       entries of a slot cannot be cascaded before they are due. Started
+       early, they wrap a revolution and cost extra pops.
+     - medium
+     - Level 1 has 2,048 slots of 512 cycles, and slot k+1 is cascaded while
+       slot k is served.
+     - Planned: throughput test with all 16,384 flows at intervals near
+       16,700 cycles, checking the lateness bound.
+   * - DR8
+     - 500 deadlines expire in one scan while checks get one issue slot in
+       64. The scanner emits an unserved entry again, and the duplicate
+       check rewinds a second time and doubles the RTO twice.
+     - medium
+     - Each entry has a pending bit, set by the scanner and cleared by the
+       check. Checks carry their deadline, and internal events take every
+       issue slot that external feedback leaves free.
+     - ``make model``, pipeline.m, invariant one check per expiry. Planned:
+       incast test with hundreds of simultaneous RTOs, expecting exactly one
+       rewind per expiry.
+   * - DR9
+     - A pull-mode flow with data in flight receives a POST. No unscheduled
+       window opens because the flow is busy, the receiver grants only the
+       demand it knows, and the flow waits with backlog and no credit.
+     - high
+     - Decisions carry the demand offset. An uncredited pull or hybrid flow
+       whose post_end is beyond its last announced demand emits an RTS
+       decision.
+     - ``make model``, credit.m, liveness backlog drains. Planned: directed
+       test of a POST in mid-transfer in pull mode, expecting an RTS and
+       completion.
+   * - DR10
+     - Eight senders hold grants and an RTS from a shorter ninth demotes one
+       of them and takes its slot. Nine senders then hold unreceived grants,
+       and the demoted sender's grant can never time out.
+     - high
+     - A demoted sender keeps its slot, without new grants, until its
+       granted bytes are received or written off.
+     - Planned: receiver test with SRPT preemption, never more than 8
+       senders per class with unreceived grants.
+   * - SR1
+     - The last grant or the RTS of a pull flow is lost. The flow sleeps
+       with backlog and no credit, nothing is in flight, its timer has been
+       disarmed, and the receiver never learns the demand.
+     - high
+     - The sender timer stays armed while backlog waits for credit. On
+       expiry the check rewinds, which also forgets the announced demand,
+       so the next pop sends the RTS again. On a grant timeout the receiver
+       returns granted_end to received_end.
+     - ``make model``, credit.m, liveness backlog drains.
+   * - SR2
+     - In sender mode grant_end stays put while snd_una advances. After
+       2^31 bytes serial arithmetic reads the stale grant_end as almost 2 GB
+       ahead, and a switch into pull mode keeps it as credit. A switch from
+       pull to hybrid opened a second unscheduled window.
+     - high
+     - ACK and NACK raise grant_end to the new snd_una, so grant_end never
+       falls behind. Only a switch out of sender mode opens a window.
+     - ``make model``, credit.m, invariant grant_end within credit granted.
+   * - SR3
+     - TX stored the product of length and interval at each send, so a
+       congestion mark that cut the rate changed only the packet after
+       next.
+     - medium
+     - TX stores the last length, and the pop multiplies it by the interval
+       that it reads from FB, so a rate cut reaches the next packet.
+     - Planned: directed test that lands a rate cut between two packets and
+       checks the very next eligible time.
+   * - SR4
+     - The 16-cycle feedback budget counted the pipeline stages but not the
+       queueing in front of the issue window or the bank wait.
+     - medium
+     - The queue in front of the issue window is kept to two entries and
+       s_axis_fb drops tready when it is full, so the budget holds from the
+       handshake. A blocked event takes its bank after one cycle.
+     - Planned: latency measurement from the fb handshake to the new
+       interval under 25% repeats, bank conflicts and backpressure.
