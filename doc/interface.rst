@@ -275,7 +275,11 @@ this test and seq_max(a, b) for a when seq_gt(a, b) and b otherwise. "Beyond"
 in this note means seq_gt, and "not beyond" its negation. A backlog,
 in-flight count or credit is a difference of two offsets modulo 2^32. The
 host keeps post_end within 2^30 of snd_una, and every rule below keeps the
-other offsets of a flow within 2^31 of each other.
+other offsets of a flow within 2^31 of each other. The fabric and the
+datapath must not deliver a message (ACK, NACK, GRANT, RTS or RX_PROG) after
+its flow has moved on by more than 2^30 bytes. An older message could
+otherwise be read as new, because seq_gt is false both ways at a distance of
+exactly 2^31.
 
 Time
 ----
@@ -856,10 +860,9 @@ GRANT(offset)
    grant_end = offset, and the flow is woken.
 POST(post_end)
    Not beyond FB.post_end: Duplicate. Otherwise post_end is raised to the new
-   value. If the flow was idle (TX.snd_nxt not beyond FB.snd_una, and
-   FB.snd_una = old post_end, so nothing is in flight or unsent; a TX.snd_nxt
-   behind snd_una after a rewind counts as idle) and its effective mode is
-   pull or hybrid,
+   value. If the flow was idle (FB.snd_una = old post_end, so nothing is in
+   flight or unsent; TX.snd_nxt can lag snd_una after a rewind and a late
+   ACK, and is not consulted) and its effective mode is pull or hybrid,
    the unscheduled window opens: grant_end = seq_max(grant_end, snd_una +
    BDP) and unsched_end = snd_una + BDP. The flow is woken.
 ACK(offset)
@@ -1636,7 +1639,13 @@ one of the following:
 
 Either way rto = min(2 x effective RTO, RTO_MAX) and last_prog = t, so the
 timer is armed again. A check that finds the flow not waiting, or the time not
-reached, changes nothing and disarms or re-arms the timer.
+reached, changes nothing and re-arms the timer, or disarms it. A check may
+disarm only when post_end = snd_una (nothing in flight and nothing unsent),
+and the disarm takes effect only while the deadline table still holds the
+deadline that the check carried. Both rules are needed. A pass can read FB
+before an ACK lands, send without arming, and leave a check that read TX
+before that send with nothing in flight. Only the post_end test keeps that
+flow's timer.
 
 Pacer levels
 ------------
