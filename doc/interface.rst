@@ -77,8 +77,9 @@ reach the aliasing of stored times in a short simulation.
      - 8
      - 8
 
-This build contains the pull-mode path from end to end. The table lists what
-is in it.
+This build contains the pull-mode path from end to end, the receive side that
+grants credit to remote senders, and path choice. The table lists what is in
+it.
 
 .. list-table::
    :header-rows: 1
@@ -91,18 +92,23 @@ is in it.
      - yes
    * - Level-0 timing wheel, transmit pipeline, DRR over classes
      - yes
-   * - Registers, flow commands, per-class and drop counters, interrupts
+   * - Registers, flow commands, counters, interrupts
      - yes
+   * - Grant scheduler and grant pacer (m_axis_grant, RX_SETUP, RX_TEARDOWN,
+       RTS and RX_PROG)
+     - yes
+   * - Path selector: spray and flowlet choices, probe decisions, unreachable
+       retry
+     - yes, but no depth sample or failure reaches it, so every EWMA stays 0,
+       every path stays up and no probe is sent
    * - Sender and hybrid mode arithmetic (rate and window changes)
      - no, mode accepted and credit checked, rate fixed
-   * - Delay estimator, timer unit, RTO
+   * - Delay estimator
      - no, srtt, rttvar and rto stay 0
+   * - Timer unit and RTO checks
+     - no, the unit is built but not connected, so no RTO check is raised
    * - Level-1 wheel and overflow list
      - no, far times clamped to the last level-0 slot
-   * - Grant scheduler, grant pacer (m_axis_grant)
-     - no, RTS and RX_PROG discarded, receive commands fail
-   * - Path selector, probes
-     - no, every decision uses the flow's programmed path
    * - Forwarding between events of one flow
      - no, events of one flow issue at least 12 cycles apart
 
@@ -193,7 +199,7 @@ Ports
    * - m_axis_grant_tdata
      - out
      - 64
-     - one grant per beat (not yet in this build, tvalid stays low)
+     - one grant per beat
    * - m_axis_grant_tvalid, m_axis_grant_tready
      - out, in
      - 1
@@ -221,9 +227,11 @@ The register port is AXI4-Lite with 32-bit data and a 16-bit byte address.
 The low two address bits are ignored. Write address and write data may arrive
 in either order or together, and the write takes effect when both have been
 taken. A write must set all four byte strobes. Any other strobe pattern
-changes nothing and returns SLVERR. One write and one read may be outstanding at a time. When a read
-and a write are taken in the same cycle, their order is free, and a test must
-not depend on it.
+changes nothing and returns SLVERR. One write and one read may be
+outstanding at a time. A read returns its data two cycles after its address
+is taken, and a write responds two cycles after both its address and its
+data are taken. When a read and a write are taken in the same cycle, their
+order is free, and a test must not depend on it.
 
 Every read returns OKAY. A read of an unmapped address returns 0. A write to
 an unmapped or read-only address changes nothing and returns OKAY. A write
@@ -254,8 +262,9 @@ after reset. Until then:
 - m_axis_tx_tvalid and m_axis_grant_tvalid stay low.
 - CMD_STATUS and STATUS report a command as busy, and a write to CMD_OP starts
   nothing.
-- the register port works normally. An access offered in the first cycle after
-  reset is answered normally (its ready may come a few cycles later).
+- the register port works normally, except that its ready outputs are also
+  low in the first cycle after reset. An access offered then is taken in a
+  later cycle and answered normally.
 
 A reset of the engine alone leaves the datapath with decisions and grants of
 flows that no longer exist. Feedback for them is dropped as invalid and
@@ -419,13 +428,13 @@ Feedback (s_axis_fb, 192 bits)
      - feedback pipeline
    * - 5
      - RTS
-     - grant scheduler (this build: taken and discarded)
+     - grant scheduler
    * - 6
      - RX_PROG
-     - grant scheduler (this build: taken and discarded)
+     - grant scheduler
    * - 7
      - PROBE_ACK
-     - path selector (this build: taken and discarded)
+     - path selector
    * - 0, 8 to 15
      - none
      - dropped at ingress (BadType)
@@ -475,7 +484,8 @@ tdata[511:256]. Bit positions below are within a slot.
      - Meaning
    * - [255:192]
      - ts
-     - time of the transmit pass that made the decision
+     - time of the transmit pass that made the decision, or for a probe the
+       time it entered the output queue
    * - [191:160]
      - demand
      - post_end as the pass read it (0 for a probe)
@@ -505,7 +515,7 @@ tdata[511:256]. Bit positions below are within a slot.
      - data decision lies wholly inside the unscheduled window
    * - [63:62]
      - kind
-     - 0 data, 1 RTS, 2 probe (not yet in this build), 3 never sent
+     - 0 data, 1 RTS, 2 probe, 3 never sent
    * - [61:1]
      - reserved
      - 0
@@ -519,8 +529,8 @@ order they were made, slot 0 before slot 1 and beat after beat. How decisions
 are packed into beats is free. Because a beat stays stable until its
 transfer, a decision made while a beat waits goes out in a later beat.
 
-Grants (m_axis_grant, 64 bits, not yet in this build)
------------------------------------------------------
+Grants (m_axis_grant, 64 bits)
+------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -537,13 +547,13 @@ Grants (m_axis_grant, 64 bits, not yet in this build)
      - flow ID at the receiver
    * - [15:8]
      - gen
-     - generation learned from the sender's RTS
+     - generation learned from the sender's first RTS or RX_PROG
    * - [7:3]
      - reserved
      - 0
    * - [2:0]
      - cls
-     - class
+     - class given at RX_SETUP
 
 
 Flow state
@@ -733,7 +743,10 @@ The feedback pipeline stores the time of its own cycle. Where this note writes
 "the event time", it means a value of now no earlier than the event's
 transfer (or the CMD_OP write of a command) and no later than its completion.
 A model checks such stored times (last_prog, last_dec) within that window.
-From the build that adds sender mode on, the event time of an s_axis_fb or
+In this build the event time is now in the cycle the event issues to the
+feedback pipeline, which for a stream event that is not held is one or two
+cycles after its transfer, and the feedback pipeline stores it with the bits
+above stamp_w cleared. From the build that adds sender mode on, the event time of an s_axis_fb or
 s_axis_req event is exactly now in the cycle of its transfer, so that the
 arithmetic below can be modelled bit for bit.
 
@@ -775,11 +788,10 @@ bit 1, and a READ fills CMD_DATA. Only READ changes CMD_DATA.
      - copy FB and TX to CMD_DATA
    * - 5
      - RX_SETUP
-     - set up the receive side (not yet in this build: completes with error)
+     - set up the receive side of the flow
    * - 6
      - RX_TEARDOWN
-     - tear down the receive side (not yet in this build: completes with
-       error)
+     - tear down the receive side of the flow
    * - 7
      - none
      - completes with error
@@ -793,9 +805,11 @@ generation field is unspecified.
 - SETUP and MODIFY: CMD_RATE legal (raw >= 256)
 - op 7 is unknown
 
-The feedback pipeline then applies the command in order with the flow's
-events. For every command that reaches it, the generation field returns
-FB.gen after the command.
+The feedback pipeline then applies ops 1 to 4 in order with the flow's
+events. For every such command that reaches it, the generation field
+returns FB.gen after the command, which on an error is the flow's current
+generation. Ops 5 and 6 go to the grant scheduler instead, complete 3 cycles
+after it takes them, and leave the generation field unspecified.
 
 SETUP
    If the flow is valid, the command fails and nothing changes. Otherwise FB
@@ -817,6 +831,14 @@ MODIFY
 READ
    Returns FB and TX as stored, with no error for an invalid flow. Nothing
    changes.
+RX_SETUP
+   If the receive entry of the flow is valid, the command fails and nothing
+   changes. Otherwise the entry becomes valid in the class from CMD_ARGS,
+   with demand_end = received_end = 0 and no generation yet. The other
+   fields of CMD_ARGS, CMD_DEST and CMD_RATE are not used.
+RX_TEARDOWN
+   If the receive entry is invalid, the command fails. Otherwise the entry
+   becomes invalid, and its slot, if it holds one, is freed at once.
 
 Command order against events
 ----------------------------
@@ -826,6 +848,11 @@ events. An event whose transfer is more than 16 cycles before the CMD_OP
 write applies before the command. An event whose transfer follows the
 completion of the command applies after it. For an event in between, the
 order is free, and a test that compares exact state accepts both.
+
+A receive command may overtake RTS and RX_PROG events that wait for the
+grant scheduler. So an RTS or RX_PROG of the flow whose transfer follows the
+completion of the command applies after it, and for one transferred earlier
+the order is free.
 
 
 Feedback events
@@ -917,14 +944,20 @@ ts_echo and qdepth fields are ignored in every mode.
 Feedback latency
 ----------------
 
-An event changes FB (the interval included) within 16 cycles of its transfer on
-s_axis_fb, queueing included. To hold this, ingress keeps at most two events
-waiting between transfer and issue and drops s_axis_fb_tready otherwise. A
-transmit pass whose read comes after the write uses the new values, so a
-decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
-reflects it. In this build an event of a flow waits until 12 cycles after the
-previous event of that flow issued, so the 16-cycle bound holds only for an
-event with no event of its flow in the preceding 12 cycles.
+An event changes FB (the interval included) within 16 cycles of its
+transfer on s_axis_fb, queueing included. Ingress issues an event one or two
+cycles after its transfer, and the feedback pipeline writes FB, wakes the
+flow and reports a drop 12 cycles after the issue. Ingress holds the events
+of both stream ports in one queue of six entries, of which only the oldest
+four may issue, and drops its tready while the queue is full. A transmit pass
+whose read comes after the write uses the new values, so a decision with ts
+at least 16 + TxPipeDepth cycles after the transfer of a mark reflects it.
+
+The 16-cycle bound is the requirement. In this build an event of a flow
+waits until 12 cycles after the previous event of that flow issued, and an
+event queued behind four waiting events waits with them, so an event that
+meets such a wait can exceed the bound. The README lists this under known
+issues with the measured figure.
 
 
 Transmit decisions
@@ -945,7 +978,8 @@ The pass
    one charged for the pick.
 2. If TX.gen differs from FB.gen, TX is initialised: gen = FB.gen, snd_nxt =
    snd_max = demand_sent = FB.snd_una, elig = t, elig_frac = 0, last_len = 0,
-   path = FB.path, rewind_cnt = FB.rewind_cnt, last_send = t, idle_since = t.
+   path = FB.path, rewind_cnt = FB.rewind_cnt, last_send = t, idle_since =
+   t and busy = 0.
 3. If FB.rewind_cnt differs from TX.rewind_cnt, the rewind is applied once:
    snd_nxt = seq_max(FB.rewind_off, FB.snd_una) and TX.rewind_cnt =
    FB.rewind_cnt. Then snd_nxt = seq_max(snd_nxt, FB.snd_una).
@@ -963,8 +997,10 @@ The pass
    demand_sent, the pass emits an RTS decision and sets demand_sent =
    post_end. The flow then sleeps. An accepted GRANT, POST, ACK or NACK, or a
    MODIFY, wakes it.
-8. Credited. The pass emits a data decision and updates TX as below. The path
-   is FB.path in this build (the path selector comes later).
+8. Credited. The pass chooses the path by the effective policy, as given
+   under path choice. If the choice finds no path up, the pass ends with no
+   decision and no TX write, and the flow is listed at t + UNREACH_RETRY.
+   Otherwise the pass emits a data decision and updates TX as below.
 9. After a data decision, if another packet is possible (the new backlog is
    non-zero and min(MTU, new backlog) is credited), the flow is listed at its
    next eligible time. Otherwise it sleeps, and a wake lists it no earlier
@@ -994,8 +1030,10 @@ Data decision
      - 1 when snd_nxt + len is not beyond unsched_end, else 0
    * - ts
      - t
-   * - flow, gen, cls, dest, path
-     - from FB (path from the path selector, later)
+   * - flow, gen, cls, dest
+     - from FB
+   * - path
+     - the chosen path
 
 TX then becomes: snd_nxt = snd_nxt + len, snd_max = seq_max(snd_max, snd_nxt
 + len), demand_sent = post_end, last_len = len, last_send = t, path = the
@@ -1018,9 +1056,10 @@ the maximum lag bounds the burst that catches up.
 RTS decision
 ------------
 
-kind 1, seq = snd_nxt, len = 0, demand = post_end, unsched = 0, ts = t, and
-flow, gen, cls, dest and path from FB (the path becomes TX.path once the path
-selector is built). An RTS changes demand_sent only. RTS
+kind 1, seq = snd_nxt, len = 0, demand = post_end, unsched = 0, ts = t,
+flow, gen, cls and dest from FB, and path = TX.path (after the
+initialisation of step 2). An RTS makes no path choice and changes
+demand_sent only. RTS
 decisions of one generation carry strictly increasing demand, until the
 timer's RTS resend (later), which repeats the last demand.
 
@@ -1051,22 +1090,30 @@ Class scheduling
 The arbiter serves the classes by deficit round robin. Classes take turns in
 index order. At its turn a class's deficit grows by its QUANTUM, and the class
 is served while it has a due flow and a positive deficit. Each pick is
-charged one MTU at once, and a few cycles later MTU - len is returned (all of
+charged one MTU at once, and 12 cycles later MTU - len is returned (all of
 it when the pass makes no data decision), so RTS decisions and passes
 without a decision cost nothing in the end. A class with no due flow at its
-turn keeps no positive deficit.
+turn, or whose due flows run out during its turn, loses a positive deficit.
+Moving the turn costs no cycle: every class with a due flow that the turn
+passes over gets its QUANTUM in that cycle.
 
-TxPipeDepth = 14 is the most transmit passes in flight at once. The service
-bound, which tests check, follows from it. Between two consecutive data
-decisions of a class c that has a due, credited flow throughout, every other
-class k sends at most QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.
+A write to QUANTUM or MTU takes effect one cycle after it. Each pass uses the
+MTU in force at its pop, for its length and for its charge.
+
+A pass ends TxPipeDepth = 14 cycles after its pop, so up to TxPipeDepth + 1
+= 15 passes are in flight at once. The service bound, which tests check,
+follows from it. Between two consecutive data decisions of a class c that
+has a due, credited flow throughout, every other class k sends at most
+QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.
 
 Output queue
 ------------
 
 Decisions wait in a 16-entry queue for m_axis_tx. The arbiter starts a pass
 only when the queue can hold the decisions of every pass in flight, so no
-decision is ever dropped. tvalid is high while the queue holds a decision.
+decision is ever dropped. A probe decision enters the queue only in a cycle
+in which no pass pushes a decision and the queue has room to spare. tvalid is
+high while the queue holds a decision.
 
 Timing bounds
 -------------
@@ -1076,15 +1123,176 @@ Timing bounds
   its decision within 64 cycles of the transfer of the event that made it so,
   when its class is the only one with due flows and m_axis_tx is ready. In
   this build add the 12-cycle spacing of events of one flow. A flow idle for
-  more than 2^(stamp_w - 1) cycles may wait up to one level-0 span (1,024
+  more than 2^(stamp_w - 1) cycles may wait up to one level-0 span (1,020
   cycles) longer, because the pacer can misread its stored time.
-- In this build a time more than 1,023 cycles ahead is listed at the last
-  level-0 slot, and the pass re-checks eligibility and lists the flow again.
-  A listed entry is never moved, so after a SETUP the flow's first pass comes
-  within 1,024 cycles.
+- A class's level-0 wheel takes times up to 1,019 cycles ahead of its own
+  position. In this build a later time is listed at the last slot of that
+  span, and the pass re-checks eligibility and lists the flow again. A listed
+  entry is never moved, so after a SETUP the flow's first pass comes within
+  1,040 cycles.
+- A flow listed for a time already due can become poppable up to 3 cycles
+  after that time, and the flows of one slot become poppable from 3 cycles
+  after the slot's time at one flow per 2 cycles.
 - A pass made late by a crowded slot changes no rate. Over 1,000 packets a
   flow's rate stays within 0.5% of its programmed rate while up to 64 flows
   share a slot.
+
+Path choice
+-----------
+
+The path selector holds, per destination and path, an EWMA of the echoed
+depth (Q16.4, 20 bits, reset 0), an up bit (reset 1) and a failure count
+(reset 0, saturating at 15). In this build no depth sample and no failure
+reaches it, so every EWMA stays 0 and every path stays up.
+
+Each data decision chooses its path by the effective policy. Fixed uses
+FB.path whatever its state and makes no choice. Flowlet chooses when
+elapsed(t, TX.last_send) > FLOWLET_GAP or TX.path is down, and keeps TX.path
+otherwise. Spray chooses for every decision. A choice works on U, the up
+paths of the destination in ascending order, with n the number of paths in
+U, the current path c = TX.path, and r the 16-bit LFSR value::
+
+   n = 0:               no path
+   n = 1:               U[0]
+   current path c up:   k = (r[7:0] x (n - 1)) >> 8
+                        b = element k of U without c
+                        choose b if ewma[b] + HYSTERESIS < ewma[c], else c
+   current path down:   i = (r[7:0] x n) >> 8
+                        j = (i + 1 + ((r[15:8] x (n - 1)) >> 8)) mod n
+                        choose U[j] if ewma[U[j]] < ewma[U[i]], else U[i]
+
+The LFSR is a 16-bit Fibonacci register, taps 16, 14, 13 and 11, seed 1,
+stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
+value[10]}. It steps once per choice, in decision order, the n = 0 and n = 1
+cases included, and not for a fixed flow or a flowlet that keeps its path. A
+choice sees every path-table update taken in an earlier cycle. With every
+EWMA at 0, as in this build, a choice keeps c, so spray and flowlet flows
+stay on TX.path, which is FB.path when TX was initialised. A MODIFY of the
+path therefore moves only fixed flows.
+
+With no path, the pass makes no decision, the flow is listed again
+UNREACH_RETRY cycles after the pass time, the unreachable counter counts it
+and IRQ_STATUS bit 2 is set. In this build no path fails, so this does not
+occur.
+
+The table is updated as follows. When several updates meet in one cycle,
+their order is free.
+
+- Sample. Every accepted ACK or NACK updates the entry of FB.dest and the
+  event's path: d = 16 x qdepth - ewma, ewma = ewma + sign(d) x (abs(d) >>
+  EWMA_SHIFT). A down path still takes samples. An ACK also clears the
+  failure count of that entry, but does not bring a down path up. (Not in
+  this build.)
+- Failure. A valid RTO check with data in flight adds one to the count of
+  (FB.dest, TX.path). The path goes down when the new count reaches
+  FAIL_THRESHOLD. (Not in this build.)
+- Probe. Failed paths are probed in destination then path order, one probe
+  decision per PROBE_INTERVAL cycles (kind 2, dest, path, ts, other fields
+  0). The first probe after a path fails is offered at once. The order is
+  exact while the set of failed paths does not change, and a path that fails
+  behind the current position of the walk waits for the next round. An
+  interval below about 8 cycles is not met where the walk changes
+  destination. Probes are counted in the probe counter and not in the class
+  counters.
+- PROBE_ACK. A PROBE_ACK for (dest, path) brings the path up and clears its
+  count. In this build every path is up with count 0, so it has no effect.
+
+
+Receive side
+============
+
+The grant scheduler keeps a receive entry per flow ID: valid, gen, cls,
+demand_end, received_end and its list state. A sender also has granted_end
+while it holds an active slot. Outside a slot every granted byte has been
+received or written off, so granted_end equals received_end there and is
+not stored. RTS and RX_PROG carry no class, and the class of an entry is the
+one given at RX_SETUP. The generation is taken from the first RTS or RX_PROG
+after RX_SETUP, and every later one must carry it.
+
+Receive events
+--------------
+
+An RTS or RX_PROG for an invalid entry, or with another generation, is
+dropped and counted as a receive-side drop.
+
+- RTS(offset): demand_end = seq_max(demand_end, offset).
+- RX_PROG(offset): received_end = seq_max(received_end, offset), and in a
+  slot granted_end = seq_max(granted_end, received_end), so unscheduled bytes
+  count as granted.
+- remaining = demand_end - granted_end when demand_end is beyond granted_end,
+  else 0. outstanding = granted_end - received_end.
+
+The receive entries sit in 4 banks. The bank of a flow is the XOR of the
+eight 2-bit fields of its ID. Events of distinct flows that all fall in one
+bank are taken at about one per two cycles, while back-to-back events of one
+flow, and events spread over the banks, are taken at one per cycle.
+
+Slots and buckets
+-----------------
+
+Each class has 8 active slots. A sender holds a slot from its promotion until
+its granted bytes are received or written off. A sender with remaining
+demand and no slot waits in an SRPT bucket, floor(log2(remaining)) when it
+is listed (bucket 0 to 31, lower is better, first in first out within a
+bucket). It keeps that bucket until it is promoted, and a later RTS or
+RX_PROG does not move it. A flow set up again in another class while it is
+listed is listed again in the new class when its old node is popped. A freed
+slot promotes the head of the best bucket, and a stale node (invalid, other
+generation, already active, or no remaining demand) is skipped.
+
+A class is full when every slot is active or reserved by a promotion in
+flight. Every RTS from a waiting sender runs the demotion check. When the
+class is full and the bucket of the sender's remaining after the RTS is
+strictly better than the worst bucket among the active senders with
+remaining demand, the worst of them (highest slot index on a tie) is
+demoted. A slot with no remaining demand is never demoted. A demoted sender
+gets no new grants, but a grant chosen up to 2 cycles before the demotion
+still commits. It keeps its slot until its outstanding bytes are received
+or written off, and only then does the slot go to the best waiting sender.
+
+A slot is freed when remaining and outstanding are both 0, on RX_TEARDOWN,
+or on a grant timeout: no grant and no RX_PROG advance for GRANT_TIMEOUT
+cycles while outstanding is non-zero. The scheduler finds a timeout within
+67 cycles after it expires. A timeout writes off the grant (granted_end =
+received_end) and counts the bytes written off. The sender then waits,
+unlisted, for a repeated RTS, which lists it again. After a demoted sender
+drains, or after a free on completion, the sender is listed again if demand
+remains. In this build the sender's timer does not resend its RTS, so a
+sender whose grant was written off resumes only when it posts more data and
+announces the new demand.
+
+Grants
+------
+
+An active, not demoted sender is eligible for a grant when remaining > 0,
+outstanding < GRANT_LIMIT and its spacing has passed. The spacing after a
+grant of len bytes is S = ceil(len x GRANT_INTERVAL / 2^24) cycles, clamped
+to 2^(stamp_w - 2). Once the spacing has passed the sender stays eligible
+on this count, so the aliasing of stored times never blocks it.
+
+At most one grant is chosen per cycle, by DRR across classes (with their
+QUANTUM) and, within a class, the sender with the smallest remaining (lowest
+slot index on a tie). The grant has len = min(MTU, remaining). Only the
+chosen grant is tested against the downlink token bucket. If the bucket
+holds fewer than len bytes, the choice is dropped and made again in a later
+cycle, and no smaller grant is offered. The bucket is a Q32.24 byte count,
+empty after reset, that gains DOWNLINK_RATE every cycle up to DOWNLINK_BURST
+and loses len per grant. The carry from its fraction reaches the whole
+bytes one cycle late.
+
+A grant carries grant_end = granted_end + len as of its choice, with flow,
+gen and cls, and its commit raises granted_end with seq_max. A grant_end is
+never beyond demand_end. An RX_PROG that raises granted_end between the
+choice and the commit does not cancel the grant, so its grant_end can lie
+behind received_end, and the sender then counts it as Duplicate.
+
+A grant still inside the engine (not yet offered on m_axis_grant) is
+cancelled when its entry is torn down or its slot is freed by completion or
+write-off, and the cancellation is counted as a receive-side drop. A beat
+offered on the port always leaves. With m_axis_grant_tready held high, a
+grant is offered about 5 cycles after its choice, and two grants of one
+sender transfer at least S cycles apart. Tests must not rely on the exact
+latency.
 
 
 Requests that meet
@@ -1139,7 +1347,16 @@ Several NACKs before a pass
 Two RTS from one flow
    A flow emits a new RTS only when post_end has moved beyond the demand it
    last announced, so each carries more demand. The receive side merges RTS
-   demand with seq_max, so a repeated or late RTS changes nothing.
+   demand with seq_max, so a repeated or late RTS changes no demand. It
+   lists a sender that waits after a write-off, and it does not move a
+   listed sender to another bucket.
+A receive command and an RTS or RX_PROG
+   As given under command order against events.
+A grant and a demotion, RX_PROG or free of its sender
+   A grant chosen up to 2 cycles before a demotion commits. An RX_PROG
+   between choice and commit does not cancel it. A free or RX_TEARDOWN
+   cancels a grant not yet offered on the port and counts it as a
+   receive-side drop.
 A mode change and a pass
    Each pass reads one FB, so each decision follows exactly one mode. The
    change takes effect at the first pass that reads it.
@@ -1207,7 +1424,6 @@ Global and command registers
      - W1C
      - 0
      - [0] ingress drop, [1] command error, [2] destination unreachable
-       (later)
    * - 0x001C
      - IRQ_ENABLE
      - RW
@@ -1222,37 +1438,37 @@ Global and command registers
      - UNREACH_RETRY
      - RW
      - 4096
-     - 1 to 2^(stamp_w-2) cycles, used from the path selector on
+     - 1 to 2^(stamp_w-2) cycles
    * - 0x0028
      - FLOWLET_GAP
      - RW
      - 2048
-     - 1 to 2^(stamp_w-2) cycles, used from the path selector on
+     - 1 to 2^(stamp_w-2) cycles
    * - 0x002C
      - EWMA_SHIFT
      - RW
      - 3
-     - [3:0], 1 to 8 (later)
+     - [3:0], 1 to 8
    * - 0x0030
      - HYSTERESIS
      - RW
      - 16
-     - [19:0], Q16.4 depth units (later)
+     - [19:0], Q16.4 depth units
    * - 0x0034
      - FAIL_THRESHOLD
      - RW
      - 3
-     - [3:0], 1 to 15 (later)
+     - [3:0], 1 to 15
    * - 0x0038
      - PROBE_INTERVAL
      - RW
      - 4500
-     - 1 to 2^(stamp_w-2) cycles (later)
+     - 1 to 2^(stamp_w-2) cycles
    * - 0x003C
      - DOWNLINK_RATE
      - RW
      - 0xDE000000
-     - Q8.24 bytes per cycle, at least 256 (later)
+     - Q8.24 bytes per cycle, at least 256
    * - 0x0040
      - CMD_FLOW
      - RW
@@ -1287,12 +1503,12 @@ Global and command registers
      - DOWNLINK_BURST
      - RW
      - 8192
-     - MTU to 2^20 bytes (later)
+     - MTU to 2^20 bytes
    * - 0x005C
      - GRANT_INTERVAL
      - RW
      - 0x00012735
-     - Q8.24 cycles per byte of the receive link (later)
+     - Q8.24 cycles per byte of the receive link
    * - 0x0080 + 4k
      - CMD_DATA0 to 31
      - RO
@@ -1304,9 +1520,11 @@ during init. The write to TIME_HI takes effect in the cycle after its
 transfer, and now counts on from the written value. irq is high when
 IRQ_STATUS AND IRQ_ENABLE is non-zero, at most two cycles after the status
 bit is set, and low at most two cycles after the bits are cleared or
-disabled. Registers marked later exist in this build with their reset
-values, ranges and access types, but the units that use them are not built
-yet, so their values have no effect.
+disabled. EWMA_SHIFT, FAIL_THRESHOLD and PROBE_INTERVAL reach the path
+selector, but have no effect in this build because no depth sample or
+failure reaches it. Registers marked later exist in this build with their
+reset values, ranges and access types, but the units that use them are not
+built or not connected yet, so their values have no effect.
 
 Class registers
 ---------------
@@ -1392,12 +1610,12 @@ Class c (0 to 7) has a block at 0x0100 + 0x40 x c.
      - GRANT_LIMIT
      - RW
      - 1048576
-     - MTU to 2^30 bytes (later)
+     - MTU to 2^30 bytes
    * - 0x38
      - GRANT_TIMEOUT
      - RW
      - 90000
-     - 1 to 2^(stamp_w-2) cycles (later)
+     - 1 to 2^(stamp_w-2) cycles
 
 Counters
 --------
@@ -1406,7 +1624,9 @@ Counters are 64 bits, read-only, cleared by reset only, and they wrap. Reading
 a counter's low word returns bits [31:0] and latches bits [63:32] in one
 holding register shared by all counters. Reading any counter's high word
 returns the holding register. So software reads the low word and then the
-high word of the same counter.
+high word of the same counter. A counter moves two cycles after the unit
+reports its event, so a pipeline drop is counted within the feedback latency
+plus 2 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1415,7 +1635,7 @@ high word of the same counter.
    * - Address
      - Counter
    * - 0x1000 + 0x20 c + 0x00
-     - decisions of class c, every kind
+     - data and RTS decisions of class c
    * - 0x1000 + 0x20 c + 0x08
      - bytes of class c (sum of len)
    * - 0x1000 + 0x20 c + 0x10
@@ -1425,25 +1645,27 @@ high word of the same counter.
    * - 0x1100 + 0x08 r
      - drops with reason r (1 to 9), at ingress and in the pipeline
    * - 0x1180
-     - RTO events (later)
+     - RTO events (later, reads 0)
    * - 0x1188
-     - RTS resent after a timeout (later)
+     - RTS resent after a timeout (later, reads 0)
    * - 0x1190
-     - grants emitted (later)
+     - grants emitted
    * - 0x1198
-     - grant bytes written off (later)
+     - grant bytes written off
    * - 0x11A0
-     - unreachable retries (later)
+     - unreachable retries
    * - 0x11A8
-     - probes sent (later)
+     - probe decisions
    * - 0x11B0
-     - receive-side drops (later)
+     - receive-side drops: RTS and RX_PROG dropped, and grants cancelled
+       inside the engine
    * - 0x1200 + 0x10 p + 0x00
-     - data decisions on path index p (later)
+     - data decisions on path index p (later, reads 0)
    * - 0x1200 + 0x10 p + 0x08
-     - failures of path index p (later)
+     - failures of path index p (later, reads 0)
 
-Each high word sits at the low word's address + 4.
+Each high word sits at the low word's address + 4. Probe decisions count in
+neither the decisions nor the bytes of a class.
 
 
 Errors
@@ -1495,8 +1717,9 @@ Errors
      - pipeline
      - 9 Unsupported
      - class pipeline drops
-   * - SETUP of a valid flow, TEARDOWN or MODIFY of an invalid flow, field
-       check failed, op 7, receive command in this build
+   * - SETUP of a valid flow, TEARDOWN or MODIFY of an invalid flow,
+       RX_SETUP of a valid receive entry, RX_TEARDOWN of an invalid one, field
+       check failed, op 7
      - command
      - none
      - CMD_STATUS error, IRQ_STATUS[1]
@@ -1504,7 +1727,11 @@ Errors
      - registers
      - none
      - SLVERR, register unchanged
-   * - all paths of a destination failed (later)
+   * - RTS or RX_PROG for an invalid receive entry or another generation
+     - receive
+     - none
+     - receive-side drops
+   * - all paths of a destination failed
      - transmit
      - none
      - retried after UNREACH_RETRY, counter, IRQ_STATUS[2]
@@ -1513,8 +1740,9 @@ Errors
      - none
      - internal stall, nothing dropped
 
-Reason 0 is never reported. An RTS, RX_PROG or PROBE_ACK that passes the
-ingress checks is discarded in this build without a count.
+Reason 0 is never reported. A receive-side drop counts in no reason counter
+and sets no interrupt. A PROBE_ACK that passes the ingress checks is never
+dropped.
 
 
 Performance
@@ -1540,13 +1768,13 @@ known-issues list says where this build falls short.
        of the programmed rate with up to 64 flows in one slot
    * - Feedback latency
      - 16 cycles from the transfer of a mark to the new interval in FB
-   * - Path balance (later)
+   * - Path balance (needs depth samples, not in this build)
      - with one of 16 paths echoing three times the depth of the others, its
        share of new packets below 5% within 2,000 feedback events
 
 In this build the 12-cycle spacing of events of one flow limits feedback
-throughput when events repeat, and each flow listed more than 1,023 cycles
-ahead costs one pass per 1,024 cycles.
+throughput when events repeat, and each flow listed more than 1,019 cycles
+ahead costs one pass per level-0 span.
 
 
 Not yet in this build
@@ -1615,12 +1843,21 @@ sample yet (rto = 0) uses RTO_MIN.
 Timer unit and RTO
 ------------------
 
+This build contains the timer unit, but it is not connected. No RTO check
+is raised, and the arms that the transmit pipeline makes go nowhere.
+
 The timer unit keeps, per flow, an armed bit, a check-pending bit and a
-deadline, and scans every flow at least once every 4,096 cycles. A flow is
-armed when it leaves idle (a data decision with nothing in flight) and on
-every progress, and it stays armed while it waits for credit with backlog. A
-flow waits when it is valid and either has data in flight (TX.snd_max beyond
-snd_una) or, in pull or hybrid mode, has backlog that is not credited.
+deadline, and scans every flow at least once every 4,096 cycles. A deadline
+is stored in units of 1,024 cycles, rounded up, and the check carries the
+stored deadline. A flow is armed when it leaves idle and on every progress,
+and it stays armed while it waits for credit with backlog. A flow waits when
+it is valid and either has data in flight (TX.snd_max beyond snd_una) or, in
+pull or hybrid mode, has backlog that is not credited.
+
+The transmit pipeline arms the timer on a data decision that leaves idle
+(snd_max not beyond snd_una before it), with deadline = t + the effective
+RTO, and on an RTS decision or an uncredited sleep with backlog in pull or
+hybrid mode.
 
 A check fires when min(elapsed(t, last_prog), elapsed(t, TX.idle_since)) >=
 the effective RTO. It acts no earlier than that and no later than 8,192
@@ -1650,93 +1887,11 @@ flow's timer.
 Pacer levels
 ------------
 
-Level 0 has 1,024 one-cycle slots per class. Level 1 has 2,048 slots of 512
+Level 0 has 1,024 one-cycle slots per class, and new times are taken up to
+1,019 cycles ahead of the class's position. Level 1 has 2,048 slots of 512
 cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
 goes to an overflow list that is walked once per level-1 revolution. No flow
 is released before its time. A restart wake of a flow whose old entry sits in
 level 1 or the overflow list makes it due when its slot is cascaded or the
 list is walked, so the first pass after such a SETUP comes within 2^21
 cycles.
-
-Grant scheduler and grant pacer
--------------------------------
-
-The receive side keeps, per flow, valid, gen, cls, demand_end, granted_end,
-received_end and list state. RX_SETUP makes the entry valid in the class from
-CMD_ARGS with every offset 0, and its generation is taken from the first RTS
-or RX_PROG that follows. RX_TEARDOWN makes it invalid, and a grant of it still
-inside the engine is dropped. An RTS or RX_PROG for an invalid entry, or with
-another generation, is dropped and counted as a receive-side drop.
-
-- RTS(offset): demand_end = seq_max(demand_end, offset).
-- RX_PROG(offset): received_end = seq_max(received_end, offset), and
-  granted_end = seq_max(granted_end, received_end), so unscheduled bytes count
-  as granted.
-- remaining = demand_end - granted_end when demand_end is beyond granted_end,
-  else 0. outstanding = granted_end - received_end.
-
-Each class has 8 active slots. A sender counts from its first grant until its
-granted bytes are received or written off. Waiting senders sit in SRPT
-buckets by floor(log2(remaining)) (bucket 0 to 31, lower is better, first in
-first out within a bucket). A freed slot promotes the head of the best bucket,
-and a stale node (invalid, other generation, already active, or no remaining
-demand) is skipped. When the set is full, an RTS whose bucket is strictly
-better than the worst active sender's demotes that sender (the worst bucket,
-highest slot index on a tie). A demoted sender gets no new grants and keeps
-its slot until its outstanding bytes are received or written off, and only
-then does the slot go to the best waiting sender.
-
-A slot is freed when remaining and outstanding are both 0, on RX_TEARDOWN, or
-on a grant timeout: no grant and no RX_PROG advance for GRANT_TIMEOUT cycles
-while outstanding is non-zero. A timeout writes off the grant, granted_end =
-received_end, and counts the bytes written off. The sender, whose timer resends
-its RTS, then gets new grants.
-
-An active, not demoted sender is eligible for a grant when remaining > 0,
-outstanding < GRANT_LIMIT, elapsed(t, its last grant time) >= ceil(its last
-grant length x GRANT_INTERVAL / 2^24), and the downlink token bucket holds
-len = min(MTU, remaining). The bucket is a Q32.24 byte count that gains
-DOWNLINK_RATE every cycle up to DOWNLINK_BURST and loses len per grant. At
-most one grant leaves per cycle, chosen by DRR across classes (with QUANTUM)
-and, within a class, the smallest remaining (lowest slot index on a tie). A
-grant raises granted_end by len and carries grant_end = granted_end.
-
-Path selector
--------------
-
-The path table holds, per destination and path, an EWMA of the echoed depth
-(Q16.4, 20 bits, reset 0), an up bit (reset 1) and a failure count (reset 0).
-
-- Sample. Every accepted ACK or NACK updates the entry of FB.dest and the
-  event's path: d = 16 x qdepth - ewma, ewma = ewma + sign(d) x (abs(d) >>
-  EWMA_SHIFT). An ACK also clears the failure count of that entry.
-- Failure. A valid RTO check with data in flight adds one to the count of
-  (FB.dest, TX.path). When the count reaches FAIL_THRESHOLD, the path goes
-  down.
-- Probe. Failed paths are probed in destination then path order, one probe
-  decision per PROBE_INTERVAL cycles (kind 2, dest, path, ts, other fields 0).
-  A PROBE_ACK for (dest, path) brings the path up and clears its count.
-
-Each data decision chooses its path by the effective policy. Fixed uses
-FB.path whatever its state. Flowlet chooses when elapsed(t, TX.last_send) >
-FLOWLET_GAP or TX.path is down, and keeps TX.path otherwise. Spray chooses for
-every decision. A choice works on U, the up paths of the destination in
-ascending order, with n the number of paths in U, the current path c =
-TX.path, and r the 16-bit LFSR value, which then steps once::
-
-   n = 0:               no path
-   n = 1:               U[0]
-   current path c up:   k = (r[7:0] x (n - 1)) >> 8
-                        b = element k of U without c
-                        choose b if ewma[b] + HYSTERESIS < ewma[c], else c
-   current path down:   i = (r[7:0] x n) >> 8
-                        j = (i + 1 + ((r[15:8] x (n - 1)) >> 8)) mod n
-                        choose U[j] if ewma[U[j]] < ewma[U[i]], else U[i]
-
-The LFSR is a 16-bit Fibonacci register, taps 16, 14, 13 and 11, seed 1,
-stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
-value[10]}. It steps once per choice, in decision order.
-
-With no path, the pass makes no decision, the flow is listed again
-UNREACH_RETRY cycles later, the unreachable counter counts it and
-IRQ_STATUS bit 2 is set. Probing goes on meanwhile.

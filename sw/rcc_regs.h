@@ -17,19 +17,19 @@
 #define RCC_REG_MTU            0x0020u
 #define RCC_REG_UNREACH_RETRY  0x0024u
 #define RCC_REG_FLOWLET_GAP    0x0028u
-#define RCC_REG_EWMA_SHIFT     0x002Cu /* not yet in this build */
-#define RCC_REG_HYSTERESIS     0x0030u /* not yet in this build */
-#define RCC_REG_FAIL_THRESHOLD 0x0034u /* not yet in this build */
-#define RCC_REG_PROBE_INTERVAL 0x0038u /* not yet in this build */
-#define RCC_REG_DOWNLINK_RATE  0x003Cu /* not yet in this build */
+#define RCC_REG_EWMA_SHIFT     0x002Cu
+#define RCC_REG_HYSTERESIS     0x0030u
+#define RCC_REG_FAIL_THRESHOLD 0x0034u
+#define RCC_REG_PROBE_INTERVAL 0x0038u
+#define RCC_REG_DOWNLINK_RATE  0x003Cu
 #define RCC_REG_CMD_FLOW       0x0040u
 #define RCC_REG_CMD_ARGS       0x0044u
 #define RCC_REG_CMD_DEST       0x0048u
 #define RCC_REG_CMD_RATE       0x004Cu
 #define RCC_REG_CMD_OP         0x0050u
 #define RCC_REG_CMD_STATUS     0x0054u
-#define RCC_REG_DOWNLINK_BURST 0x0058u /* not yet in this build */
-#define RCC_REG_GRANT_INTERVAL 0x005Cu /* not yet in this build */
+#define RCC_REG_DOWNLINK_BURST 0x0058u
+#define RCC_REG_GRANT_INTERVAL 0x005Cu
 #define RCC_REG_CMD_DATA(k)    (0x0080u + 4u * (unsigned)(k))
 #define RCC_CMD_DATA_WORDS     32u
 
@@ -52,8 +52,8 @@
 #define RCC_CLS_WINDOW_MAX     0x28u /* not yet in this build */
 #define RCC_CLS_RTO_MIN        0x2Cu /* not yet in this build */
 #define RCC_CLS_RTO_MAX        0x30u /* not yet in this build */
-#define RCC_CLS_GRANT_LIMIT    0x34u /* not yet in this build */
-#define RCC_CLS_GRANT_TIMEOUT  0x38u /* not yet in this build */
+#define RCC_CLS_GRANT_LIMIT    0x34u
+#define RCC_CLS_GRANT_TIMEOUT  0x38u
 
 /* COUNTERS */
 /* Read the low word first: it latches the high word for the next high read. */
@@ -66,14 +66,14 @@
 #define RCC_CNT_PIPE_DROPS     0x10u
 #define RCC_CNT_DUPLICATES     0x18u
 #define RCC_CNT_DROP(reason)   (0x1100u + 8u * (unsigned)(reason))
-#define RCC_CNT_RTO            0x1180u /* not yet in this build */
-#define RCC_CNT_RTS_RESENT     0x1188u /* not yet in this build */
-#define RCC_CNT_GRANTS         0x1190u /* not yet in this build */
-#define RCC_CNT_WRITTEN_OFF    0x1198u /* not yet in this build */
-#define RCC_CNT_UNREACH        0x11A0u /* not yet in this build */
-#define RCC_CNT_PROBES         0x11A8u /* not yet in this build */
-#define RCC_CNT_RX_DROPS       0x11B0u /* not yet in this build */
-#define RCC_CNT_PATH(p, off)   (0x1200u + 0x10u * (unsigned)(p) + (off)) /* not yet in this build */
+#define RCC_CNT_RTO            0x1180u /* not yet in this build, reads 0 */
+#define RCC_CNT_RTS_RESENT     0x1188u /* not yet in this build, reads 0 */
+#define RCC_CNT_GRANTS         0x1190u
+#define RCC_CNT_WRITTEN_OFF    0x1198u
+#define RCC_CNT_UNREACH        0x11A0u
+#define RCC_CNT_PROBES         0x11A8u
+#define RCC_CNT_RX_DROPS       0x11B0u
+#define RCC_CNT_PATH(p, off)   (0x1200u + 0x10u * (unsigned)(p) + (off)) /* not yet in this build, reads 0 */
 #define RCC_CNT_PATH_DECISIONS 0x00u
 #define RCC_CNT_PATH_FAILURES  0x08u
 
@@ -83,7 +83,7 @@
 
 #define RCC_IRQ_INGRESS_DROP      0x1u
 #define RCC_IRQ_CMD_ERROR         0x2u
-#define RCC_IRQ_UNREACHABLE       0x4u /* not yet in this build */
+#define RCC_IRQ_UNREACHABLE       0x4u
 
 #define RCC_CMD_FLOW_MASK         0xFFFFu
 #define RCC_CMD_DEST_MASK         0xFFFFu
