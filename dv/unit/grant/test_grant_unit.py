@@ -42,6 +42,34 @@ class Struct:
     def unpack(self, word):
         return {name: (word >> low) & ((1 << width) - 1) for name, (low, width) in self.pos.items()}
 
+    def resolve(self, value, what, qualifiers=None):
+        """Unpack a simulator value. qualifiers maps a data field to its valid field.
+
+        Every field must hold 0 or 1 except a data field whose valid is low,
+        which comes back as None.
+        """
+        bits = str(value)
+        assert len(bits) == self.width, f"{what}: {len(bits)} bits, expected {self.width}"
+        fields = {}
+        for name, (low, width) in self.pos.items():
+            text = bits[self.width - low - width:self.width - low]
+            fields[name] = int(text, 2) if set(text) <= {"0", "1"} else None
+        qualifiers = qualifiers or {}
+        for name, field in fields.items():
+            valid = qualifiers.get(name)
+            if valid is None or fields[valid] == 1:
+                assert field is not None, f"{what}.{name} holds X or Z: {bits}"
+            else:
+                fields[name] = None
+        return fields
+
+
+def flag(handle):
+    """A one-bit control output, which must never hold X or Z."""
+    value = handle.value
+    assert value.is_resolvable, f"{handle._name} holds {value}"
+    return int(value)
+
 
 RX_EVT = Struct([("cls", 3), ("offset", 32), ("flow", 16), ("gen", 8), ("kind", 2)])
 GLB = Struct([("probe_interval", 32), ("hysteresis", 20), ("fail_threshold", 4), ("ewma_shift", 4),
@@ -55,6 +83,7 @@ RX_CLS = Struct([("grant_timeout", 32), ("grant_limit", 32)])
 GRANT = Struct([("grant_end", 32), ("flow", 16), ("gen", 8), ("rsvd", 5), ("cls", 3)])
 STAT = Struct([("grant_valid", 1), ("cls", 3), ("len", 14), ("writeoff_valid", 1),
                ("writeoff_bytes", 32), ("drop_valid", 1)])
+STAT_QUALIFIERS = {"cls": "grant_valid", "len": "grant_valid", "writeoff_bytes": "writeoff_valid"}
 
 
 def seq_gt(a, b):
@@ -210,10 +239,10 @@ class Bench:
         dut.rst_n.value = 1
         for _ in range(INIT_BOUND):
             await FallingEdge(dut.clk)
-            if dut.rx_ready_o.value == 1 or dut.init_done_o.value == 1:
+            if flag(dut.rx_ready_o) == 1 or flag(dut.init_done_o) == 1:
                 break
-        assert dut.init_done_o.value == 1, "init not done within 4 x num_flows cycles"
-        assert dut.m_axis_grant_tvalid.value == 0
+        assert flag(dut.init_done_o) == 1, "init not done within 4 x num_flows cycles"
+        assert flag(dut.m_axis_grant_tvalid) == 0
         cocotb.start_soon(self._cycle_loop())
 
     def set_class_limits(self, grant_limit, grant_timeout, per_class=None):
@@ -280,7 +309,8 @@ class Bench:
 
             # Outputs of this cycle, settled
             await ReadOnly()
-            stat = STAT.unpack(int(dut.grant_stat_o.value))
+            # Data fields of the statistics are undefined while their valid is low.
+            stat = STAT.resolve(dut.grant_stat_o.value, "grant_stat_o", STAT_QUALIFIERS)
             if stat["grant_valid"]:
                 self.stat_grants += 1
                 self.stat_bytes += stat["len"]
@@ -288,16 +318,16 @@ class Bench:
                 self.stat_writeoffs.append((self.cycle, stat["writeoff_bytes"]))
             if stat["drop_valid"]:
                 self.stat_drops += 1
-            if dut.rx_cmd_done_o.value == 1:
+            if flag(dut.rx_cmd_done_o) == 1:
                 assert self.cmd_results, "command completion with no command"
                 op, flow, error = self.cmd_results.popleft()
-                got = int(dut.rx_cmd_error_o.value)
+                got = flag(dut.rx_cmd_error_o)
                 assert got == int(error), f"{op} of flow {flow}: error {got}, expected {int(error)}"
-            rx_transfer = current is not None and dut.rx_ready_o.value == 1
+            rx_transfer = current is not None and flag(dut.rx_ready_o) == 1
             grant_transfer = None
             self.offered = None
-            if dut.m_axis_grant_tvalid.value == 1:
-                desc = GRANT.unpack(int(dut.m_axis_grant_tdata.value))
+            if flag(dut.m_axis_grant_tvalid) == 1:
+                desc = GRANT.resolve(dut.m_axis_grant_tdata.value, "m_axis_grant_tdata")
                 self.offered = desc
                 if self.tready:
                     grant_transfer = desc
@@ -498,8 +528,8 @@ async def test_teardown_in_flight(dut):
     bench.tready = 0
     bench.send(RX_RTS, flow, gen=5, offset=64 * MTU)
     await bench.run(300)
-    assert dut.m_axis_grant_tvalid.value == 1
-    offered = GRANT.unpack(int(dut.m_axis_grant_tdata.value))
+    assert flag(dut.m_axis_grant_tvalid) == 1
+    offered = GRANT.resolve(dut.m_axis_grant_tdata.value, "m_axis_grant_tdata")
     assert offered["flow"] == flow
     bench.send(RX_TEARDOWN, flow)
     await bench.run_until(lambda: not bench.cmd_results and not bench.events, 200, "teardown")
