@@ -57,18 +57,26 @@ module rcc_ctx_store
 
   // PIPELINE STAGES
   // Stage 0 is the issue cycle, which sends the RAM read. Read data, merged
-  // with the write buffers, is on hand in StageData and is registered into
-  // the first modify stage. The reciprocal takes the new rate from the
-  // second modify stage's output, and the FB write enters the write buffer
-  // in StageWrite.
+  // with the write buffers, is on hand in StageData, where the result of
+  // every older event of the flow still in the pipeline replaces it. The
+  // rules apply in StageApply, and an event of the same flow one cycle
+  // behind takes that result straight back into its own StageApply
+  // register. The reciprocal takes the rate from StageRecip, and the FB
+  // write enters the write buffer in StageWrite. Two fields close later:
+  // rttvar in StageVar and rto in StageRto. Each takes its input from the
+  // newest older event of the flow further down the pipeline, if any.
   // Transmit read data comes straight from the RAM data flops, so the RAM's
   // request-to-data time is the transmit read latency.
   localparam int unsigned RamReadCycles = TxReadLatency;
   localparam int unsigned StageData = RamReadCycles;
-  localparam int unsigned StageM1 = StageData + 1;
-  localparam int unsigned StageM2 = StageM1 + 1;
-  localparam int unsigned StageRecip = StageM2 + 1;
+  localparam int unsigned StageApply = StageData + 1;
+  localparam int unsigned StageRecip = StageApply + 1;
   localparam int unsigned StageWrite = StageRecip + RecipLatency;
+  localparam int unsigned StageDev = StageRecip;
+  localparam int unsigned StageVar = StageDev + 1;
+  localparam int unsigned StageRto = StageVar + 1;
+  localparam int unsigned SampleStages = 3;  // issue to the sample in rcc_delay_est
+  localparam int unsigned SampleW = 24;
 
   localparam int unsigned NumPorts = 2;
   localparam int unsigned PortTx = 0;
@@ -81,15 +89,8 @@ module rcc_ctx_store
         2 * CtxBanks
     );
   end
-  // A read takes writes issued up to its data cycle minus one, so an event
-  // FbHazardCycles after another of its flow must not issue before the
-  // first one's write.
-  if (FbHazardCycles + RamReadCycles < StageWrite + 1) begin : g_hazard_check
-    $error(
-        "rcc_ctx_store: FbHazardCycles %0d is short of the write at stage %0d",
-        FbHazardCycles,
-        StageWrite
-    );
+  if (StageApply != SampleStages || StageRto >= StageWrite) begin : g_stage_check
+    $error("rcc_ctx_store: RTT sample or rto stage out of step with the pipeline");
   end
   if (WbufDepth < 2 || WbufDepth >= (1 << FreeW)) begin : g_wbuf_check
     $error("rcc_ctx_store: wbuf_depth %0d does not fit the free-entry port", WbufDepth);
@@ -104,12 +105,19 @@ module rcc_ctx_store
     logic [FlowIdW-1:0] flow;
     logic [GenW-1:0]          gen;
     rcc_ev_kind_e             kind;
+    logic                     ecn;
+    logic                     cnp;
     logic [StampW-1:0]        stamp;   // now at issue
   } ev_rec_t;
 
   // Result of the event, carried to the write stage
   typedef struct packed {
     fb_ctx_t                  fb;
+    logic [OffsetW-1:0]       una_bdp;
+    logic sample;                           // RTT sample taken
+    logic                     first;
+    logic [SampleW-1:0]       rtt;
+    logic [StampW-1:0]        dev;          // |M - srtt / 8| after the sample
     logic [FlowIdW-1:0] flow;
     logic                     write;
     logic                     recip;
@@ -419,9 +427,9 @@ module rcc_ctx_store
   assign tx_rd_tx_o         = port_tx[PortTx];
 
   // FEEDBACK PIPELINE: ISSUE AND READ
-  logic    [StageM2:1] ev_valid_q;
-  ev_rec_t [StageM2:1] ev_q;
-  ev_rec_t             issue_rec;
+  logic    [StageApply:1] ev_valid_q;
+  ev_rec_t [StageApply:1] ev_q;
+  ev_rec_t                issue_rec;
 
   always_comb begin
     issue_rec.args   = issue_evt_i.args;
@@ -429,6 +437,8 @@ module rcc_ctx_store
     issue_rec.flow   = issue_evt_i.flow;
     issue_rec.gen    = issue_evt_i.gen;
     issue_rec.kind   = issue_evt_i.kind;
+    issue_rec.ecn    = issue_evt_i.ecn;
+    issue_rec.cnp    = issue_evt_i.cnp;
     issue_rec.stamp  = now_i[StampW-1:0] & StampMask;
   end
 
@@ -436,7 +446,7 @@ module rcc_ctx_store
     if (!rst_n) begin
       ev_valid_q <= '0;
     end else begin
-      ev_valid_q <= {ev_valid_q[StageM2-1:1], issue_fire};
+      ev_valid_q <= {ev_valid_q[StageApply-1:1], issue_fire};
     end
   end
 
@@ -444,43 +454,138 @@ module rcc_ctx_store
     if (issue_fire) begin
       ev_q[1] <= issue_rec;
     end
-    for (int unsigned stage = 2; stage <= StageM2; stage++) begin
+    for (int unsigned stage = 2; stage <= StageApply; stage++) begin
       if (ev_valid_q[stage-1]) begin
         ev_q[stage] <= ev_q[stage-1];
       end
     end
   end
 
-  // Words as read, at the first modify stage
-  fb_ctx_t m1_fb_q;
-  tx_ctx_t m1_tx_q;
+  // FORWARDING
+  // The newest older event of the flow wins: the one applying now, then the
+  // results on their way to the write, oldest stage first in the loop so
+  // that a later match overrides. The window end is summed here only for a
+  // word read from the tables.
+  result_t               result;
+  fb_ctx_t               fwd_fb;
+  logic    [OffsetW-1:0] fwd_una_bdp;
+  logic    [FlowIdW-1:0] data_flow;
 
-  always_ff @(posedge clk) begin
-    if (port_valid[PortFb]) begin
-      m1_fb_q <= port_fb[PortFb];
-      m1_tx_q <= port_tx[PortFb];
+  assign data_flow = ev_q[StageData].flow;
+
+  always_comb begin
+    fwd_fb      = port_fb[PortFb];
+    fwd_una_bdp = port_fb[PortFb].snd_una + cls_cfg_i[port_fb[PortFb].cls].bdp;
+    for (int stage = StageWrite; stage >= int'(StageRecip); stage--) begin
+      if (result_valid_q[stage] && (result_q[stage].flow == data_flow)) begin
+        fwd_fb      = (stage == int'(StageWrite)) ? write_fb : result_q[stage].fb;
+        fwd_una_bdp = result_q[stage].una_bdp;
+      end
+    end
+    if (ev_valid_q[StageApply] && (ev_q[StageApply].flow == data_flow)) begin
+      fwd_fb      = result.fb;
+      fwd_una_bdp = result.una_bdp;
     end
   end
 
-  // MODIFY STAGES
-  result_t result;
+  // Words at the apply stage
+  fb_ctx_t               apply_fb_q;
+  logic    [OffsetW-1:0] apply_una_bdp_q;
+  tx_ctx_t               apply_tx_q;
 
+  always_ff @(posedge clk) begin
+    if (port_valid[PortFb]) begin
+      apply_fb_q      <= fwd_fb;
+      apply_una_bdp_q <= fwd_una_bdp;
+      apply_tx_q      <= port_tx[PortFb];
+    end
+  end
+
+  // RTT SAMPLE
+  logic                     rtt_ok;
+  logic [      SampleW-1:0] rtt_sample;
+  logic [NumClassesMax-1:0] rtt_above;
+  logic [       StampW-1:0] srtt_next;
+  logic [       StampW-1:0] dev;
+  logic [       StampW-1:0] var_in;
+  logic [       StampW-1:0] var_next;
+  logic [       StampW-1:0] rto_in;
+  logic [       StampW-1:0] rto_next;
+
+  rcc_delay_est u_delay_est (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cls_cfg_i     (cls_cfg_i),
+      .issue_valid_i (issue_fire),
+      .time_i        (now_i),
+      .ts_echo_i     (issue_evt_i.ts_echo),
+      .sample_ok_o   (rtt_ok),
+      .sample_o      (rtt_sample),
+      .above_target_o(rtt_above),
+      .srtt_i        (apply_fb_q.srtt),
+      .srtt_o        (srtt_next),
+      .dev_sample_i  (result_q[StageDev].rtt),
+      .dev_srtt_i    (result_q[StageDev].fb.srtt),
+      .dev_o         (dev),
+      .var_first_i   (result_q[StageVar].first),
+      .var_sample_i  (result_q[StageVar].rtt),
+      .var_dev_i     (result_q[StageVar].dev),
+      .var_rttvar_i  (var_in),
+      .var_rttvar_o  (var_next),
+      .rto_cls_i     (result_q[StageRto].fb.cls),
+      .rto_srtt_i    (result_q[StageRto].fb.srtt),
+      .rto_rttvar_i  (result_q[StageRto].fb.rttvar),
+      .rto_o         (rto_next)
+  );
+
+  // The newest older event of the flow past StageVar or StageRto holds the
+  // current rttvar or rto, unless this event is a SETUP, which clears both
+  // (its restart flag marks it).
+  always_comb begin
+    var_in = result_q[StageVar].fb.rttvar;
+    if (!result_q[StageVar].restart) begin
+      for (int stage = StageWrite; stage > int'(StageVar); stage--) begin
+        if (result_valid_q[stage] && (result_q[stage].flow == result_q[StageVar].flow)) begin
+          var_in = result_q[stage].fb.rttvar;
+        end
+      end
+    end
+    rto_in = result_q[StageRto].fb.rto;
+    if (!result_q[StageRto].restart) begin
+      for (int stage = StageWrite; stage > int'(StageRto); stage--) begin
+        if (result_valid_q[stage] && (result_q[stage].flow == result_q[StageRto].flow)) begin
+          rto_in = result_q[stage].fb.rto;
+        end
+      end
+    end
+  end
+
+  // APPLY STAGE
   rcc_fb_modify #(
+      .Cfg     (Cfg),
       .fb_ctx_t(fb_ctx_t),
       .tx_ctx_t(tx_ctx_t)
   ) u_modify (
       .clk          (clk),
       .rst_n        (rst_n),
       .cls_cfg_i    (cls_cfg_i),
-      .valid_i      (ev_valid_q[StageM1]),
-      .kind_i       (ev_q[StageM1].kind),
-      .gen_i        (ev_q[StageM1].gen),
-      .offset_i     (ev_q[StageM1].offset),
-      .args_i       (ev_q[StageM1].args),
-      .stamp_i      (ev_q[StageM1].stamp),
-      .fb_i         (m1_fb_q),
-      .tx_i         (m1_tx_q),
+      .mtu_i        (glb_cfg_i.mtu),
+      .valid_i      (ev_valid_q[StageApply]),
+      .kind_i       (ev_q[StageApply].kind),
+      .gen_i        (ev_q[StageApply].gen),
+      .offset_i     (ev_q[StageApply].offset),
+      .args_i       (ev_q[StageApply].args),
+      .stamp_i      (ev_q[StageApply].stamp),
+      .ecn_i        (ev_q[StageApply].ecn),
+      .cnp_i        (ev_q[StageApply].cnp),
+      .fb_i         (apply_fb_q),
+      .una_bdp_i    (apply_una_bdp_q),
+      .tx_i         (apply_tx_q),
+      .rtt_ok_i     (rtt_ok),
+      .rtt_above_i  (rtt_above),
+      .srtt_next_i  (srtt_next),
       .fb_o         (result.fb),
+      .una_bdp_o    (result.una_bdp),
       .write_o      (result.write),
       .recip_o      (result.recip),
       .wake_o       (result.wake),
@@ -490,19 +595,23 @@ module rcc_ctx_store
       .rsp_error_o  (result.rsp_error),
       .rsp_gen_o    (result.rsp_gen),
       .drop_o       (result.drop),
-      .drop_reason_o(result.drop_reason)
+      .drop_reason_o(result.drop_reason),
+      .sample_o     (result.sample),
+      .first_o      (result.first)
   );
 
-  assign result.flow = ev_q[StageM2].flow;
+  assign result.flow = ev_q[StageApply].flow;
+  assign result.rtt  = rtt_sample;
+  assign result.dev  = '0;
 
   // A command response carries the TX word. Commands are one at a time, so
   // one register holds it until the response.
   tx_ctx_t cmd_tx_q;
 
   always_ff @(posedge clk) begin
-    if (ev_valid_q[StageM1] &&
-        (ev_q[StageM1].kind inside {EvSetup, EvTeardown, EvModify, EvRead})) begin
-      cmd_tx_q <= m1_tx_q;
+    if (ev_valid_q[StageApply] &&
+        (ev_q[StageApply].kind inside {EvSetup, EvTeardown, EvModify, EvRead})) begin
+      cmd_tx_q <= apply_tx_q;
     end
   end
 
@@ -511,17 +620,26 @@ module rcc_ctx_store
     if (!rst_n) begin
       result_valid_q <= '0;
     end else begin
-      result_valid_q <= {result_valid_q[StageWrite-1:StageRecip], ev_valid_q[StageM2]};
+      result_valid_q <= {result_valid_q[StageWrite-1:StageRecip], ev_valid_q[StageApply]};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ev_valid_q[StageM2]) begin
+    if (ev_valid_q[StageApply]) begin
       result_q[StageRecip] <= result;
     end
     for (int unsigned stage = StageRecip + 1; stage <= StageWrite; stage++) begin
       if (result_valid_q[stage-1]) begin
         result_q[stage] <= result_q[stage-1];
+        if (stage == StageDev + 1) begin
+          result_q[stage].dev <= dev;
+        end
+        if (stage == StageVar + 1) begin
+          result_q[stage].fb.rttvar <= result_q[stage-1].sample ? var_next : var_in;
+        end
+        if (stage == StageRto + 1) begin
+          result_q[stage].fb.rto <= result_q[stage-1].sample ? rto_next : rto_in;
+        end
       end
     end
   end
@@ -562,13 +680,13 @@ module rcc_ctx_store
     drop_cls_o      <= write_result.cls;
   end
 
-  // Global registers, and event fields for CC and the path selector, are
-  // read by later stages that are not built.
+  // Global registers other than MTU, and event fields for the path
+  // selector, are read by units that are not built.
   logic unused_inputs;
 
-  assign unused_inputs = ^{glb_cfg_i, now_i[TimeW-1:StampW], issue_evt_i.qdepth,
-                           issue_evt_i.ts_echo, issue_evt_i.path, issue_evt_i.ecn,
-                           issue_evt_i.cnp, recip_valid};
+  assign unused_inputs = ^{glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
+                           write_result.una_bdp, write_result.sample, write_result.first,
+                           write_result.rtt, write_result.dev};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -613,36 +731,23 @@ module rcc_ctx_store
       recip_valid == (write_valid && write_result.recip))
   else $error("rcc_ctx_store: reciprocal out of step with the write stage");
 
-  // Events of one flow FbHazardCycles apart, and one command at a time
-  logic flow_in_flight;
+  // One command at a time
   logic cmd_in_flight;
 
   always_comb begin
-    flow_in_flight = 1'b0;
-    cmd_in_flight  = 1'b0;
-    for (int unsigned stage = 1; stage <= StageM2; stage++) begin
-      if (stage < FbHazardCycles && ev_valid_q[stage] && ev_q[stage].flow == issue_evt_i.flow) begin
-        flow_in_flight = 1'b1;
-      end
+    cmd_in_flight = 1'b0;
+    for (int unsigned stage = 1; stage <= StageApply; stage++) begin
       if (ev_valid_q[stage] && ev_q[stage].kind inside {EvSetup, EvTeardown, EvModify, EvRead})
       begin
         cmd_in_flight = 1'b1;
       end
     end
     for (int unsigned stage = StageRecip; stage <= StageWrite; stage++) begin
-      if (stage < FbHazardCycles && result_valid_q[stage] &&
-          result_q[stage].flow == issue_evt_i.flow) begin
-        flow_in_flight = 1'b1;
-      end
       if (result_valid_q[stage] && result_q[stage].rsp) begin
         cmd_in_flight = 1'b1;
       end
     end
   end
-
-  a_one_event_per_flow :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_i |-> !flow_in_flight)
-  else $error("rcc_ctx_store: second event of flow %0h inside the hazard window", issue_evt_i.flow);
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -661,10 +766,13 @@ module rcc_ctx_store
   end
 
   // Every read returns the newest word written up to the cycle before its
-  // data. The shadow tables hold every write as it is issued.
+  // data. The shadow tables hold every write as it is issued. A second
+  // shadow of FB takes each result as it is applied, and the apply stage
+  // must see exactly it, apart from the fields that close in later stages.
   localparam int unsigned FlowIndexW = $clog2(Cfg.num_flows);
 
   fb_ctx_t shadow_fb        [Cfg.num_flows];
+  fb_ctx_t shadow_applied   [Cfg.num_flows];
   tx_ctx_t shadow_tx        [Cfg.num_flows];
   logic    shadow_fb_written[Cfg.num_flows];
   logic    shadow_tx_written[Cfg.num_flows];
@@ -689,10 +797,47 @@ module rcc_ctx_store
     if (write_fire) begin
       shadow_fb[write_result.flow[FlowIndexW-1:0]] <= write_fb;
     end
+    if (ev_valid_q[StageApply]) begin
+      shadow_applied[result.flow[FlowIndexW-1:0]] <= result.fb;
+    end
     if (tx_wr_fire) begin
       shadow_tx[tx_wr_flow_i[FlowIndexW-1:0]] <= tx_wr_data_i;
     end
   end
+
+  logic    [FlowIndexW-1:0] apply_flow;
+  fb_ctx_t                  apply_want;
+  fb_ctx_t                  apply_got;
+
+  // A flow with no applied event yet reads as after init
+  logic                     shadow_applied_seen[Cfg.num_flows];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned flow = 0; flow < Cfg.num_flows; flow ++) begin
+        shadow_applied_seen[flow] <= 1'b0;
+      end
+    end else if (ev_valid_q[StageApply]) begin
+      shadow_applied_seen[result.flow[FlowIndexW-1:0]] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    apply_flow          = ev_q[StageApply].flow[FlowIndexW-1:0];
+    apply_want          = shadow_applied_seen[apply_flow] ? shadow_applied[apply_flow] : '0;
+    apply_got           = apply_fb_q;
+    apply_want.interval = '0;
+    apply_got.interval  = '0;
+    apply_want.rttvar   = '0;
+    apply_got.rttvar    = '0;
+    apply_want.rto      = '0;
+    apply_got.rto       = '0;
+  end
+
+  a_apply_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid_q[StageApply] |-> apply_got == apply_want)
+  else $error("rcc_ctx_store: event of flow %0h applied to a stale FB word", apply_flow);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
     logic    [FlowIndexW-1:0] flow;

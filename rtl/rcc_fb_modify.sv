@@ -1,71 +1,71 @@
-// Event rules of the feedback pipeline, over its two modify stages.
+// Event rules of the feedback pipeline, applied in one stage to the forwarded word.
 module rcc_fb_modify
   import rcc_pkg::*;
 #(
-    parameter type fb_ctx_t = rcc_fb_ctx_t,
-    parameter type tx_ctx_t = rcc_tx_ctx_t
+    parameter rcc_cfg_t Cfg      = RccCfgFull,
+    parameter type      fb_ctx_t = rcc_fb_ctx_t,
+    parameter type      tx_ctx_t = rcc_tx_ctx_t
 ) (
     input logic                             clk,
     input logic                             rst_n,
     input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
+    input logic         [         LenW-1:0] mtu_i,
 
-    // Event and words as read, first modify stage
+    // Event, and the flow's words as of every older event
     input logic                        valid_i,
     input rcc_ev_kind_e                kind_i,
     input logic          [   GenW-1:0] gen_i,
     input logic          [OffsetW-1:0] offset_i,
     input rcc_cmd_args_t               args_i,
     input logic          [ StampW-1:0] stamp_i,
+    input logic                        ecn_i,
+    input logic                        cnp_i,
     input fb_ctx_t                     fb_i,
+    input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
 
-    // Result, second modify stage
-    output fb_ctx_t                fb_o,
-    output logic                   write_o,
-    output logic                   recip_o,
-    output logic                   wake_o,
-    output logic                   restart_o,
-    output logic      [ClassW-1:0] cls_o,
-    output logic                   rsp_o,
-    output logic                   rsp_error_o,
-    output logic      [  GenW-1:0] rsp_gen_o,
-    output logic                   drop_o,
-    output rcc_drop_e              drop_reason_o
+    // RTT sample of the event, and srtt after it
+    input logic                     rtt_ok_i,
+    input logic [NumClassesMax-1:0] rtt_above_i,  // sample above each class target
+    input logic [       StampW-1:0] srtt_next_i,
+
+    // Result, same stage
+    output fb_ctx_t                 fb_o,
+    output logic      [OffsetW-1:0] una_bdp_o,
+    output logic                    write_o,
+    output logic                    recip_o,
+    output logic                    wake_o,
+    output logic                    restart_o,
+    output logic      [ ClassW-1:0] cls_o,
+    output logic                    rsp_o,
+    output logic                    rsp_error_o,
+    output logic      [   GenW-1:0] rsp_gen_o,
+    output logic                    drop_o,
+    output rcc_drop_e               drop_reason_o,
+    output logic                    sample_o,       // srtt took a sample
+    output logic                    first_o         // and it was the first
 );
 
   localparam logic [OffsetW-1:0] GrantReach = OffsetW'(1) << 30;
-
-  // Comparisons of the first modify stage
-  typedef struct packed {
-    logic               gen_match;
-    logic               off_gt_una;
-    logic               una_gt_off;
-    logic               off_gt_max;
-    logic               off_gt_reach;
-    logic               off_gt_grant;
-    logic               off_gt_post;
-    logic               una_gt_grant;
-    logic               nxt_gt_una;
-    logic               una_eq_post;
-    logic [ModeW-1:0]   mode_now;
-    logic [ModeW-1:0]   mode_new;
-    logic [OffsetW-1:0] bdp;
-    logic [OffsetW-1:0] una_bdp;
-  } cmp_t;
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+  localparam int unsigned GateW = StampW + 3;
+  localparam logic [GateW-1:0] StampWrap = GateW'(64'd1 << Cfg.stamp_w);
+  localparam int unsigned WideW = RateW + 2;
 
   // Result of the event
   typedef struct packed {
-    fb_ctx_t           fb;
-    logic              write;
-    logic              recip;
-    logic              wake;
-    logic              restart;
-    logic [ClassW-1:0] cls;
-    logic              rsp;
-    logic              rsp_error;
-    logic [GenW-1:0]   rsp_gen;
-    logic              drop;
-    rcc_drop_e         drop_reason;
+    fb_ctx_t            fb;
+    logic [OffsetW-1:0] una_bdp;
+    logic               write;
+    logic               wake;
+    logic               restart;
+    logic [ClassW-1:0]  cls;
+    logic               rsp;
+    logic               rsp_error;
+    logic [GenW-1:0]    rsp_gen;
+    logic               drop;
+    rcc_drop_e          drop_reason;
   } result_t;
 
   function automatic logic [ModeW-1:0] effective_mode(logic [ModeW-1:0] mode,
@@ -88,123 +88,210 @@ module rcc_fb_modify
     return (a != b) && !diff[OffsetW-1];
   endfunction
 
-  // SECOND MODIFY STAGE INPUTS
-  logic                        valid_q;
-  rcc_ev_kind_e                kind_q;
-  logic          [OffsetW-1:0] offset_q;
-  rcc_cmd_args_t               args_q;
-  logic          [ StampW-1:0] stamp_q;
-  fb_ctx_t                     fb_q;
-
-  // FIRST MODIFY STAGE: COMPARE
-  // Every offset test is one serial subtraction. A TX word of an older
-  // generation reads as initialised from snd_una.
-  cmp_t                        cmp;
-  cmp_t                        cmp_q;
-  logic                        tx_stale;
-  logic          [OffsetW-1:0] snd_nxt;
-  logic          [OffsetW-1:0] snd_max;
-  logic          [ ClassW-1:0] cfg_cls;
-
-  assign tx_stale = tx_i.gen != fb_i.gen;
-  assign snd_nxt  = tx_stale ? fb_i.snd_una : tx_i.snd_nxt;
-  assign snd_max  = tx_stale ? fb_i.snd_una : tx_i.snd_max;
-  assign cfg_cls  = (kind_i == EvSetup) ? args_i.cls : fb_i.cls;
-
-  always_comb begin
-    cmp.gen_match    = gen_i == fb_i.gen;
-    cmp.off_gt_una   = later(offset_i, fb_i.snd_una);
-    cmp.una_gt_off   = later(fb_i.snd_una, offset_i);
-    cmp.off_gt_max   = later(offset_i, snd_max);
-    cmp.off_gt_reach = later(offset_i, fb_i.snd_una + GrantReach);
-    cmp.off_gt_grant = later(offset_i, fb_i.grant_end);
-    cmp.off_gt_post  = later(offset_i, fb_i.post_end);
-    cmp.una_gt_grant = later(fb_i.snd_una, fb_i.grant_end);
-    cmp.nxt_gt_una   = later(snd_nxt, fb_i.snd_una);
-    cmp.una_eq_post  = fb_i.snd_una == fb_i.post_end;
-    cmp.mode_now     = effective_mode(fb_i.mode, cls_cfg_i[fb_i.cls].mode);
-    cmp.mode_new     = effective_mode(args_i.mode, cls_cfg_i[fb_i.cls].mode);
-    cmp.bdp          = cls_cfg_i[cfg_cls].bdp;
-    cmp.una_bdp      = fb_i.snd_una + cls_cfg_i[cfg_cls].bdp;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= valid_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_i) begin
-      cmp_q    <= cmp;
-      kind_q   <= kind_i;
-      offset_q <= offset_i;
-      args_q   <= args_i;
-      stamp_q  <= stamp_i;
-      fb_q     <= fb_i;
-    end
-  end
-
-  // SECOND MODIFY STAGE: APPLY
-  result_t                 result;
+  // COMPARE
+  // Every test is one subtraction of the event offset, a TX offset or the
+  // window end summed a stage earlier against one forwarded field. A TX word of an
+  // older generation reads as initialised from snd_una.
   logic                    checks_pass;
   rcc_drop_e               check_reason;
-  logic                    window_open;
+  logic                    tx_stale;
+  logic                    off_gt_una;
+  logic                    una_gt_off;
+  logic                    off_gt_max;
+  logic                    off_gt_reach;
+  logic                    off_gt_grant;
+  logic                    off_gt_unsched;
+  logic                    off_gt_post;
+  logic                    nxt_gt_una;
+  logic                    una_eq_post;
+  logic                    bdp_gt_grant;
+  logic      [  ModeW-1:0] mode_now;
+  logic      [  ModeW-1:0] mode_new;
+  logic      [OffsetW-1:0] off_bdp;
+  logic      [OffsetW-1:0] una_bdp;
   logic      [OffsetW-1:0] window_grant;
-  logic      [OffsetW-1:0] nack_una;
-  logic                    nack_grant_up;
 
-  assign checks_pass   = fb_q.valid && cmp_q.gen_match;
-  assign check_reason  = fb_q.valid ? DropGen : DropInvalid;
-  assign window_grant  = later(cmp_q.una_bdp, fb_q.grant_end) ? cmp_q.una_bdp : fb_q.grant_end;
-  assign nack_una      = cmp_q.off_gt_una ? offset_q : fb_q.snd_una;
-  assign nack_grant_up = cmp_q.off_gt_una ? cmp_q.off_gt_grant : cmp_q.una_gt_grant;
+  assign checks_pass    = fb_i.valid && (gen_i == fb_i.gen);
+  assign check_reason   = fb_i.valid ? DropGen : DropInvalid;
+  assign tx_stale       = tx_i.gen != fb_i.gen;
+  assign off_gt_una     = later(offset_i, fb_i.snd_una);
+  assign una_gt_off     = later(fb_i.snd_una, offset_i);
+  assign off_gt_max     = tx_stale ? off_gt_una : later(offset_i, tx_i.snd_max);
+  assign off_gt_reach   = later(offset_i, fb_i.snd_una + GrantReach);
+  assign off_gt_grant   = later(offset_i, fb_i.grant_end);
+  assign off_gt_unsched = later(offset_i, fb_i.unsched_end);
+  assign off_gt_post    = later(offset_i, fb_i.post_end);
+  assign nxt_gt_una     = !tx_stale && later(tx_i.snd_nxt, fb_i.snd_una);
+  assign una_eq_post    = fb_i.snd_una == fb_i.post_end;
+  assign bdp_gt_grant   = later(una_bdp_i, fb_i.grant_end);
+  assign mode_now       = effective_mode(fb_i.mode, cls_cfg_i[fb_i.cls].mode);
+  assign mode_new       = effective_mode(args_i.mode, cls_cfg_i[fb_i.cls].mode);
+  assign off_bdp        = offset_i + cls_cfg_i[fb_i.cls].bdp;
+  assign una_bdp        = fb_i.snd_una + cls_cfg_i[fb_i.cls].bdp;
+  assign window_grant   = bdp_gt_grant ? una_bdp_i : fb_i.grant_end;
+
+  // SENDER ARITHMETIC
+  // Decrease and increase candidates of the rate and the window are formed
+  // from the forwarded values beside the checks, and the checks only select
+  // among them. Each clamp compare takes the terms of its sum directly.
+  rcc_cls_cfg_t               cls_cfg;
+  logic                       cc_mode;
+  logic                       ack_advance;
+  logic                       nack_accept;
+  logic                       congestion;
+  logic                       gate_open;
+  logic                       decrease;
+  logic                       increase;
+  logic                       sample;
+  logic                       stamp_borrow;
+  logic         [  GateW-1:0] gate_near;
+  logic         [  GateW-1:0] gate_wrap;
+  logic         [ StampW-1:0] last_dec;
+  logic         [ StampW-1:0] dec_bound;
+  logic         [  RateW-1:0] rate_shift;
+  logic         [  WideW-1:0] rate_dec_min;
+  logic         [  WideW-1:0] rate_sum;
+  logic         [  WideW-1:0] rate_sum_max;
+  logic         [  RateW-1:0] rate_dec;
+  logic         [  RateW-1:0] rate_inc;
+  logic         [OffsetW-1:0] window_shift;
+  logic         [  WideW-1:0] window_dec_min;
+  logic         [  WideW-1:0] window_sum;
+  logic         [  WideW-1:0] window_sum_max;
+  logic         [OffsetW-1:0] window_dec;
+  logic         [OffsetW-1:0] window_inc;
+  logic         [OffsetW-1:0] mtu;
+
+  assign cls_cfg = cls_cfg_i[fb_i.cls];
+  assign cc_mode = (mode_now == ModeSender) || (mode_now == ModeHybrid);
+  assign ack_advance = (kind_i == EvAck) && checks_pass && !off_gt_max && off_gt_una;
+  assign nack_accept = (kind_i == EvNack) && checks_pass && !una_gt_off && !off_gt_max;
+  assign sample = ack_advance && rtt_ok_i;
+  assign congestion  = cc_mode && (((kind_i == EvCnp) && checks_pass) || nack_accept ||
+      (ack_advance && (ecn_i || cnp_i || (rtt_ok_i && rtt_above_i[fb_i.cls]))));
+
+  // elapsed(t, last_dec) >= srtt / 8, with the sum formed for both cases of
+  // the stored-time wrap and picked by the borrow
+  assign last_dec = fb_i.last_dec & StampMask;
+  assign dec_bound = fb_i.srtt >> 3;
+  assign stamp_borrow = stamp_i < last_dec;
+  assign gate_near = GateW'(stamp_i) - GateW'(last_dec) - GateW'(dec_bound);
+  assign gate_wrap = GateW'(stamp_i) + StampWrap - GateW'(last_dec) - GateW'(dec_bound);
+  assign gate_open    = (fb_i.srtt == '0) ||
+      (stamp_borrow ? !gate_wrap[GateW-1] : !gate_near[GateW-1]);
+  assign decrease = congestion && gate_open;
+  assign increase = cc_mode && ack_advance && !congestion;
+
+  // R = min(R, max(R - (R >> s), RATE_MIN)) and R = max(R, min(R + AI, RATE_MAX))
+  assign rate_shift = fb_i.rate >> cls_cfg.md_shift;
+  assign rate_dec_min = WideW'(fb_i.rate) - WideW'(rate_shift) - WideW'(cls_cfg.rate_min);
+  assign rate_sum = WideW'(fb_i.rate) + WideW'(cls_cfg.ai_rate);
+  assign rate_sum_max = WideW'(cls_cfg.rate_max) - WideW'(fb_i.rate) - WideW'(cls_cfg.ai_rate);
+
+  always_comb begin
+    if (!rate_dec_min[WideW-1]) begin
+      rate_dec = fb_i.rate - rate_shift;
+    end else if (fb_i.rate < cls_cfg.rate_min) begin
+      rate_dec = fb_i.rate;
+    end else begin
+      rate_dec = cls_cfg.rate_min;
+    end
+    if (!rate_sum_max[WideW-1]) begin
+      rate_inc = rate_sum[RateW-1:0];
+    end else if (fb_i.rate > cls_cfg.rate_max) begin
+      rate_inc = fb_i.rate;
+    end else begin
+      rate_inc = cls_cfg.rate_max;
+    end
+  end
+
+  // The same for W, with MTU and WINDOW_MAX as limits
+  assign mtu = OffsetW'(mtu_i);
+  assign window_shift = fb_i.window >> cls_cfg.md_shift;
+  assign window_dec_min = WideW'(fb_i.window) - WideW'(window_shift) - WideW'(mtu);
+  assign window_sum = WideW'(fb_i.window) + WideW'(cls_cfg.ai_window);
+  assign window_sum_max = WideW'(cls_cfg.window_max) - WideW'(fb_i.window) -
+      WideW'(cls_cfg.ai_window);
+
+  always_comb begin
+    if (!window_dec_min[WideW-1]) begin
+      window_dec = fb_i.window - window_shift;
+    end else if (fb_i.window < mtu) begin
+      window_dec = fb_i.window;
+    end else begin
+      window_dec = mtu;
+    end
+    if (!window_sum_max[WideW-1]) begin
+      window_inc = window_sum[OffsetW-1:0];
+    end else if (fb_i.window > cls_cfg.window_max) begin
+      window_inc = fb_i.window;
+    end else begin
+      window_inc = cls_cfg.window_max;
+    end
+  end
+
+  // APPLY
+  result_t result;
+  logic    window_open;
 
   always_comb begin
     window_open        = 1'b0;
     result             = '0;
-    result.fb          = fb_q;
-    result.cls         = fb_q.cls;
-    result.rsp_gen     = fb_q.gen;
+    result.fb          = fb_i;
+    // The window end is summed afresh for every event, so a changed BDP
+    // reaches the flow within the pipeline depth.
+    result.una_bdp     = una_bdp;
+    result.cls         = fb_i.cls;
+    result.rsp_gen     = fb_i.gen;
     result.drop_reason = DropNone;
 
-    unique case (kind_q)
+    unique case (kind_i)
       EvAck: begin
         if (!checks_pass) begin
           result.drop        = 1'b1;
           result.drop_reason = check_reason;
-        end else if (cmp_q.off_gt_max) begin
+        end else if (off_gt_max) begin
           result.drop        = 1'b1;
           result.drop_reason = DropRange;
-        end else if (!cmp_q.off_gt_una) begin
+        end else if (!off_gt_una) begin
           result.drop        = 1'b1;
           result.drop_reason = DropDuplicate;
         end else begin
-          result.fb.snd_una   = offset_q;
-          result.fb.last_prog = stamp_q;
-          if (cmp_q.off_gt_grant) begin
-            result.fb.grant_end = offset_q;
+          result.fb.snd_una   = offset_i;
+          result.fb.last_prog = stamp_i;
+          result.una_bdp      = off_bdp;
+          if (off_gt_grant) begin
+            result.fb.grant_end = offset_i;
+          end
+          if (off_gt_unsched) begin
+            result.fb.unsched_end = offset_i;
           end
           result.write = 1'b1;
           result.wake  = 1'b1;
         end
       end
 
+      // A NACK in range is never behind snd_una, so snd_una moves to it.
       EvNack: begin
         if (!checks_pass) begin
           result.drop        = 1'b1;
           result.drop_reason = check_reason;
-        end else if (cmp_q.una_gt_off || cmp_q.off_gt_max) begin
+        end else if (una_gt_off || off_gt_max) begin
           result.drop        = 1'b1;
           result.drop_reason = DropRange;
         end else begin
-          result.fb.snd_una    = nack_una;
-          result.fb.rewind_off = offset_q;
-          result.fb.rewind_cnt = fb_q.rewind_cnt + RewindCntW'(1);
-          if (nack_grant_up) begin
-            result.fb.grant_end = nack_una;
+          result.fb.snd_una    = offset_i;
+          result.fb.rewind_off = offset_i;
+          result.fb.rewind_cnt = fb_i.rewind_cnt + RewindCntW'(1);
+          result.una_bdp       = off_bdp;
+          if (off_gt_una) begin
+            result.fb.last_prog = stamp_i;
+          end
+          if (off_gt_grant) begin
+            result.fb.grant_end = offset_i;
+          end
+          if (off_gt_unsched) begin
+            result.fb.unsched_end = offset_i;
           end
           result.write = 1'b1;
           result.wake  = 1'b1;
@@ -215,14 +302,14 @@ module rcc_fb_modify
         if (!checks_pass) begin
           result.drop        = 1'b1;
           result.drop_reason = check_reason;
-        end else if (cmp_q.off_gt_reach) begin
+        end else if (off_gt_reach) begin
           result.drop        = 1'b1;
           result.drop_reason = DropRange;
-        end else if (!cmp_q.off_gt_grant) begin
+        end else if (!off_gt_grant) begin
           result.drop        = 1'b1;
           result.drop_reason = DropDuplicate;
         end else begin
-          result.fb.grant_end = offset_q;
+          result.fb.grant_end = offset_i;
           result.write        = 1'b1;
           result.wake         = 1'b1;
         end
@@ -232,48 +319,54 @@ module rcc_fb_modify
         if (!checks_pass) begin
           result.drop        = 1'b1;
           result.drop_reason = check_reason;
-        end else if (!cmp_q.off_gt_post) begin
+        end else if (!off_gt_post) begin
           result.drop        = 1'b1;
           result.drop_reason = DropDuplicate;
         end else begin
-          window_open = !cmp_q.nxt_gt_una && cmp_q.una_eq_post && credit_mode(cmp_q.mode_now);
-          result.fb.post_end = offset_q;
+          window_open = !nxt_gt_una && una_eq_post && credit_mode(mode_now);
+          result.fb.post_end = offset_i;
           if (window_open) begin
             result.fb.grant_end   = window_grant;
-            result.fb.unsched_end = cmp_q.una_bdp;
+            result.fb.unsched_end = una_bdp_i;
           end
           result.write = 1'b1;
           result.wake  = 1'b1;
         end
       end
 
-      // Congestion response is not built: a CNP changes nothing.
+      // In sender and hybrid mode a CNP only decreases, below. A CNP held
+      // off by the once-per-srtt rule changes nothing and is not a drop.
       EvCnp: begin
-        result.drop        = 1'b1;
-        result.drop_reason = checks_pass ? DropUnsupported : check_reason;
+        if (!checks_pass) begin
+          result.drop        = 1'b1;
+          result.drop_reason = check_reason;
+        end else if (!cc_mode) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropUnsupported;
+        end
       end
 
       EvSetup: begin
         result.rsp = 1'b1;
-        if (fb_q.valid) begin
+        if (fb_i.valid) begin
           result.rsp_error = 1'b1;
         end else begin
           result.fb           = '0;
           result.fb.valid     = 1'b1;
-          result.fb.gen       = fb_q.gen + GenW'(1);
-          result.fb.mode      = args_q.mode;
-          result.fb.cls       = args_q.cls;
-          result.fb.dest      = args_q.dest;
-          result.fb.policy    = args_q.policy;
-          result.fb.path      = args_q.path;
-          result.fb.rate      = args_q.rate;
-          result.fb.window    = cmp_q.bdp;
-          result.fb.last_prog = stamp_q;
-          result.fb.last_dec  = stamp_q;
-          result.rsp_gen      = fb_q.gen + GenW'(1);
-          result.cls          = args_q.cls;
+          result.fb.gen       = fb_i.gen + GenW'(1);
+          result.fb.mode      = args_i.mode;
+          result.fb.cls       = args_i.cls;
+          result.fb.dest      = args_i.dest;
+          result.fb.policy    = args_i.policy;
+          result.fb.path      = args_i.path;
+          result.fb.rate      = args_i.rate;
+          result.fb.window    = cls_cfg_i[args_i.cls].bdp;
+          result.fb.last_prog = stamp_i;
+          result.fb.last_dec  = stamp_i;
+          result.una_bdp      = cls_cfg_i[args_i.cls].bdp;
+          result.rsp_gen      = fb_i.gen + GenW'(1);
+          result.cls          = args_i.cls;
           result.write        = 1'b1;
-          result.recip        = 1'b1;
           result.wake         = 1'b1;
           result.restart      = 1'b1;
         end
@@ -281,7 +374,7 @@ module rcc_fb_modify
 
       EvTeardown: begin
         result.rsp = 1'b1;
-        if (!fb_q.valid) begin
+        if (!fb_i.valid) begin
           result.rsp_error = 1'b1;
         end else begin
           result.fb.valid = 1'b0;
@@ -292,20 +385,19 @@ module rcc_fb_modify
       // Leaving sender mode for pull or hybrid opens an unscheduled window
       EvModify: begin
         result.rsp = 1'b1;
-        if (!fb_q.valid) begin
+        if (!fb_i.valid) begin
           result.rsp_error = 1'b1;
         end else begin
-          window_open = (cmp_q.mode_now == ModeSender) && credit_mode(cmp_q.mode_new);
-          result.fb.mode = args_q.mode;
-          result.fb.policy = args_q.policy;
-          result.fb.path = args_q.path;
-          result.fb.rate = args_q.rate;
+          window_open = (mode_now == ModeSender) && credit_mode(mode_new);
+          result.fb.mode = args_i.mode;
+          result.fb.policy = args_i.policy;
+          result.fb.path = args_i.path;
+          result.fb.rate = args_i.rate;
           if (window_open) begin
             result.fb.grant_end   = window_grant;
-            result.fb.unsched_end = cmp_q.una_bdp;
+            result.fb.unsched_end = una_bdp_i;
           end
           result.write = 1'b1;
-          result.recip = 1'b1;
           result.wake  = 1'b1;
         end
       end
@@ -319,11 +411,30 @@ module rcc_fb_modify
         result.drop_reason = DropUnsupported;
       end
     endcase
+
+    if (decrease) begin
+      result.fb.rate     = rate_dec;
+      result.fb.window   = window_dec;
+      result.fb.last_dec = stamp_i;
+      result.write       = 1'b1;
+    end
+    if (increase) begin
+      result.fb.rate   = rate_inc;
+      result.fb.window = window_inc;
+    end
+    if (sample) begin
+      result.fb.srtt = srtt_next_i;
+    end
   end
 
+  // The interval is never forwarded. Every write and every response takes a
+  // fresh reciprocal of the rate it carries, so a word that passes a rate
+  // change on its way to the write stage still lands with the new interval.
+  // Only a flow never set up has rate 0, and it keeps interval 0.
   assign fb_o          = result.fb;
+  assign una_bdp_o     = result.una_bdp;
   assign write_o       = result.write;
-  assign recip_o       = result.recip;
+  assign recip_o       = result.fb.rate != '0;
   assign wake_o        = result.wake;
   assign restart_o     = result.restart;
   assign cls_o         = result.cls;
@@ -332,25 +443,29 @@ module rcc_fb_modify
   assign rsp_gen_o     = result.rsp_gen;
   assign drop_o        = result.drop;
   assign drop_reason_o = result.drop_reason;
+  assign sample_o      = sample;
+  assign first_o       = fb_i.srtt == '0;
 
-  // The rules read only the offsets and generation of the TX word
-  logic unused_tx;
+  // The rules read only the offsets and generation of the TX word, and the
+  // CC limits of the class. The sums are clamped below their carry.
+  logic unused_bits;
 
-  assign unused_tx = ^tx_i;
+  assign unused_bits = ^{tx_i, cls_cfg, rate_sum[WideW-1:RateW], window_sum[WideW-1:OffsetW]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q |-> !(result.drop && (result.write || result.wake || result.rsp)))
+      valid_i |-> !(result.drop && (result.write || result.wake || result.rsp)))
   else $error("rcc_fb_modify: dropped event with a write, wake or response");
 
-  a_recip_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q && result.recip |-> result.write)
-  else $error("rcc_fb_modify: reciprocal without a write");
+  a_decrease_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && (decrease || increase) |-> !result.drop && cc_mode)
+  else $error("rcc_fb_modify: rate change on a dropped event or outside sender mode");
 
   a_known_result :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> !$isunknown(
       {result.write, result.wake, result.rsp, result.drop}
   ))
   else $error("rcc_fb_modify: unknown outcome");

@@ -32,9 +32,10 @@ package rcc_pkg;
   localparam int unsigned RamLatency = 2;
   // Reciprocal latency, rate in to interval out
   localparam int unsigned RecipLatency = 6;
-  // Until results are forwarded, a second feedback event of one flow is held
-  // this many cycles after the first issues, so it reads the first's write.
-  localparam int unsigned FbHazardCycles = 12;
+  // Ingress spacing of two feedback events of one flow. The feedback pipeline
+  // forwards results, so it needs none; ingress holds a second event for
+  // this many cycles because its issue history has a minimum depth.
+  localparam int unsigned FbHazardCycles = 3;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
   // Most flows in the transmit pipeline at once, pop to done

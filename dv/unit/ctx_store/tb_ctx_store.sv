@@ -2,31 +2,31 @@
 module tb_ctx_store
   import rcc_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic         [NumClassesMax-1:0][OffsetW-1:0] cls_bdp_i,
-    input  logic         [NumClassesMax-1:0][  ModeW-1:0] cls_mode_i,
-    input  logic         [        TimeW-1:0]              now_i,
-    output logic                                          init_done_o,
-    input  logic                                          issue_valid_i,
-    input  rcc_fb_evt_t                                   issue_evt_i,
-    output logic         [     CtxBanks-1:0]              bank_block_o,
-    input  logic                                          tx_rd_valid_i,
-    input  logic         [      FlowIdW-1:0]              tx_rd_flow_i,
-    output logic                                          tx_rd_data_valid_o,
-    output rcc_fb_ctx_t                                   tx_rd_fb_o,
-    output rcc_tx_ctx_t                                   tx_rd_tx_o,
-    input  logic                                          tx_wr_valid_i,
-    input  logic         [      FlowIdW-1:0]              tx_wr_flow_i,
-    input  rcc_tx_ctx_t                                   tx_wr_data_i,
-    output logic         [     CtxBanks-1:0][        2:0] tx_wbuf_free_o,
-    output logic                                          wake_valid_o,
-    output rcc_wake_t                                     wake_o,
-    output logic                                          cmd_rsp_valid_o,
-    output rcc_cmd_rsp_t                                  cmd_rsp_o,
-    output logic                                          drop_valid_o,
-    output rcc_drop_e                                     drop_reason_o,
-    output logic         [       ClassW-1:0]              drop_cls_o
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  rcc_cls_cfg_t [NumClassesMax-1:0]      cls_cfg_i,
+    input  logic         [         LenW-1:0]      mtu_i,
+    input  logic         [        TimeW-1:0]      now_i,
+    output logic                                  init_done_o,
+    input  logic                                  issue_valid_i,
+    input  rcc_fb_evt_t                           issue_evt_i,
+    output logic         [     CtxBanks-1:0]      bank_block_o,
+    input  logic                                  tx_rd_valid_i,
+    input  logic         [      FlowIdW-1:0]      tx_rd_flow_i,
+    output logic                                  tx_rd_data_valid_o,
+    output rcc_fb_ctx_t                           tx_rd_fb_o,
+    output rcc_tx_ctx_t                           tx_rd_tx_o,
+    input  logic                                  tx_wr_valid_i,
+    input  logic         [      FlowIdW-1:0]      tx_wr_flow_i,
+    input  rcc_tx_ctx_t                           tx_wr_data_i,
+    output logic         [     CtxBanks-1:0][2:0] tx_wbuf_free_o,
+    output logic                                  wake_valid_o,
+    output rcc_wake_t                             wake_o,
+    output logic                                  cmd_rsp_valid_o,
+    output rcc_cmd_rsp_t                          cmd_rsp_o,
+    output logic                                  drop_valid_o,
+    output rcc_drop_e                             drop_reason_o,
+    output logic         [       ClassW-1:0]      drop_cls_o
 );
 
   // The store is held in reset from time zero until the testbench has pulsed
@@ -40,17 +40,12 @@ module tb_ctx_store
 
   assign store_rst_n = rst_n && reset_seen;
 
-  // The store reads only the BDP and default mode of each class
-  rcc_glb_cfg_t                     glb_cfg;
-  rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg;
+  // The store reads only the MTU of the global registers
+  rcc_glb_cfg_t glb_cfg;
 
   always_comb begin
-    glb_cfg = '0;
-    cls_cfg = '0;
-    for (int unsigned cls = 0; cls < NumClassesMax; cls++) begin
-      cls_cfg[cls].bdp  = cls_bdp_i[cls];
-      cls_cfg[cls].mode = cls_mode_i[cls];
-    end
+    glb_cfg     = '0;
+    glb_cfg.mtu = mtu_i;
   end
 
   rcc_ctx_store #(
@@ -64,7 +59,7 @@ module tb_ctx_store
       .clk               (clk),
       .rst_n             (store_rst_n),
       .glb_cfg_i         (glb_cfg),
-      .cls_cfg_i         (cls_cfg),
+      .cls_cfg_i         (cls_cfg_i),
       .now_i             (now_i),
       .init_done_o       (init_done_o),
       .issue_valid_i     (issue_valid_i),

@@ -1,3 +1,4 @@
+import os
 import random
 from fractions import Fraction
 
@@ -10,11 +11,13 @@ NUM_FLOWS = 1024  # test build
 BANKS = 16
 ROWS = NUM_FLOWS // BANKS
 STAMP_W = 20
-HAZARD = 12  # cycles between two events of one flow
+HAZARD = 1  # cycles between two events of one flow: results are forwarded
 READ_LATENCY = 2  # transmit read request to data, and event issue to data
-WRITE_DELAY = READ_LATENCY + 9  # event issue to its FB write
+WRITE_DELAY = READ_LATENCY + 8  # event issue to its FB write
 EFFECT_DELAY = WRITE_DELAY + 1  # event issue to wake, response and drop
 RECIP_BOUND = Fraction(1, 1 << 16)
+STAMP_MASK = (1 << STAMP_W) - 1
+SAMPLE_MAX = (1 << 24) - 1
 
 MODE_CLASS, MODE_PULL, MODE_SENDER, MODE_HYBRID = 0, 1, 2, 3
 EV_ACK, EV_NACK, EV_GRANT, EV_CNP, EV_POST = 1, 2, 3, 4, 5
@@ -22,6 +25,7 @@ EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ, EV_RTO = 6, 7, 8, 9, 10
 COMMANDS = (EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ)
 DROP_INVALID, DROP_GEN, DROP_RANGE, DROP_DUP, DROP_UNSUP = 5, 6, 7, 8, 9
 MASK32 = (1 << 32) - 1
+MASK64 = (1 << 64) - 1
 
 
 # PACKED STRUCTS
@@ -59,6 +63,11 @@ EVT = Struct([("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 
               ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
 RSP = Struct([("tx", TX.width), ("fb", FB.width), ("gen", 8), ("error", 1)])
 WAKE = Struct([("flow", 16), ("cls", 3), ("restart", 1)])
+CLS = Struct([("rto_max", 32), ("rto_min", 32), ("window_max", 32), ("rate_max", 32),
+              ("rate_min", 32), ("ai_window", 16), ("ai_rate", 32), ("md_shift", 4),
+              ("target_delay", 32), ("max_lag", 32), ("bdp", 32), ("quantum", 16), ("policy", 2),
+              ("mode", 2)])
+assert CLS.width == 328
 assert FB.width == 464 and TX.width == 247 and EVT.width == 205
 
 
@@ -81,12 +90,21 @@ def exact_interval(rate):
 
 # REFERENCE MODEL
 class Model:
-    """FB and TX tables with the event rules of the feedback pipeline."""
+    """FB and TX tables with the event rules of the feedback pipeline.
 
-    def __init__(self, cls_cfg):
+    FB holds every event applied so far in issue order, which is what the
+    next event of the flow must see. The testbench keeps the FB that the
+    transmit reads see, which lags by the write delay.
+    """
+
+    def __init__(self, cls_cfg, mtu):
         self.cls_cfg = cls_cfg
+        self.mtu = mtu
         self.fb = {}
         self.tx = {}
+        self.stats = {"decrease": 0, "held": 0, "increase": 0, "samples": 0, "first": 0,
+                      "no_sample": 0, "rate_floor": 0, "rate_ceiling": 0, "window_floor": 0,
+                      "window_ceiling": 0}
 
     def get_fb(self, flow):
         return dict(self.fb.get(flow, {name: 0 for name in FB.pos}))
@@ -100,7 +118,54 @@ class Model:
         class_mode = self.cls_cfg[cls]["mode"]
         return MODE_PULL if class_mode == MODE_CLASS else class_mode
 
-    def apply(self, ev, stamp):
+    @staticmethod
+    def rtt_sample(time, ts_echo):
+        diff = (time - ts_echo) & MASK64
+        return None if diff >> 63 else min(diff, SAMPLE_MAX)
+
+    def delay_estimate(self, new, sample):
+        cfg = self.cls_cfg[new["cls"]]
+        srtt, rttvar = new["srtt"], new["rttvar"]
+        if srtt == 0:
+            srtt, rttvar = 8 * sample, 2 * sample
+            self.stats["first"] += 1
+        else:
+            srtt = (srtt - (srtt >> 3) + sample) & MASK32
+            rttvar = (rttvar - (rttvar >> 2) + abs(sample - (srtt >> 3))) & MASK32
+        new["srtt"], new["rttvar"] = srtt, rttvar
+        new["rto"] = min(max((srtt >> 3) + rttvar, cfg["rto_min"]), cfg["rto_max"])
+        self.stats["samples"] += 1
+
+    def sender_step(self, fb, new, congestion, advance, stamp):
+        """Rate and window change of an accepted event in sender or hybrid mode."""
+        cfg = self.cls_cfg[fb["cls"]]
+        shift = cfg["md_shift"]
+        rate, window = fb["rate"], fb["window"]
+        if congestion:
+            elapsed = (stamp - fb["last_dec"]) & STAMP_MASK
+            if fb["srtt"] == 0 or elapsed >= fb["srtt"] >> 3:
+                new["rate"] = min(rate, max(rate - (rate >> shift), cfg["rate_min"]))
+                new["window"] = min(window, max(window - (window >> shift), self.mtu))
+                new["last_dec"] = stamp
+                self.stats["decrease"] += 1
+                if rate - (rate >> shift) < cfg["rate_min"]:
+                    self.stats["rate_floor"] += 1
+                if window - (window >> shift) < self.mtu:
+                    self.stats["window_floor"] += 1
+                return True
+            self.stats["held"] += 1
+            return False
+        if advance:
+            new["rate"] = max(rate, min(rate + cfg["ai_rate"], cfg["rate_max"]))
+            new["window"] = max(window, min(window + cfg["ai_window"], cfg["window_max"]))
+            self.stats["increase"] += 1
+            if rate + cfg["ai_rate"] > cfg["rate_max"]:
+                self.stats["rate_ceiling"] += 1
+            if window + cfg["ai_window"] > cfg["window_max"]:
+                self.stats["window_ceiling"] += 1
+        return False
+
+    def apply(self, ev, stamp, time):
         """Returns the new FB word (or None) and the side effects."""
         fb = self.get_fb(ev["flow"])
         tx_raw = self.get_tx(ev["flow"])
@@ -119,6 +184,8 @@ class Model:
         window_end = (una + bdp) & MASK32
         checked = fb["valid"] and ev["gen"] == fb["gen"]
         check_reason = DROP_GEN if fb["valid"] else DROP_INVALID
+        sender = self.effective_mode(fb["mode"], fb["cls"]) in (MODE_SENDER, MODE_HYBRID)
+        target = self.cls_cfg[fb["cls"]]["target_delay"]
 
         def drop(reason):
             out["drop"] = (reason, fb["cls"])
@@ -133,17 +200,31 @@ class Model:
             else:
                 new["snd_una"] = off
                 new["grant_end"] = seq_max(fb["grant_end"], off)
+                new["unsched_end"] = seq_max(fb["unsched_end"], off)
                 new["last_prog"] = stamp
                 write = True
+                sample = self.rtt_sample(time, ev["ts_echo"])
+                if sender:
+                    high = sample is not None and sample > target
+                    self.sender_step(fb, new, bool(ev["ecn"] or ev["cnp"] or high), True, stamp)
+                if sample is not None:
+                    self.delay_estimate(new, sample)
+                else:
+                    self.stats["no_sample"] += 1
         elif kind == EV_NACK:
             if seq_gt(una, off) or seq_gt(off, snd_max):
                 drop(DROP_RANGE)
             else:
                 new["snd_una"] = seq_max(una, off)
                 new["grant_end"] = seq_max(fb["grant_end"], new["snd_una"])
+                new["unsched_end"] = seq_max(fb["unsched_end"], new["snd_una"])
+                if seq_gt(off, una):
+                    new["last_prog"] = stamp
                 new["rewind_off"] = off
                 new["rewind_cnt"] = (fb["rewind_cnt"] + 1) & 0xF
                 write = True
+                if sender:
+                    self.sender_step(fb, new, True, False, stamp)
         elif kind == EV_GRANT:
             if seq_gt(off, (una + (1 << 30)) & MASK32):
                 drop(DROP_RANGE)
@@ -163,7 +244,10 @@ class Model:
                     new["unsched_end"] = window_end
                 write = True
         elif kind == EV_CNP:
-            drop(DROP_UNSUP)
+            if not sender:
+                drop(DROP_UNSUP)
+            else:
+                write = self.sender_step(fb, new, True, False, stamp)
         elif kind == EV_SETUP:
             if fb["valid"]:
                 out["rsp"] = (1, fb["gen"], None, None)
@@ -173,7 +257,6 @@ class Model:
                            dest=ev["dest"], policy=ev["policy"], path=ev["apath"],
                            rate=ev["rate"], window=self.cls_cfg[ev["acls"]]["bdp"],
                            last_prog=stamp, last_dec=stamp)
-                new["interval"] = ("recip", ev["rate"])
                 write = True
                 out["wake"] = (ev["flow"], ev["acls"], 1)
                 out["rsp"] = (0, new["gen"], new, tx_raw)
@@ -191,7 +274,6 @@ class Model:
                 old_mode = self.effective_mode(fb["mode"], fb["cls"])
                 new_mode = self.effective_mode(ev["mode"], fb["cls"])
                 new.update(mode=ev["mode"], policy=ev["policy"], path=ev["apath"], rate=ev["rate"])
-                new["interval"] = ("recip", ev["rate"])
                 if old_mode == MODE_SENDER and new_mode in (MODE_PULL, MODE_HYBRID):
                     new["grant_end"] = seq_max(fb["grant_end"], window_end)
                     new["unsched_end"] = window_end
@@ -204,6 +286,11 @@ class Model:
 
         if write and kind in (EV_ACK, EV_NACK, EV_GRANT, EV_POST, EV_MODIFY):
             out["wake"] = (ev["flow"], fb["cls"], 0)
+        # Every write takes a fresh reciprocal of the rate it carries
+        if write and new["rate"] != 0:
+            new["interval"] = ("recip", new["rate"])
+        if write:
+            self.fb[ev["flow"]] = new
         return (new if write else None), out
 
 
@@ -227,14 +314,31 @@ def check_fb(actual_word, want, what):
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
-        self.rng = random.Random(seed)
+        # Each test has its own stream, moved by the run's seed
+        self.rng = random.Random(f"{seed}-{os.environ.get('COCOTB_RANDOM_SEED', '1')}")
         self.cycle = 0
         self.now = (1 << STAMP_W) - 300  # stored stamps wrap early in the run
+        rng = self.rng
+        self.mtu = rng.choice([64, 1500, 4096, 9216, rng.randrange(64, 9217)])
         self.cls_cfg = []
         for _ in range(8):
-            self.cls_cfg.append({"bdp": self.rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
-                                 "mode": self.rng.randrange(4)})
-        self.model = Model(self.cls_cfg)
+            rate_min = rng.choice([256, 0x10000, rng.randrange(256, 1 << 28)])
+            rto_min = rng.randrange(1, 1 << 16)
+            self.cls_cfg.append({
+                "bdp": rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
+                "mode": rng.randrange(4),
+                "target_delay": rng.choice([1, rng.randrange(1, 64), rng.randrange(1, 1 << 12)]),
+                "md_shift": rng.randrange(1, 9),
+                "ai_rate": rng.choice([0x10000, rng.randrange(1 << 24), rng.getrandbits(32)]),
+                "ai_window": rng.randrange(1 << 16),
+                "rate_min": rate_min,
+                "rate_max": rng.choice([MASK32, rng.randrange(rate_min, 1 << 32)]),
+                "window_max": rng.randrange(self.mtu, (1 << 30) + 1),
+                "rto_min": rto_min,
+                "rto_max": rng.randrange(rto_min, (1 << (STAMP_W - 2)) + 1),
+                "max_lag": 0, "quantum": 0, "policy": 0})
+        self.model = Model(self.cls_cfg, self.mtu)
+        self.visible = {}  # FB as the transmit reads see it
         self.pending_reads = {}  # data cycle -> flow
         self.pending_events = {}  # evaluation cycle -> (event, stamp, issue cycle)
         self.pending_writes = {}  # write cycle -> (flow, FB word)
@@ -242,7 +346,7 @@ class Bench:
         self.last_issue = {}
         self.cmd_busy = False
         self.counts = {"reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
-                       "blocked": 0}
+                       "blocked": 0, "back_to_back": 0}
         self.drop_reasons = {}
 
     def drive_idle(self):
@@ -263,19 +367,19 @@ class Bench:
     async def reset(self):
         dut = self.dut
         self.drive_idle()
-        bdp = mode = 0
+        packed = 0
         for index, cfg in enumerate(self.cls_cfg):
-            bdp |= cfg["bdp"] << (32 * index)
-            mode |= cfg["mode"] << (2 * index)
-        dut.cls_bdp_i.value = bdp
-        dut.cls_mode_i.value = mode
+            packed |= CLS.pack(cfg) << (CLS.width * index)
+        dut.cls_cfg_i.value = packed
+        dut.mtu_i.value = self.mtu
         dut.now_i.value = self.now
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
-        self.model = Model(self.cls_cfg)
+        self.model = Model(self.cls_cfg, self.mtu)
+        self.visible = {}
         self.pending_reads.clear()
         self.pending_events.clear()
         self.pending_writes.clear()
@@ -301,16 +405,18 @@ class Bench:
         data_valid = int(dut.tx_rd_data_valid_o.value)
         assert data_valid == (flow is not None), f"cycle {now_cycle}: read data valid {data_valid}"
         if flow is not None:
-            check_fb(int(dut.tx_rd_fb_o.value), self.model.get_fb(flow), f"read of flow {flow:#x}")
+            want = self.visible.get(flow, {name: 0 for name in FB.pos})
+            check_fb(int(dut.tx_rd_fb_o.value), want, f"read of flow {flow:#x}")
             tx_word = int(dut.tx_rd_tx_o.value)
             assert tx_word == self.model.get_tx(flow), \
                 f"read of flow {flow:#x}: TX {tx_word:#x}, model {self.model.get_tx(flow):#x}"
 
-        # The event sees every write issued up to the cycle before this one
+        # The event sees every older event of its flow, and every TX write
+        # issued up to the cycle before this one
         pending = self.pending_events.pop(now_cycle, None)
         if pending is not None:
-            event, stamp, issued = pending
-            new_fb, effects = self.model.apply(event, stamp)
+            event, stamp, time, issued = pending
+            new_fb, effects = self.model.apply(event, stamp, time)
             if new_fb is not None:
                 self.pending_writes[issued + WRITE_DELAY] = (event["flow"], new_fb)
             self.expect[issued + EFFECT_DELAY] = effects
@@ -347,7 +453,7 @@ class Bench:
 
         write = self.pending_writes.pop(now_cycle, None)
         if write is not None:
-            self.model.fb[write[0]] = write[1]
+            self.visible[write[0]] = write[1]
 
     # STIMULUS
     def random_tx(self, flow):
@@ -399,11 +505,24 @@ class Bench:
         ev["flow"] = flow
         ev["gen"] = fb["gen"] if rng.random() < 0.9 else rng.randrange(256)
         ev["qdepth"] = rng.getrandbits(16)
-        ev["ts_echo"] = rng.getrandbits(64)
+        ev["ecn"] = int(rng.random() < 0.15)
+        ev["cnp"] = int(rng.random() < 0.1)
+        pick = rng.random()
+        if pick < 0.5:
+            age = rng.randrange(0, 48)
+        elif pick < 0.8:
+            age = rng.randrange(0, 1 << 13)
+        elif pick < 0.9:
+            age = rng.randrange(1 << 24, 1 << 40)
+        elif pick < 0.95:
+            age = -rng.randrange(1, 1 << 20)  # echo from the future
+        else:
+            age = rng.getrandbits(64)
+        ev["ts_echo"] = (self.now - age) & MASK64
         span = max(1, (tx["snd_max"] - una) & MASK32)
         if kind in (EV_ACK, EV_NACK):
-            delta = rng.choice([rng.randrange(span + 1), rng.randrange(span + 4096),
-                                -rng.randrange(4096), 0])
+            delta = rng.choice([rng.randrange(1, span + 1)] * 3 + [
+                rng.randrange(span + 4096), -rng.randrange(4096), 0])
         elif kind == EV_GRANT:
             delta = rng.choice([rng.randrange(1 << 20), (1 << 30) + rng.randrange(-2, 3),
                                 -rng.randrange(4096),
@@ -420,9 +539,11 @@ class Bench:
         dut = self.dut
         dut.issue_valid_i.value = 1
         dut.issue_evt_i.value = EVT.pack(ev)
+        if self.last_issue.get(ev["flow"]) == self.cycle - 1:
+            self.counts["back_to_back"] += 1
         self.last_issue[ev["flow"]] = self.cycle
-        stamp = self.now & ((1 << STAMP_W) - 1)
-        self.pending_events[self.cycle + READ_LATENCY] = (ev, stamp, self.cycle)
+        stamp = self.now & STAMP_MASK
+        self.pending_events[self.cycle + READ_LATENCY] = (ev, stamp, self.now, self.cycle)
         if ev["kind"] in COMMANDS:
             self.cmd_busy = True
         self.counts["events"] += 1
@@ -498,7 +619,7 @@ class Bench:
             await self.idle(EFFECT_DELAY)
 
 
-async def start(dut, seed):
+async def start(dut, seed, tune=None):
     # The layouts above follow the package, so a changed word fails here first
     widths = {"tx_rd_fb_o": FB.width, "tx_rd_tx_o": TX.width, "issue_evt_i": EVT.width,
               "cmd_rsp_o": RSP.width, "wake_o": WAKE.width}
@@ -509,6 +630,8 @@ async def start(dut, seed):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     bench = Bench(dut, seed)
+    if tune is not None:
+        tune(bench)
     await bench.reset()
     return bench
 
@@ -571,3 +694,101 @@ async def test_reset_in_traffic(dut):
     await bench.reset()
     await bench.run(600, flows, p_read=0.8, p_write=0.5, p_event=0.9)
     await bench.drain()
+
+
+@cocotb.test()
+async def test_same_flow_back_to_back(dut):
+    """One flow, then three, hit every cycle with random kinds, commands included."""
+    bench = await start(dut, 6)
+    flows = [0x155, 0x2A3, 0x0F0]
+    others = bench.rng.sample(range(NUM_FLOWS), 16)
+    await bench.setup_flows(flows)
+    await bench.run(2000, flows[:1], p_read=0.2, p_write=0.4, p_event=1.0, p_cmd=0.05,
+                    read_flows=flows[:1] + others)
+    await bench.run(4000, flows, p_read=0.3, p_write=0.5, p_event=1.0, p_cmd=0.05,
+                    read_flows=flows + others)
+    await bench.drain()
+    dut._log.info("counts %s drops %s", bench.counts, bench.drop_reasons)
+    # Each event reads and most write its bank, so one bank takes about one
+    # event in two cycles once its write buffer is full.
+    assert bench.counts["back_to_back"] > 600, bench.counts
+    assert bench.counts["wakes"] > 150 and bench.counts["rsps"] > 20, bench.counts
+
+
+@cocotb.test()
+async def test_sender_arithmetic(dut):
+    """Sender and hybrid flows: decreases, increases and RTT samples, bit for bit."""
+
+    # Half the classes have near limits and steep steps, so rates reach them
+    def tune(bench):
+        for cls in range(0, 8, 2):
+            bench.cls_cfg[cls].update(mode=MODE_SENDER if cls < 4 else MODE_HYBRID, md_shift=1,
+                                      rate_min=0x10000, rate_max=0x400000, ai_rate=0x100000,
+                                      bdp=0x4000, window_max=0x30000, ai_window=0xF000)
+
+    bench = await start(dut, 7, tune)
+    flows = bench.rng.sample(range(NUM_FLOWS), 24)
+    await bench.setup_flows(flows)
+    await bench.run(3000, flows, p_read=0.4, p_write=0.5, p_event=1.0, p_cmd=0.02)
+    await bench.run(3000, flows[:3], p_read=0.3, p_write=0.5, p_event=1.0, p_cmd=0.02,
+                    read_flows=flows)
+    await bench.drain()
+    stats = bench.model.stats
+    dut._log.info("counts %s drops %s model %s", bench.counts, bench.drop_reasons, stats)
+    for name, value in stats.items():
+        assert value > 0, f"{name} never seen: {stats}"
+
+
+@cocotb.test()
+async def test_rate_change_then_marks(dut):
+    """A MODIFY, then CNPs and ACKs on the next cycles: every write has the interval of its rate."""
+
+    def tune(bench):
+        for cfg in bench.cls_cfg:
+            cfg.update(mode=MODE_SENDER, rate_min=256, md_shift=bench.rng.randrange(1, 4))
+
+    bench = await start(dut, 8, tune)
+    dut = bench.dut
+    flow = 0x123
+    await bench.setup_flows([flow])
+
+    # An event waits while its bank is blocked (write buffer full)
+    async def step(ev=None, read=False):
+        while True:
+            await FallingEdge(dut.clk)
+            bench.check_outputs()
+            bench.drive_idle()
+            if read:
+                dut.tx_rd_valid_i.value = 1
+                dut.tx_rd_flow_i.value = flow
+                bench.pending_reads[bench.cycle + READ_LATENCY] = flow
+            await Timer(1, unit="ns")
+            issued = ev is None or not (int(dut.bank_block_o.value) >> bank_of(flow)) & 1
+            if ev is not None and issued:
+                bench.issue(ev)
+            if not issued:
+                bench.counts["blocked"] += 1
+            bench.tick()
+            if issued:
+                return
+
+    for _ in range(60):
+        modify = bench.command(EV_MODIFY, flow)
+        modify["mode"] = bench.rng.choice([MODE_CLASS, MODE_SENDER, MODE_HYBRID])
+        await step(modify)
+        for _ in range(bench.rng.randrange(1, 6)):
+            mark = {name: 0 for name in EVT.pos}
+            mark.update(kind=bench.rng.choice([EV_CNP, EV_CNP, EV_ACK]), flow=flow,
+                        gen=bench.model.get_fb(flow)["gen"], ecn=bench.rng.randrange(2),
+                        ts_echo=(bench.now - bench.rng.randrange(64)) & MASK64,
+                        offset=bench.model.get_fb(flow)["snd_una"])
+            await step(mark)
+        for _ in range(EFFECT_DELAY + 2):
+            await step(read=True)
+        await step(bench.command(EV_READ, flow))
+        for _ in range(EFFECT_DELAY + 1):
+            await step()
+    await bench.drain()
+    stats = bench.model.stats
+    dut._log.info("counts %s model %s", bench.counts, stats)
+    assert stats["decrease"] > 60 and bench.counts["rsps"] >= 120, (bench.counts, stats)
