@@ -1,0 +1,346 @@
+from dataclasses import dataclass
+
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi.constants import AxiResp
+
+from .desc import CmdOp, Mode, Policy, READ_WORDS, cmd_args_word, unpack_read
+from .model import TimeBase, interval_in_bound
+
+OKAY = AxiResp.OKAY
+SLVERR = AxiResp.SLVERR
+
+
+@dataclass
+class CmdResult:
+    error: bool
+    gen: int
+    status: int
+    fb: object = None
+    tx: object = None
+    issue_now: int = None
+    done_now: int = None
+    cycles: int = 0
+
+
+class MasterAccess:
+    """Register access through the AXI4-Lite master model."""
+
+    def __init__(self, master):
+        self.master = master
+
+    async def read(self, address):
+        response = await self.master.read(address, 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def write(self, address, value):
+        response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(response.resp)
+
+
+class RawAccess:
+    """Cycle-exact AXI4-Lite access, for a transfer offered while reset ends."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        for name in ("awvalid", "wvalid", "bready", "arvalid", "rready", "awaddr", "araddr",
+                     "wdata", "awprot", "arprot"):
+            getattr(dut, f"s_axil_{name}").value = 0
+        dut.s_axil_wstrb.value = 0xF
+
+    def offer_read(self, address):
+        self.dut.s_axil_araddr.value = address
+        self.dut.s_axil_arvalid.value = 1
+        self.dut.s_axil_rready.value = 1
+
+    def offer_write(self, address, value):
+        dut = self.dut
+        dut.s_axil_awaddr.value = address
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wdata.value = value & 0xFFFFFFFF
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_bready.value = 1
+
+    async def read(self, address, offered=False, limit=1000):
+        dut = self.dut
+        if not offered:
+            self.offer_read(address)
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            if str(dut.s_axil_arvalid.value) == "1" and str(dut.s_axil_arready.value) == "1":
+                dut.s_axil_arvalid.value = 0
+            if str(dut.s_axil_rvalid.value) == "1" and str(dut.s_axil_rready.value) == "1":
+                dut.s_axil_rready.value = 0
+                return int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
+        raise AssertionError(f"no read response from {address:#06x} in {limit} cycles")
+
+    async def write(self, address, value, offered=False, limit=1000):
+        dut = self.dut
+        if not offered:
+            self.offer_write(address, value)
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
+                dut.s_axil_awvalid.value = 0
+            if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
+                dut.s_axil_wvalid.value = 0
+            if str(dut.s_axil_bvalid.value) == "1" and str(dut.s_axil_bready.value) == "1":
+                dut.s_axil_bready.value = 0
+                return int(dut.s_axil_bresp.value)
+        raise AssertionError(f"no write response from {address:#06x} in {limit} cycles")
+
+
+class Regs:
+    # REGISTER MAP
+    ID = 0x0000
+    VERSION = 0x0004
+    CTRL = 0x0008
+    STATUS = 0x000C
+    TIME_LO = 0x0010
+    TIME_HI = 0x0014
+    IRQ_STATUS = 0x0018
+    IRQ_ENABLE = 0x001C
+    MTU = 0x0020
+    UNREACH = 0x0024
+    FLOWLET_GAP = 0x0028
+    CMD_FLOW = 0x0040
+    CMD_ARGS = 0x0044
+    CMD_DEST = 0x0048
+    CMD_RATE = 0x004C
+    CMD_OP = 0x0050
+    CMD_STATUS = 0x0054
+    CMD_DATA = 0x0080
+    CLASS_BASE = 0x0100
+    CLASS_STRIDE = 0x0040
+    CLS_MODE = 0x0000
+    CLS_QUANTUM = 0x0004
+    CLS_BDP = 0x0008
+    CLS_MAX_LAG = 0x000C
+    COUNT_BASE = 0x1000
+    COUNT_CLASS_STRIDE = 0x20
+    COUNT_DROP_BASE = 0x1100
+
+    ID_VALUE = 0x52434301
+    VERSION_VALUE = 0x00010000
+
+    POLL_LIMIT = 400
+
+    def __init__(self, env, access):
+        self.env = env
+        self.access = access
+        self.staged = {}
+
+    def forget(self):
+        self.staged = {}
+
+    @classmethod
+    def cls_reg(cls, class_index, offset):
+        return cls.CLASS_BASE + cls.CLASS_STRIDE * class_index + offset
+
+    @classmethod
+    def counter(cls, class_index, index):
+        return cls.COUNT_BASE + cls.COUNT_CLASS_STRIDE * class_index + 8 * index
+
+    @classmethod
+    def drop_counter(cls, reason):
+        return cls.COUNT_DROP_BASE + 8 * int(reason)
+
+    # ACCESS
+    async def read(self, address):
+        return await self.access.read(address)
+
+    async def write(self, address, value):
+        return await self.access.write(address, value)
+
+    async def rd(self, address):
+        value, resp = await self.read(address)
+        if resp != OKAY:
+            self.env.scoreboard.error(f"read of {address:#06x} answered {resp}")
+        return value
+
+    async def wr(self, address, value):
+        resp = await self.write(address, value)
+        if resp != OKAY:
+            self.env.scoreboard.error(f"write of {value:#x} to {address:#06x} answered {resp}")
+        return resp
+
+    async def read64(self, address):
+        low = await self.rd(address)
+        high = await self.rd(address + 4)
+        return (high << 32) | low
+
+    # CONFIGURATION, MIRRORED INTO THE MODEL
+    async def set_time(self, value):
+        await self.wr(self.TIME_LO, value & 0xFFFFFFFF)
+        await self.wr(self.TIME_HI, (value >> 32) & 0xFFFFFFFF)
+        # The write response follows the load by a cycle or two.
+        self.env.model.time.set(value, self.env.cycle - 1)
+        self.env.model.time_written()
+
+    async def set_mtu(self, mtu):
+        resp = await self.write(self.MTU, mtu)
+        if 64 <= mtu <= 9216:
+            if resp != OKAY:
+                self.env.scoreboard.error(f"MTU {mtu} refused")
+            self.env.model.mtu = mtu
+        return resp
+
+    async def set_class(self, class_index, mode=None, policy=None, quantum=None, bdp=None,
+                        max_lag=None):
+        config = self.env.model.classes[class_index]
+        if mode is not None or policy is not None:
+            new_mode = config.mode if mode is None else mode
+            new_policy = config.policy if policy is None else policy
+            await self.wr(self.cls_reg(class_index, self.CLS_MODE), new_mode | (new_policy << 2))
+            config.mode, config.policy = new_mode, new_policy
+            model = self.env.model
+            now = model.time.now(self.env.cycle) if model.time.known() else 0
+            for state in model.flows.values():
+                if state.valid and state.cls == class_index and state.mode == Mode.CLASS:
+                    state.modes = set(state.modes) | {model.flow_mode(state)}
+                    state.settle_time = now
+        if quantum is not None:
+            await self.wr(self.cls_reg(class_index, self.CLS_QUANTUM), quantum)
+            config.quantum = quantum
+        if bdp is not None:
+            await self.wr(self.cls_reg(class_index, self.CLS_BDP), bdp)
+            config.bdp = bdp
+        if max_lag is not None:
+            await self.wr(self.cls_reg(class_index, self.CLS_MAX_LAG), max_lag)
+            config.max_lag = max_lag
+
+    # FLOW COMMANDS
+    async def _stage(self, address, value):
+        if self.staged.get(address) != value:
+            await self.wr(address, value)
+            self.staged[address] = value
+
+    async def command(self, op, flow, mode=Mode.PULL, cls=0, policy=Policy.FIXED, path=0,
+                      dest=0, rate=1 << 24, check=True, expect_error=None):
+        env = self.env
+        model = env.model
+        await self._stage(self.CMD_FLOW, flow)
+        await self._stage(self.CMD_ARGS, cmd_args_word(mode, cls, policy, path))
+        await self._stage(self.CMD_DEST, dest)
+        await self._stage(self.CMD_RATE, rate)
+        await self.wr(self.CMD_OP, int(op))
+        start = env.cycle
+        issue_now = model.time.now(env.cycle) if model.time.known() else 0
+        expected_error, expected_gen = model.command(op, flow & 0xFFFF,
+                                                     (mode, cls, policy, path, dest, rate),
+                                                     issue_now)
+        for _ in range(self.POLL_LIMIT):
+            status = await self.rd(self.CMD_STATUS)
+            if not status & 1:
+                break
+        else:
+            env.scoreboard.error(f"command {op!r} on flow {flow} still busy after "
+                                 f"{self.POLL_LIMIT} polls")
+            return CmdResult(True, None, status)
+        error = bool(status & 2)
+        gen = (status >> 8) & 0xFF
+        if model.time.known():
+            model.command_done(op, flow, model.time.now(env.cycle))
+        result = CmdResult(error, gen, status, issue_now=issue_now,
+                           done_now=model.time.now(env.cycle) if model.time.known() else 0,
+                           cycles=env.cycle - start)
+        if check:
+            want = expected_error if expect_error is None else expect_error
+            if error != want:
+                env.scoreboard.error(f"command {CmdOp(op).name if op in CmdOp._value2member_map_ else op} "
+                                     f"on flow {flow}: error {error}, expected {want}")
+            if expected_gen is not None and gen != expected_gen:
+                env.scoreboard.error(f"command {op} on flow {flow}: gen {gen}, "
+                                     f"expected {expected_gen}")
+        if op == CmdOp.READ and not error:
+            words = [await self.rd(self.CMD_DATA + 4 * k) for k in range(READ_WORDS)]
+            result.fb, result.tx = unpack_read(words)
+        return result
+
+    async def setup(self, flow, **kwargs):
+        return await self.command(CmdOp.SETUP, flow, **kwargs)
+
+    async def teardown(self, flow, **kwargs):
+        return await self.command(CmdOp.TEARDOWN, flow, **kwargs)
+
+    async def modify(self, flow, **kwargs):
+        return await self.command(CmdOp.MODIFY, flow, **kwargs)
+
+    async def read_flow(self, flow):
+        return await self.command(CmdOp.READ, flow)
+
+    # CHECKS AGAINST THE MODEL
+    async def check_flow(self, flow, exact=True):
+        """READ one flow and compare FB and TX with the model."""
+        env = self.env
+        model = env.model
+        result = await self.read_flow(flow)
+        if result.fb is None:
+            env.scoreboard.error(f"READ of flow {flow} failed")
+            return result
+        fb, tx = result.fb, result.tx
+        state = model.flow(flow)
+        errors = []
+        mask = (1 << model.build.stamp_w) - 1
+
+        def compare(name, seen, want):
+            if seen != want:
+                errors.append(f"{name} {seen:#x} expected {want:#x}")
+
+        compare("valid", fb.valid, int(state.valid))
+        compare("gen", fb.gen, state.gen)
+        if state.valid or state.setup_time is not None:
+            compare("cls", fb.cls, state.cls)
+            compare("mode", fb.mode, state.mode)
+            compare("dest", fb.dest, state.dest)
+            compare("path", fb.path, state.path)
+            compare("policy", fb.policy, state.policy)
+            compare("rate", fb.rate, state.rate)
+            if exact:
+                compare("snd_una", fb.snd_una, state.snd_una)
+                compare("grant_end", fb.grant_end, state.grant_end)
+                compare("post_end", fb.post_end, state.post_end)
+                if state.unsched_known:
+                    compare("unsched_end", fb.unsched_end, state.unsched_end)
+                compare("rewind_cnt", fb.rewind_cnt, state.rewind_cnt)
+                if state.rewind_cnt:
+                    compare("rewind_off", fb.rewind_off, state.rewind_off)
+            if state.rate and not interval_in_bound(fb.interval, state.rate):
+                errors.append(f"interval {fb.interval:#x} not within 2^-16 of 2^48/{state.rate}")
+            compare("window", fb.window, state.window)
+            if exact and tx.gen == fb.gen and state.valid:
+                compare("tx.snd_nxt", tx.snd_nxt, state.snd_nxt)
+                compare("tx.snd_max", tx.snd_max, state.snd_max)
+                compare("tx.demand_sent", tx.demand_sent, state.demand_sent)
+                compare("tx.path", tx.path, state.path)
+                if state.last_len:
+                    compare("tx.last_len", tx.last_len, state.last_len)
+                if state.last_ts is not None and state.decisions:
+                    compare("tx.last_send", tx.last_send & mask, state.last_ts & mask)
+                if state.elig_lo is not None and state.elig_lo == state.elig_hi:
+                    compare("tx.elig", tx.elig & mask, (state.elig_lo >> 24) & mask)
+                    compare("tx.elig_frac", tx.elig_frac, state.elig_lo & 0xFFFFFF)
+        for text in errors:
+            env.scoreboard.error(f"READ flow {flow}: {text}")
+        return result
+
+    async def check_counters(self, classes=range(8), reasons=None):
+        env = self.env
+        model = env.model
+        for class_index in classes:
+            want = model.counters[class_index]
+            for index, name in enumerate(("decisions", "bytes", "drops", "duplicates")):
+                seen = await self.read64(self.counter(class_index, index))
+                expected = getattr(want, name)
+                if seen != expected:
+                    env.scoreboard.error(f"class {class_index} counter {name} = {seen}, "
+                                         f"expected {expected}")
+        for reason in (reasons or []):
+            seen = await self.read64(self.drop_counter(reason))
+            expected = model.ingress_drops[reason]
+            if seen != expected:
+                env.scoreboard.error(f"ingress drop counter {reason.name} = {seen}, "
+                                     f"expected {expected}")
+
+    async def wait_cycles(self, cycles):
+        await ClockCycles(self.env.dut.clk, cycles)

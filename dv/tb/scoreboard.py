@@ -1,0 +1,234 @@
+from fractions import Fraction
+
+from .desc import DecKind, Mode, seq_add, seq_ge, seq_gt, seq_max
+from .model import TX_PIPE_DEPTH, TimeBase
+
+# A decision leaves the port at most this many cycles after its stamp when
+# the sink is not stalled for long. Only a loose sanity bound.
+OUTPUT_LATENCY_MAX = 2000
+
+
+class Scoreboard:
+    def __init__(self, env):
+        self.env = env
+        self.model = env.model
+        self.errors = []
+        self.decisions = 0
+        self.data_decisions = 0
+        self.rts_decisions = 0
+        self.bytes = 0
+        self.first_ts = None
+        self.last_ts = None
+        self.listeners = []
+        self.drr_enabled = False
+        self.drr_since = {}
+        self.drr_worst = {}
+        self.starve_bound = None
+        self.starve_worst = 0
+        self.class_bytes = [0] * 8
+        self.class_decisions = [0] * 8
+        self.early = 0
+        self.old_generation = 0
+
+    def error(self, text):
+        cycle = self.env.cycle
+        if len(self.errors) < 200:
+            self.env.log.error("cycle %d: %s", cycle, text)
+        self.errors.append(f"cycle {cycle}: {text}")
+
+    # DECISION LEGALITY
+    def on_decision(self, dec, cycle):
+        model = self.model
+        self.decisions += 1
+        if dec.kind not in (DecKind.DATA, DecKind.RTS):
+            self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
+            return
+        if dec.flow >= model.build.num_flows:
+            self.error(f"decision for flow {dec.flow} out of range")
+            return
+        state = model.flow(dec.flow)
+        ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
+        now = model.time.now(cycle) if model.time.known() else None
+        if now is not None:
+            if ts > now + TimeBase.TOLERANCE:
+                self.error(f"flow {dec.flow}: stamp {ts} later than now {now}")
+            if ts < now - OUTPUT_LATENCY_MAX:
+                self.error(f"flow {dec.flow}: stamp {ts} too old at now {now}")
+
+        # Generation and teardown
+        if dec.gen != state.gen:
+            late = state.old_gen is not None and dec.gen == state.old_gen and \
+                state.teardown_time is not None and ts <= state.teardown_time + TX_PIPE_DEPTH
+            if not late:
+                self.error(f"flow {dec.flow}: decision gen {dec.gen}, flow gen {state.gen} "
+                           f"(valid {state.valid})")
+            self.old_generation += 1
+            model.counters[dec.cls].decisions += 1
+            model.counters[dec.cls].bytes += dec.len
+            return
+        if not state.valid:
+            if state.teardown_time is not None and ts > state.teardown_time + TX_PIPE_DEPTH:
+                self.error(f"flow {dec.flow}: decision after teardown (ts {ts}, "
+                           f"teardown {state.teardown_time})")
+        if dec.cls != state.cls or dec.dest != state.dest:
+            self.error(f"flow {dec.flow}: class/dest {dec.cls}/{dec.dest}, "
+                       f"expected {state.cls}/{state.dest}")
+        if dec.path != state.path:
+            self.error(f"flow {dec.flow}: path {dec.path}, expected fixed path {state.path}")
+        if state.last_ts is not None and ts < state.last_ts:
+            self.error(f"flow {dec.flow}: stamps out of order {ts} < {state.last_ts}")
+
+        if state.settle_time is not None and ts > state.settle_time + 256 + 4 * TX_PIPE_DEPTH:
+            state.intervals = [Fraction(1 << 48, state.rate)]
+            state.modes = {model.flow_mode(state)}
+            state.settle_time = None
+
+        # Sequence, with a pending rewind or a raised snd_una as the alternatives
+        seq = dec.seq
+        expected = state.snd_nxt
+        ok_seq = seq == expected
+        if not ok_seq:
+            lo = state.una_at_nack if state.rewind_pending else expected
+            if seq_ge(seq, lo) and seq_ge(state.snd_una, seq) and \
+                    (state.rewind_pending or seq_gt(state.snd_una, expected)):
+                ok_seq = True
+        if not ok_seq:
+            self.error(f"flow {dec.flow}: seq {seq:#x}, expected {expected:#x} "
+                       f"(snd_una {state.snd_una:#x}, rewind pending {state.rewind_pending})")
+        # A pass stamped this late has read the last NACK's write
+        if state.rewind_pending and ts > state.last_nack_time + 16 + TX_PIPE_DEPTH:
+            state.rewind_pending = False
+
+        if seq_gt(dec.demand, state.post_end) or (dec.demand not in state.post_hist):
+            self.error(f"flow {dec.flow}: demand {dec.demand:#x} was never posted "
+                       f"(post_end {state.post_end:#x})")
+
+        if dec.kind == DecKind.RTS:
+            self.rts_decisions += 1
+            if dec.len != 0:
+                self.error(f"flow {dec.flow}: RTS with length {dec.len}")
+            if not (state.modes & {Mode.PULL, Mode.HYBRID}):
+                self.error(f"flow {dec.flow}: RTS in mode {state.modes}")
+            if not seq_gt(dec.demand, state.demand_sent):
+                self.error(f"flow {dec.flow}: RTS demand {dec.demand:#x} not beyond "
+                           f"announced {state.demand_sent:#x}")
+            state.demand_sent = seq_max(state.demand_sent, dec.demand)
+            state.snd_nxt = seq
+            state.last_ts = ts
+            self.class_decisions[state.cls] += 1
+            model.counters[state.cls].decisions += 1
+            for listener in self.listeners:
+                listener(dec, ts, state)
+            return
+
+        # Data decision
+        self.data_decisions += 1
+        length = dec.len
+        end = seq_add(seq, length)
+        if length == 0 or length > model.mtu:
+            self.error(f"flow {dec.flow}: length {length} outside 1..MTU {model.mtu}")
+        if seq_gt(end, state.post_end):
+            self.error(f"flow {dec.flow}: sends to {end:#x} beyond post_end {state.post_end:#x}")
+        elif length != model.mtu and end not in state.post_hist:
+            self.error(f"flow {dec.flow}: short packet {length} ends at {end:#x}, "
+                       f"not at a posted end")
+        if seq_gt(end, dec.demand):
+            self.error(f"flow {dec.flow}: demand {dec.demand:#x} below packet end {end:#x}")
+        if not any(model.credit_ok(state, end, mode) for mode in state.modes):
+            self.error(f"flow {dec.flow}: uncredited send to {end:#x} (grant_end "
+                       f"{state.grant_end:#x}, snd_una {state.snd_una:#x}, window "
+                       f"{state.window:#x}, modes {sorted(state.modes)})")
+        if state.unsched_known:
+            expected_unsched = not seq_gt(end, state.unsched_end)
+            if state.settle_time is not None and state.unsched_before is not None and \
+                    bool(dec.unsched) == (not seq_gt(end, state.unsched_before)):
+                expected_unsched = bool(dec.unsched)
+            if bool(dec.unsched) != expected_unsched:
+                self.error(f"flow {dec.flow}: unsched {dec.unsched}, expected "
+                           f"{int(expected_unsched)} (end {end:#x}, unsched_end "
+                           f"{state.unsched_end:#x})")
+
+        # Eligible time
+        lo = None
+        if model.time.known():
+            lo, _ = model.next_elig_bounds(state)
+            if lo is not None and ts < lo:
+                self.early += 1
+                self.error(f"flow {dec.flow}: sent at {ts} before eligible time {lo} "
+                           f"(last_len {state.last_len})")
+            model.advance_elig(state, ts)
+
+        state.snd_nxt = end
+        state.snd_max = seq_max(state.snd_max, end)
+        state.demand_sent = seq_max(state.demand_sent, dec.demand)
+        state.last_len = length
+        state.last_ts = ts
+        state.decisions += 1
+        state.bytes += length
+        if state.record is not None:
+            state.record.append((ts, length, lo))
+        self.bytes += length
+        self.class_bytes[state.cls] += length
+        self.class_decisions[state.cls] += 1
+        model.counters[state.cls].decisions += 1
+        model.counters[state.cls].bytes += length
+        if self.first_ts is None:
+            self.first_ts = ts
+        self.last_ts = ts
+
+        self._drr(state.cls, length)
+        if model.sendable(state):
+            _, hi = model.next_elig_bounds(state)
+            now_value = now if now is not None else 0
+            state.sendable_since = max(now_value, hi) if hi is not None else now_value
+        else:
+            state.sendable_since = None
+        for listener in self.listeners:
+            listener(dec, ts, state)
+
+    # CLASS SERVICE BOUND
+    def enable_drr(self, classes):
+        self.drr_enabled = True
+        self.drr_since = {c: {k: 0 for k in classes if k != c} for c in classes}
+        self.drr_worst = {c: {k: 0 for k in classes if k != c} for c in classes}
+
+    def _drr(self, cls, length):
+        if not self.drr_enabled or cls not in self.drr_since:
+            return
+        mtu = self.model.mtu
+        for other, counts in self.drr_since.items():
+            if other != cls:
+                counts[cls] += length
+        for other, sent in self.drr_since[cls].items():
+            bound = self.model.classes[other].quantum + mtu * (TX_PIPE_DEPTH + 1)
+            self.drr_worst[cls][other] = max(self.drr_worst[cls][other], sent)
+            if sent > bound:
+                self.error(f"class {cls} waited while class {other} sent {sent} bytes, "
+                           f"bound {bound}")
+            self.drr_since[cls][other] = 0
+
+    # SERVICE OF ELIGIBLE FLOWS
+    def check_starvation(self, cycle):
+        if self.starve_bound is None or not self.model.time.known():
+            return
+        now = self.model.time.now(cycle)
+        waiting = [s for s in self.model.flows.values() if s.sendable_since is not None]
+        bound = self.starve_bound(len(waiting))
+        for state in waiting:
+            if not self.model.sendable(state):
+                state.sendable_since = None
+                continue
+            wait = now - state.sendable_since
+            self.starve_worst = max(self.starve_worst, wait)
+            if wait > bound:
+                self.error(f"flow {state.flow}: eligible and credited for {wait} cycles "
+                           f"without a decision (bound {bound})")
+                state.sendable_since = now
+
+    def check_quiet(self):
+        """After traffic drains: nothing left that the model says could be sent."""
+        for state in self.model.flows.values():
+            if self.model.sendable(state):
+                self.error(f"flow {state.flow}: still has credited backlog at the end "
+                           f"(snd_nxt {state.snd_nxt:#x}, post_end {state.post_end:#x}, "
+                           f"grant_end {state.grant_end:#x})")

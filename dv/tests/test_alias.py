@@ -1,0 +1,84 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.bench import adopt_intervals, bench, rate_raw
+from tb.desc import Mode
+from tb.env import figure
+
+# Runs on the narrow build, whose 20-bit stored times alias after 2^20 cycles.
+RCC_BUILD = "narrow"
+
+MTU = 4096
+STAMP_W = 20
+READY_TO_DECISION = 64 + 12
+LEVEL0_SPAN = 1024
+
+
+@cocotb.test()
+async def test_idle_past_alias(dut):
+    """DR4: flows idle past half and past all of the stored-time range send again in bound."""
+    spacing = 2000
+    budget = (1 << STAMP_W) + 80000
+    env, datapath, rx, host = await bench(dut, seed=501, budget=budget, tx_stall=0.0)
+    if env.model.build.stamp_w != STAMP_W:
+        env.scoreboard.error(f"model stamp_w {env.model.build.stamp_w}, run RCC_BUILD=narrow")
+    aliased, half = 0x0101, 0x0202
+    for flow in (aliased, half):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=1, dest=1, path=1,
+                             rate=rate_raw(MTU / spacing))
+        env.model.flow(flow).record = []
+    await adopt_intervals(env, [aliased, half])
+    host.post(aliased, 2 * MTU)
+    host.post(half, 2 * MTU)
+    await ClockCycles(dut.clk, spacing + 1500)
+    for flow in (aliased, half):
+        if len(env.model.flow(flow).record) != 2:
+            env.scoreboard.error(f"flow {flow}: {len(env.model.flow(flow).record)} packets "
+                                 f"before the idle stretch, expected 2")
+    await env.drain(limit=5000, quiet_cycles=300)
+
+    # Idle until the half flow's stored time is 2^19 + 10 old, then post to it
+    last = env.model.flow(half).record[-1][0]
+    target = last + (1 << (STAMP_W - 1)) + 10
+    await env.idle(target - env.now())
+    post_now = env.now()
+    count = len(env.model.flow(half).record)
+    host.post(half, MTU)
+    await ClockCycles(dut.clk, LEVEL0_SPAN + 2 * READY_TO_DECISION)
+    record = env.model.flow(half).record
+    if len(record) == count:
+        env.scoreboard.error("flow idle for 2^19 cycles did not send within the bound")
+    else:
+        wait = record[count][0] - post_now
+        figure("alias_half_wait_cycles", wait, f"<={LEVEL0_SPAN + READY_TO_DECISION}")
+        if wait > LEVEL0_SPAN + READY_TO_DECISION:
+            env.scoreboard.error(f"flow idle for 2^19 cycles waited {wait} cycles")
+    await env.drain(limit=5000, quiet_cycles=300)
+
+    # Idle until the aliased flow's eligible time reads as 100 cycles ago
+    state = env.model.flow(aliased)
+    elig = state.elig_lo >> 24
+    target = elig + (1 << STAMP_W) + 100
+    await env.idle(target - env.now())
+    post_now = env.now()
+    count = len(state.record)
+    host.post(aliased, 3 * MTU)
+    bound = spacing + LEVEL0_SPAN + READY_TO_DECISION
+    await ClockCycles(dut.clk, bound + 3 * spacing)
+    record = env.model.flow(aliased).record
+    if len(record) < count + 3:
+        env.scoreboard.error(f"aliased flow sent {len(record) - count} of 3 packets")
+    else:
+        wait = record[count][0] - post_now
+        gaps = [record[k + 1][0] - record[k][0] for k in range(count, count + 2)]
+        figure("alias_full_wait_cycles", wait, f"<={bound}")
+        # Exact eligibility is the scoreboard's check; here only a catch-up burst fails.
+        figure("alias_full_gaps_cycles", "/".join(str(g) for g in gaps), f">={spacing // 2}")
+        if wait > bound:
+            env.scoreboard.error(f"aliased flow waited {wait} cycles, bound {bound}")
+        if min(gaps) < spacing // 2:
+            env.scoreboard.error(f"aliased flow burst after the idle stretch: gaps {gaps}")
+    await env.drain(limit=10000, quiet_cycles=500)
+    for flow in (aliased, half):
+        await env.regs.check_flow(flow)
+    env.finish()
