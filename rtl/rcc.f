@@ -9,10 +9,12 @@ rtl/rcc_csr_count.sv
 rtl/rcc_csr.sv
 rtl/rcc_ingress.sv
 rtl/rcc_rate_unit.sv
+rtl/rcc_delay_est.sv
 rtl/rcc_ctx_wbuf.sv
 rtl/rcc_fb_modify.sv
 rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0.sv
+rtl/rcc_wheel_l1.sv
 rtl/rcc_ready_list.sv
 rtl/rcc_tx_pacer.sv
 rtl/rcc_tx_pipe.sv
@@ -22,4 +24,6 @@ rtl/rcc_grant_sched.sv
 rtl/rcc_grant_pacer.sv
 rtl/rcc_path_probe.sv
 rtl/rcc_path_sel.sv
+rtl/rcc_timer_bank.sv
+rtl/rcc_timer.sv
 rtl/rcc_top.sv

@@ -14,6 +14,7 @@ module rcc_tx_pacer
     input  wake_t                     wake_i,
     input  logic  [     CtxBanks-1:0] bank_ok_i,
     output logic  [NumClassesMax-1:0] cls_ready_o,
+    output logic  [NumClassesMax-1:0] cls_listed_o,
     input  logic                      pop_valid_i,
     input  logic  [       ClassW-1:0] pop_cls_i,
     output logic  [      FlowIdW-1:0] pop_flow_o,
@@ -42,13 +43,22 @@ module rcc_tx_pacer
   localparam int unsigned TimeQueueDepth = 32;
   localparam int unsigned TimeQueueBusy = 8;
   localparam int unsigned TimeCountW = $clog2(TimeQueueDepth + 1);
+  // Level 0 takes delays up to Reach cycles. Level-1 slot k+1 cascades from
+  // Lead cycles into slot k, so every time it holds is within Reach by then.
+  localparam int unsigned Lead = 64;
+  localparam int unsigned Reach = (2 << Cfg.l1_slot_shift) - Lead;
+  localparam int unsigned CrowdedLevel = 4;
   localparam logic [StampW-1:0] StampMask =
       (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+  // Spacings are clamped to a quarter of the stamp range, so a time further
+  // ahead is a past time read across the wrap and is due now.
+  localparam logic [StampW-1:0] FutureLimit = StampW'((64'd1 << (Cfg.stamp_w - 2)) + 64'd1);
 
   typedef enum logic [1:0] {
     OpStore       = 2'd0,  // write the stored time
     OpRead        = 2'd1,  // read the stored time, then insert
-    OpStoreInsert = 2'd2   // write the stored time, then insert at it
+    OpStoreInsert = 2'd2,  // write the stored time, then insert at it
+    OpStoreFar    = 2'd3   // write the stored time, then insert into level 1
   } time_op_e;
 
   typedef struct packed {
@@ -70,19 +80,26 @@ module rcc_tx_pacer
     return fold;
   endfunction
 
-  // Delay from now to a stored or next time, at least one cycle. A time that
-  // reads as past by the stored-time width is due now.
+  // Delay from now to a stored or next time, at least one cycle
   function automatic logic [DelayW-1:0] delay_to(logic [StampW-1:0] stamp,
                                                  logic [StampW-1:0] now_stamp);
     logic [StampW-1:0] diff;
     diff = (stamp - now_stamp) & StampMask;
-    if ((diff == '0) || diff[Cfg.stamp_w-1]) return DelayW'(1);
+    if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
     if (diff >= StampW'(L0Slots)) return DelayW'(L0Slots);
     return DelayW'(diff);
   endfunction
 
+  function automatic logic is_near(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
+    logic [StampW-1:0] diff;
+    diff = (stamp - now_stamp) & StampMask;
+    return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
+  endfunction
+
   logic [StampW-1:0] now_stamp;
   assign now_stamp = now_i[StampW-1:0] & StampMask;
+
+  localparam int unsigned NumClassesCfg = Cfg.num_classes;
 
   // INPUT REGISTERS
   logic  wake_valid_q;
@@ -163,6 +180,8 @@ module rcc_tx_pacer
   logic done_insert;
   logic done_store;
   logic done_forget;
+  logic done_far;
+  logic [NumClassesCfg-1:0][DelayW-1:0] level0_room;
   logic [ClassW-1:0] done_insert_cls;
   logic [StampW-1:0] done_insert_stamp;
   logic wake_event;
@@ -190,11 +209,20 @@ module rcc_tx_pacer
     end
     done_insert_cls = done_woken ? done_woken_cls : done_q.cls;
     done_insert_stamp = done_restart ? now_stamp : done_q.time_next;
+    done_far = done_insert &&
+        !(is_near(done_insert_stamp, now_stamp) &&
+          (delay_to(done_insert_stamp, now_stamp) < level0_room[done_insert_cls]));
 
+    // A far insert stores its time first, because the cascade reads it there.
     done_op.op = OpStore;
     done_op.flow = done_flow;
     done_op.stamp = done_q.time_next;
     done_op.cls = done_q.cls;
+    if (done_far) begin
+      done_op.op = OpStoreFar;
+      done_op.stamp = done_insert_stamp;
+      done_op.cls = done_insert_cls;
+    end
 
     wake_event = wake_valid_q && !same_flow;
     wake_op.flow = wake_flow;
@@ -282,13 +310,24 @@ module rcc_tx_pacer
   logic [TimeBankW-1:0] insert_priority_q;
   logic [TimeBanks-1:0] want_insert;
   logic [TimeBanks-1:0] grant_insert;
+  logic [TimeBanks-1:0] want_far;
+  logic [TimeBanks-1:0] head_near;
+  logic [TimeBanks-1:0] grant_far;
+  logic [TimeBankW-1:0] far_priority_q;
   logic init_done_q;
   logic [TimeRowW-1:0] init_row_q;
   logic time_busy;
+  logic [TimeBanks-1:0] walk_req;
+  logic [TimeBanks-1:0][TimeRowW-1:0] walk_row;
+  logic [TimeBanks-1:0] time_crowded;
+  logic [TimeBanks-1:0][StampW-1:0] time_rstamp;
+  logic [TimeBanks-1:0][ClassW-1:0] time_rcls;
+  logic l1_hold;
 
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
-      tq_push_first[j]  = done_valid_q && done_store && (time_bank(done_flow) == TimeBankW'(j));
+      tq_push_first[j] = done_valid_q && (done_store || done_far) &&
+          (time_bank(done_flow) == TimeBankW'(j));
       tq_push_second[j] = wake_op_valid && (time_bank(wake_flow) == TimeBankW'(j));
     end
   end
@@ -327,7 +366,17 @@ module rcc_tx_pacer
   // per cycle over all banks, so wake inserts reach the wheel one at a time.
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
-      want_insert[j] = init_done_q && !tq_empty[j] && (tq_head[j].op != OpStore);
+      // A far store that waited until its time came near goes to level 0
+      // when that has room for it.
+      head_near[j] = is_near(tq_head[j].stamp, now_stamp) &&
+          (delay_to(tq_head[j].stamp, now_stamp) < level0_room[tq_head[j].cls]);
+      // Only an op that may end in level 1 waits for room there.
+      want_insert[j] = init_done_q && !tq_empty[j] && !walk_req[j]
+          && (((tq_head[j].op == OpRead) && !l1_hold)
+              || ((tq_head[j].op == OpStoreInsert) && (head_near[j] || !l1_hold))
+              || ((tq_head[j].op == OpStoreFar) && head_near[j]));
+      want_far[j] = init_done_q && !tq_empty[j] && !walk_req[j] && !l1_hold
+          && (tq_head[j].op == OpStoreFar) && !head_near[j];
     end
     grant_insert = '0;
     for (int k = TimeBanks - 1; k >= 0; k--) begin
@@ -336,15 +385,32 @@ module rcc_tx_pacer
         grant_insert[TimeBankW'(insert_priority_q+TimeBankW'(k))] = 1'b1;
       end
     end
+    grant_far = '0;
+    for (int k = TimeBanks - 1; k >= 0; k--) begin
+      if (want_far[TimeBankW'(far_priority_q+TimeBankW'(k))]) begin
+        grant_far = '0;
+        grant_far[TimeBankW'(far_priority_q+TimeBankW'(k))] = 1'b1;
+      end
+    end
     time_busy = 1'b0;
     for (int j = 0; j < TimeBanks; j++) begin
-      tq_pop[j] = init_done_q && !tq_empty[j] && ((tq_head[j].op == OpStore) || grant_insert[j]);
-      time_req[j] = tq_pop[j] || !init_done_q;
-      time_we[j] = !init_done_q || (tq_head[j].op != OpRead);
-      time_addr[j] = init_done_q ? tq_head[j].flow[FlowW-1:TimeBankW] : init_row_q;
+      tq_pop[j] = init_done_q && !tq_empty[j] && !walk_req[j]
+          && ((tq_head[j].op == OpStore) || grant_insert[j] || grant_far[j]);
+      time_req[j] = tq_pop[j] || walk_req[j] || !init_done_q;
+      time_we[j] = !init_done_q || (!walk_req[j] && (tq_head[j].op != OpRead));
+      time_addr[j] = !init_done_q ? init_row_q
+                   : walk_req[j] ? walk_row[j] : tq_head[j].flow[FlowW-1:TimeBankW];
       time_wdata[j].stamp = init_done_q ? tq_head[j].stamp : '0;
       time_wdata[j].cls = init_done_q ? tq_head[j].cls : '0;
       if (tq_count[j] >= TimeCountW'(TimeQueueBusy)) time_busy = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      time_crowded[j] = (tq_count[j] >= TimeCountW'(CrowdedLevel));
+      time_rstamp[j] = time_rdata[j].stamp;
+      time_rcls[j] = time_rdata[j].cls;
     end
   end
 
@@ -354,12 +420,14 @@ module rcc_tx_pacer
       init_done_q <= 1'b0;
       init_row_q <= '0;
       insert_priority_q <= '0;
+      far_priority_q <= '0;
     end else begin
       if (!init_done_q) begin
         init_row_q <= init_row_q + 1'b1;
         if (init_row_q == TimeRowW'(TimeRows - 1)) init_done_q <= 1'b1;
       end
       if (grant_insert != '0) insert_priority_q <= insert_priority_q + 1'b1;
+      if (grant_far != '0) far_priority_q <= far_priority_q + 1'b1;
     end
   end
 
@@ -373,6 +441,21 @@ module rcc_tx_pacer
   logic [ReadDelay-1:0][FlowW-1:0] wake_pipe_flow_q;
   time_word_t [ReadDelay-1:0] wake_pipe_word_q;
   time_op_t granted_op;
+
+  // A far store goes to level 1 in the cycle its time is written.
+  logic [FlowW-1:0] far_flow;
+  logic [StampW-1:0] far_stamp;
+
+  always_comb begin
+    far_flow  = tq_head[0].flow;
+    far_stamp = tq_head[0].stamp;
+    for (int j = 0; j < TimeBanks; j++) begin
+      if (grant_far[j]) begin
+        far_flow  = tq_head[j].flow;
+        far_stamp = tq_head[j].stamp;
+      end
+    end
+  end
 
   always_comb begin
     granted_op = tq_head[0];
@@ -418,7 +501,7 @@ module rcc_tx_pacer
     if (!rst_n) begin
       done_insert_q <= 1'b0;
     end else begin
-      done_insert_q <= done_insert;
+      done_insert_q <= done_insert && !done_far;
     end
   end
 
@@ -434,14 +517,79 @@ module rcc_tx_pacer
   logic [1:0][DelayW-1:0] ins_delay;
   logic ins_busy;
 
-  assign ins_valid[0] = done_insert_q;
-  assign ins_flow[0]  = done_insert_flow_q;
-  assign ins_cls[0]   = done_insert_cls_q;
-  assign ins_delay[0] = delay_to(done_insert_stamp_q, now_stamp);
-  assign ins_valid[1] = wake_pipe_valid_q[ReadDelay-1];
-  assign ins_flow[1]  = wake_pipe_flow_q[ReadDelay-1];
-  assign ins_cls[1]   = wake_word.cls;
-  assign ins_delay[1] = delay_to(wake_word.stamp, now_stamp);
+  // Pacer inserts take the level-0 ports first, cascaded flows the free ones.
+  logic wake_ins_valid;
+  logic wake_ins_near;
+  logic [1:0] casc_valid;
+  logic [1:0] casc_ready;
+  logic [1:0][FlowW-1:0] casc_flow;
+  logic [1:0][ClassW-1:0] casc_cls;
+  logic [1:0][DelayW-1:0] casc_delay;
+  logic far_valid;
+
+  assign wake_ins_valid = wake_pipe_valid_q[ReadDelay-1];
+  assign wake_ins_near = is_near(
+      wake_word.stamp, now_stamp
+  ) && (delay_to(
+      wake_word.stamp, now_stamp
+  ) <= level0_room[wake_word.cls]);
+  assign far_valid = wake_ins_valid && !wake_ins_near;
+  assign casc_ready[0] = !done_insert_q && !ins_busy;
+  assign casc_ready[1] = !(wake_ins_valid && wake_ins_near) && !ins_busy;
+
+  always_comb begin
+    ins_valid[0] = done_insert_q;
+    ins_flow[0]  = done_insert_flow_q;
+    ins_cls[0]   = done_insert_cls_q;
+    ins_delay[0] = delay_to(done_insert_stamp_q, now_stamp);
+    if (!done_insert_q) begin
+      ins_valid[0] = casc_valid[0] && casc_ready[0];
+      ins_flow[0]  = casc_flow[0];
+      ins_cls[0]   = casc_cls[0];
+      ins_delay[0] = casc_delay[0];
+    end
+    ins_valid[1] = wake_ins_valid && wake_ins_near;
+    ins_flow[1]  = wake_pipe_flow_q[ReadDelay-1];
+    ins_cls[1]   = wake_word.cls;
+    ins_delay[1] = delay_to(wake_word.stamp, now_stamp);
+    if (!(wake_ins_valid && wake_ins_near)) begin
+      ins_valid[1] = casc_valid[1] && casc_ready[1];
+      ins_flow[1]  = casc_flow[1];
+      ins_cls[1]   = casc_cls[1];
+      ins_delay[1] = casc_delay[1];
+    end
+  end
+
+  // LEVEL 1 AND OVERFLOW
+  rcc_wheel_l1 #(
+      .Cfg      (Cfg),
+      .FlowW    (FlowW),
+      .DelayW   (DelayW),
+      .TimeBanks(TimeBanks),
+      .TimeRowW (TimeRowW),
+      .Lead     (Lead),
+      .Reach    (Reach)
+  ) u_wheel_l1 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_stamp_i   (now_stamp),
+      .init_done_i   (init_done_q),
+      .ins_valid_i   ({grant_far != '0, far_valid}),
+      .ins_flow_i    ({far_flow, wake_pipe_flow_q[ReadDelay-1]}),
+      .ins_stamp_i   ({far_stamp, wake_word.stamp}),
+      .ins_hold_o    (l1_hold),
+      .room_i        (level0_room),
+      .time_req_o    (walk_req),
+      .time_row_o    (walk_row),
+      .time_crowded_i(time_crowded),
+      .time_stamp_i  (time_rstamp),
+      .time_cls_i    (time_rcls),
+      .out_valid_o   (casc_valid),
+      .out_ready_i   (casc_ready),
+      .out_flow_o    (casc_flow),
+      .out_cls_o     (casc_cls),
+      .out_delay_o   (casc_delay)
+  );
 
   // WHEEL AND READY LISTS
   localparam int unsigned NumClasses = Cfg.num_classes;
@@ -474,6 +622,7 @@ module rcc_tx_pacer
       .ins_cls_i      (ins_cls),
       .ins_delay_i    (ins_delay),
       .ins_busy_o     (ins_busy),
+      .room_o         (level0_room),
       .splice_valid_o (splice_valid),
       .splice_merge_o (splice_merge),
       .splice_stripe_o(splice_stripe),
@@ -511,6 +660,7 @@ module rcc_tx_pacer
       .hold_i         (hold_pops),
       .bank_ok_i      (bank_ok_i),
       .cls_ready_o    (cls_ready_o),
+      .cls_listed_o   (cls_listed_o),
       .pop_valid_i    (pop_valid_i),
       .pop_cls_i      (pop_cls_i),
       .pop_flow_o     (pop_flow)

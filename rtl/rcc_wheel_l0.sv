@@ -12,11 +12,12 @@ module rcc_wheel_l0
     input logic rst_n,
 
     // New inserts, two per cycle, delay in cycles after now
-    input  logic [1:0]             ins_valid_i,
-    input  logic [1:0][ FlowW-1:0] ins_flow_i,
-    input  logic [1:0][ClassW-1:0] ins_cls_i,
-    input  logic [1:0][DelayW-1:0] ins_delay_i,
-    output logic                   ins_busy_o,
+    input  logic [                1:0]             ins_valid_i,
+    input  logic [                1:0][ FlowW-1:0] ins_flow_i,
+    input  logic [                1:0][ClassW-1:0] ins_cls_i,
+    input  logic [                1:0][DelayW-1:0] ins_delay_i,
+    output logic                                   ins_busy_o,
+    output logic [Cfg.num_classes-1:0][DelayW-1:0] room_o,
 
     // Expired lists, one per class and cycle
     output logic [Cfg.num_classes-1:0]                                       splice_valid_o,
@@ -205,6 +206,13 @@ module rcc_wheel_l0
   end
 
   assign ins_busy_o = (queued_total >= (InsCountW + BankW)'(InsBusyLevel));
+
+  // Longest delay each class takes without clamping, shorter while its cursor lags
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      room_o[c] = (32'(lag_q[c]) >= SpanLast) ? '0 : DelayW'(SpanLast - 32'(lag_q[c]));
+    end
+  end
 
   // EXPIRY
   // Each class cursor is the oldest slot time of its class not yet spliced,
@@ -513,6 +521,15 @@ module rcc_wheel_l0
     endproperty
     assert property (insert_delay_p)
     else $error("rcc_wheel_l0: insert delay out of range");
+
+    // The pacer sends only delays that fit the span with room for the lag,
+    // so no insert is clamped and released early.
+    property insert_in_span_p;
+      @(posedge clk) disable iff (!rst_n)
+        ins_valid_i[i] |-> (32'(lag_q[ins_cls_i[i]]) + 32'(ins_delay_i[i])) <= SpanLast;
+    endproperty
+    assert property (insert_in_span_p)
+    else $error("rcc_wheel_l0: insert %0d beyond the span, clamped", i);
 
     property insert_class_p;
       @(posedge clk) disable iff (!rst_n) ins_valid_i[i] |-> (32'(ins_cls_i[i]) < NumClasses);

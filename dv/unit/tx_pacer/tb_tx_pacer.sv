@@ -7,6 +7,8 @@ module tb_tx_pacer
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic [        TimeW-1:0] now_i,
+    input  logic                     now_free_i,
+    output logic [        TimeW-1:0] now_o,
     output logic                     init_done_o,
     input  logic                     wake_valid_i,
     input  logic [      FlowIdW-1:0] wake_flow_i,
@@ -26,6 +28,13 @@ module tb_tx_pacer
 
   localparam rcc_cfg_t Cfg = (CfgSel == 1) ? RccCfgNarrow : RccCfgFull;
 
+  // Free-running time, so long idle stretches run without the testbench
+  logic [TimeW-1:0] now_free_q;
+
+  assign now_o = now_free_i ? now_free_q : now_i;
+
+  always_ff @(posedge clk) now_free_q <= now_o + 1'b1;
+
   rcc_wake_t    wake;
   rcc_tx_done_t done;
 
@@ -44,7 +53,7 @@ module tb_tx_pacer
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .now_i       (now_i),
+      .now_i       (now_o),
       .init_done_o (init_done_o),
       .wake_valid_i(wake_valid_i),
       .wake_i      (wake),

@@ -1,11 +1,12 @@
 """Unit tests of the transmit pacer against a reference queue model."""
 
+import math
 import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge
 
 SLEEP, REINSERT, DISCARD = 0, 1, 2
 
@@ -14,10 +15,14 @@ CONFIGS = {
     1: {"flows": 1024, "stamp_w": 20},
 }
 
-# A time further ahead than this may be clamped to the end of the level-0
-# span and released early for the arbiter to re-check, so only the event
-# cycle bounds its release.
-SPAN_CHECK = 900
+# Level 0 takes times up to REACH cycles ahead, level 1 up to its span, and
+# the overflow list the rest. A far insert also rewrites the stored time.
+REACH = 960
+L1_SPAN = 1 << 20
+
+# A restart wake on a listed flow may take effect only at the next cascade or
+# overflow walk, which the specification bounds at 2^21 cycles.
+RESTART_BOUND = 1 << 21
 
 # The arbiter keeps at most this many flows between pop and done.
 MAX_IN_FLIGHT = 16
@@ -32,12 +37,18 @@ class PacerModel:
 
     def __init__(self, stamp_w):
         self.mask = (1 << stamp_w) - 1
-        self.half = 1 << (stamp_w - 1)
+        # The arbiter clamps spacings to a quarter of the stamp range, so a
+        # time further ahead reads as past and is due now.
+        self.future = (1 << (stamp_w - 2)) + 1
         self.stored = {}
+        # A near insert stores its time too when level 0 has no room for it,
+        # which the model cannot see, so a wake may read either.
+        self.stored_alt = {}
         self.listed = {}
         self.pipe = {}
         self.errors = []
         self.lateness = []
+        self.far_lateness = []
         self.inserts = 0
         self.pops = 0
 
@@ -48,18 +59,33 @@ class PacerModel:
 
     def earliest(self, stamp, now):
         ahead = (stamp - now) & self.mask
-        if ahead == 0 or ahead >= self.half:
+        if ahead == 0 or ahead > self.future:
             return now
-        if ahead > SPAN_CHECK:
-            return None
         return now + ahead
 
-    def put(self, flow, cls, earliest, now):
+    def far(self, stamp, now):
+        """The pacer resolves events a cycle after the port sees them."""
+        ahead = (stamp - now - 1) & self.mask
+        return REACH < ahead <= self.future
+
+    def put(self, flow, cls, earliest, now, alt=None):
         if flow in self.listed or flow in self.pipe:
             self.error(f"cycle {now}: flow {flow} listed while already listed or in the pipeline")
             return
-        self.listed[flow] = (cls, earliest, now)
+        entry = {"classes": {cls}, "earliest": earliest, "since": now, "restart": None}
+        if alt is not None:
+            entry["classes"].add(alt[0])
+            entry["earliest"] = min(earliest, alt[1])
+            entry["restart"] = None
+        self.listed[flow] = entry
         self.inserts += 1
+
+    def store(self, flow, stamp, cls, maybe=False):
+        if maybe:
+            self.stored_alt[flow] = (stamp & self.mask, cls)
+        else:
+            self.stored[flow] = (stamp & self.mask, cls)
+            self.stored_alt.pop(flow, None)
 
     def state(self, flow):
         if flow in self.pipe:
@@ -83,8 +109,10 @@ class PacerModel:
                 list_cls = woken_cls if woken else cls
                 list_time = now if restart else self.earliest(stamp, now)
                 self.put(flow, list_cls, list_time, now)
+                if not restart:
+                    self.store(flow, stamp, list_cls, maybe=not self.far(stamp, now))
             if action == SLEEP and not woken:
-                self.stored[flow] = (stamp & self.mask, cls)
+                self.store(flow, stamp, cls)
         if wake is not None and not same:
             flow, cls, restart = wake
             state = self.state(flow)
@@ -95,26 +123,42 @@ class PacerModel:
                 entry["restart"] = entry["restart"] or restart
             elif state == "listed":
                 if restart:
-                    self.stored[flow] = (now & self.mask, cls)
+                    # The entry keeps its place and class, or, still in level 1
+                    # or the overflow list, leaves at once in the new class.
+                    self.store(flow, now, cls)
+                    entry = self.listed[flow]
+                    entry["classes"].add(cls)
+                    if entry["restart"] is None:
+                        entry["restart"] = now
             elif restart:
-                self.stored[flow] = (now & self.mask, cls)
+                self.store(flow, now, cls)
                 self.put(flow, cls, now, now)
             else:
                 stamp, stored_cls = self.stored.get(flow, (0, 0))
-                self.put(flow, stored_cls, self.earliest(stamp, now), now)
+                alt = None
+                if flow in self.stored_alt:
+                    alt_stamp, alt_cls = self.stored_alt[flow]
+                    alt = (alt_cls, self.earliest(alt_stamp, now))
+                self.put(flow, stored_cls, self.earliest(stamp, now), now, alt)
 
     def pop(self, now, flow, cls, bank_ok):
         entry = self.listed.pop(flow, None)
         if entry is None:
             self.error(f"cycle {now}: popped flow {flow} ({self.state(flow)}) was not listed")
             return
-        list_cls, earliest, since = entry
-        if list_cls != cls:
-            self.error(f"cycle {now}: flow {flow} listed in class {list_cls} popped from {cls}")
-        if earliest is not None:
-            if now < earliest:
-                self.error(f"cycle {now}: flow {flow} released before its time {earliest}")
+        earliest = entry["earliest"]
+        if cls not in entry["classes"]:
+            self.error(f"cycle {now}: flow {flow} listed in class {entry['classes']} popped from {cls}")
+        if entry["restart"] is not None:
+            earliest = min(earliest, entry["restart"])
+            if now - entry["restart"] > RESTART_BOUND:
+                self.error(f"cycle {now}: flow {flow} restarted at {entry['restart']} left too late")
+        if now < earliest:
+            self.error(f"cycle {now}: flow {flow} released before its time {earliest}")
+        if entry["restart"] is None:
             self.lateness.append(now - earliest)
+            if earliest - entry["since"] > REACH:
+                self.far_lateness.append((now - earliest, flow, earliest - entry["since"]))
         if not (bank_ok >> bank_of(flow)) & 1:
             self.error(f"cycle {now}: flow {flow} popped from a bank that is not ok")
         self.pipe[flow] = {"cls": cls, "woken": False, "wcls": cls, "restart": False}
@@ -134,6 +178,7 @@ class Bench:
         self.pop_cycles = 0
         self.ready_cycles = 0
         self.max_in_flight = MAX_IN_FLIGHT
+        self.last_ready = 0
 
     def stamp(self, value):
         return value & self.model.mask
@@ -143,7 +188,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 1, unit="ns").start())
         for name in ("wake_valid_i", "wake_flow_i", "wake_cls_i", "wake_restart_i", "pop_valid_i",
                      "pop_cls_i", "done_valid_i", "done_action_i", "done_flow_i", "done_cls_i",
-                     "done_time_i"):
+                     "done_time_i", "now_free_i"):
             getattr(dut, name).value = 0
         dut.bank_ok_i.value = 0xFFFF
         dut.now_i.value = self.now
@@ -187,6 +232,7 @@ class Bench:
 
         await FallingEdge(dut.clk)
         ready = int(dut.cls_ready_o.value)
+        self.last_ready = ready
         popping = None
         if ready:
             self.ready_cycles += 1
@@ -204,6 +250,28 @@ class Bench:
         await RisingEdge(dut.clk)
         self.now += 1
         dut.now_i.value = self.now
+
+    async def skip(self, limit):
+        """Let time run freely until a class turns ready or limit cycles pass.
+
+        The pacer's own next cycle may pass unpopped, so a flow woken this way
+        can read one cycle late.
+        """
+        dut = self.dut
+        dut.wake_valid_i.value = 0
+        dut.done_valid_i.value = 0
+        dut.pop_valid_i.value = 0
+        dut.now_free_i.value = 1
+        await First(ClockCycles(dut.clk, limit), dut.cls_ready_o.value_change)
+        await ReadOnly()
+        now = int(dut.now_o.value)
+        await FallingEdge(dut.clk)
+        dut.now_i.value = now
+        dut.now_free_i.value = 0
+        await RisingEdge(dut.clk)
+        self.now = now + 1
+        dut.now_i.value = self.now
+        self.last_ready = 0
 
     def popped(self, flow, cls):
         self.in_flight.append([self.cycle + self.rng.randint(3, 12), flow, cls])
@@ -223,6 +291,8 @@ class Bench:
         for _ in range(limit):
             if not self.model.listed and not self.in_flight:
                 return
+            if not self.in_flight and not self.last_ready:
+                await self.skip(200000)
             await self.step(done=self.next_done(chooser))
         waiting = sorted(self.model.listed.items())[:8]
         self.model.error(f"{len(self.model.listed)} flows still listed after {limit} cycles: {waiting}")
@@ -477,7 +547,8 @@ async def test_stamp_alias(dut):
         await bench.step(wake=wake, done=done)
     await bench.drain(5000)
     # The counter jumps by more than half the stamp range, so every stored
-    # time reads as ahead; wakes must still list each flow exactly once.
+    # time reads as far ahead and is taken as due; wakes must still list each
+    # flow exactly once.
     bench.now += (1 << (stamp_w - 1)) + 1000
     for flow in flows:
         await bench.step(wake=(flow, bench.model.stored.get(flow, (0, 0))[1], False))
@@ -510,4 +581,171 @@ async def test_one_link_bank(dut):
     for _ in range(6000):
         await bench.step(done=bench.next_done(again), pop_prob=1.0)
     await bench.drain(5000)
+    bench.finish()
+
+
+async def run_until_empty(bench, chooser, limit, skip_limit=200000):
+    """Step while flows are due or in flight, and let time run in between."""
+    start = bench.now
+    while bench.model.listed or bench.in_flight:
+        if bench.now - start > limit:
+            bench.model.error(f"{len(bench.model.listed)} flows still listed after {limit} cycles")
+            return
+        if not bench.in_flight and not bench.last_ready:
+            await bench.skip(skip_limit)
+        await bench.step(done=bench.next_done(chooser))
+
+
+async def list_at(bench, plan, cls_of):
+    """Set up each flow of plan and reinsert it once at its offset from the pop."""
+    first = set()
+
+    def chooser(flow, cls):
+        if flow in first:
+            return SLEEP, bench.now + 50
+        first.add(flow)
+        return REINSERT, bench.now + plan[flow]
+
+    for flow in plan:
+        await bench.step(wake=(flow, cls_of(flow), True), done=bench.next_done(chooser))
+    while len(first) < len(plan) or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+    return chooser
+
+
+def check_far_lateness(bench, bound, label):
+    far = bench.model.far_lateness
+    worst = max(far, default=(0, None, 0))
+    cocotb.log.info(f"{label}: {len(far)} far releases, lateness max {worst[0]} "
+                    f"(flow {worst[1]}, {worst[2]} cycles ahead)")
+    late = [entry for entry in far if entry[0] > bound]
+    if late:
+        bench.model.error(f"{label}: {len(late)} far releases late by more than {bound}, first {late[0]}")
+
+
+@cocotb.test()
+async def test_level1_span(dut):
+    """Times across the level-1 span leave at their time, none early and at most a few cycles late."""
+    bench = Bench(dut, seed=19, budget=200000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(37 * n + 5) % bench.cfg["flows"] for n in range(200)]
+    edges = [REACH + 1, REACH + 2, 1023, 1024, 1025, 1535, 1536, 2047, 2048, 4096,
+             L1_SPAN - 1024, L1_SPAN - 600, L1_SPAN - 513, L1_SPAN - 100]
+    plan = {}
+    for index, flow in enumerate(flows):
+        if index < len(edges):
+            plan[flow] = edges[index]
+        else:
+            plan[flow] = int(math.exp(rng.uniform(math.log(REACH + 1), math.log(L1_SPAN - 200))))
+    chooser = await list_at(bench, plan, lambda flow: flow % 8)
+    await run_until_empty(bench, chooser, L1_SPAN + 20000)
+    check_far_lateness(bench, 8, "level-1 span")
+    if len(bench.model.far_lateness) != len(flows):
+        bench.model.error(f"{len(bench.model.far_lateness)} of {len(flows)} far flows measured")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_overflow(dut):
+    """Times beyond the level-1 span pass through the overflow list and leave on time."""
+    bench = Bench(dut, seed=23, budget=200000)
+    await bench.reset()
+    offsets = [L1_SPAN + 1, L1_SPAN + 300, L1_SPAN + 512, L1_SPAN + 1000, L1_SPAN + 77777,
+               int(1.5 * L1_SPAN) + 3, 2 * L1_SPAN - 1, 2 * L1_SPAN + 4321]
+    plan = {1000 + 13 * n: offset for n, offset in enumerate(offsets)}
+    # The interval clamp: this flow stays listed far past the end of the test
+    clamped = 999
+    plan[clamped] = 1 << 30
+    chooser = await list_at(bench, plan, lambda flow: 3)
+    stop = bench.now + 2 * L1_SPAN + 10000
+    while bench.now < stop and (len(bench.model.listed) > 1 or bench.in_flight):
+        if not bench.in_flight and not bench.last_ready:
+            await bench.skip(min(200000, max(1, stop - bench.now)))
+        await bench.step(done=bench.next_done(chooser))
+    if clamped not in bench.model.listed:
+        bench.model.error("flow at the interval clamp left the pacer")
+    if len(bench.model.listed) != 1:
+        bench.model.error(f"{len(bench.model.listed) - 1} overflow flows never left")
+    check_far_lateness(bench, 8, "overflow")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_restart_level1(dut):
+    """SETUP of a flow listed in level 1 or the overflow list brings it out within a revolution."""
+    bench = Bench(dut, seed=29, budget=200000)
+    await bench.reset()
+    in_level1, in_overflow, untouched = 4242, 4243, 4244
+    plan = {in_level1: 500000, in_overflow: int(1.6 * L1_SPAN), untouched: 300000}
+    chooser = await list_at(bench, plan, lambda flow: 1)
+    for _ in range(2000):
+        await bench.step()
+    restart_at = bench.now
+    await bench.step(wake=(in_level1, 5, True))
+    await bench.step(wake=(in_overflow, 6, True))
+    popped = {}
+    original = bench.model.pop
+
+    def watch(now, flow, cls, bank_ok):
+        popped[flow] = (now, cls)
+        original(now, flow, cls, bank_ok)
+
+    bench.model.pop = watch
+    await run_until_empty(bench, chooser, 2 * L1_SPAN)
+    for flow, cls in ((in_level1, 5), (in_overflow, 6)):
+        if flow not in popped:
+            bench.model.error(f"restarted flow {flow} never left")
+            continue
+        when, got = popped[flow]
+        cocotb.log.info(f"restarted flow {flow} left {when - restart_at} cycles after its SETUP")
+        if got != cls:
+            bench.model.error(f"restarted flow {flow} left in class {got}, expected {cls}")
+        if when - restart_at > L1_SPAN + 4096:
+            bench.model.error(f"restarted flow {flow} left {when - restart_at} cycles after SETUP")
+    if in_level1 in popped and popped[in_level1][0] > restart_at + plan[in_level1]:
+        bench.model.error("restarted level-1 flow left after its old time")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_all_flows_level1(dut):
+    """All 16,384 flows every 16,700 cycles through level 1 at one pop per cycle, each on time."""
+    bench = Bench(dut, seed=31, budget=200000)
+    await bench.reset()
+    flows = bench.cfg["flows"]
+    interval = 16700
+    bench.popped = lambda flow, cls: bench.in_flight.append([bench.cycle + 8, flow, cls])
+    # First times are spread evenly after the setup, so at most one flow is
+    # due per cycle and any lateness is the pacer's own.
+    base = bench.now + flows + 4000
+    order = {}
+    started = set()
+
+    def chooser(flow, cls):
+        if flow not in started:
+            started.add(flow)
+            return REINSERT, base + (order[flow] * interval) // flows
+        return REINSERT, bench.now + interval
+
+    for index, flow in enumerate(bench.rng.sample(range(flows), flows)):
+        order[flow] = index
+        await bench.step(wake=(flow, index % 8, True), done=bench.next_done(chooser))
+    while bench.now < base:
+        await bench.step(done=bench.next_done(chooser))
+    bench.model.far_lateness.clear()
+    start_pops = bench.model.pops
+    window = 2 * interval + 2000
+    for _ in range(window):
+        await bench.step(done=bench.next_done(chooser))
+    pop_rate = (bench.model.pops - start_pops) / window
+    far = bench.model.far_lateness
+    cocotb.log.info(f"{flows} flows every {interval} cycles: {pop_rate:.4f} pops per cycle "
+                    f"(demand {flows / interval:.4f}), {len(far)} releases, lateness max "
+                    f"{max(far, default=(0,))[0]}")
+    if pop_rate < flows / interval - 0.005:
+        bench.model.error(f"pop rate {pop_rate:.4f} below the demand {flows / interval:.4f}")
+    if len(far) < flows:
+        bench.model.error(f"only {len(far)} flows came due in the window")
+    check_far_lateness(bench, 16, "all flows in level 1")
     bench.finish()
