@@ -102,15 +102,16 @@ it.
      - yes, but no depth sample or failure reaches it, so every EWMA stays 0,
        every path stays up and no probe is sent
    * - Sender and hybrid mode arithmetic (rate and window changes)
-     - no, mode accepted and credit checked, rate fixed
+     - yes
    * - Delay estimator
-     - no, srtt, rttvar and rto stay 0
+     - yes
    * - Timer unit and RTO checks
      - no, the unit is built but not connected, so no RTO check is raised
    * - Level-1 wheel and overflow list
-     - no, far times clamped to the last level-0 slot
+     - yes
    * - Forwarding between events of one flow
-     - no, events of one flow issue at least 12 cycles apart
+     - yes, and ingress still issues events of one flow at least 3 cycles
+       apart
 
 
 Ports
@@ -906,11 +907,12 @@ NACK(offset)
    rewinds, a repeated one included.
 CNP
    Pull mode: Unsupported (counted, nothing changes). Sender and hybrid mode:
-   a decrease as given under sender-mode arithmetic. This build has no
-   decrease, so every CNP is counted as Unsupported.
+   a decrease as given under sender-mode arithmetic. A CNP held off by the
+   once-per-srtt rule changes nothing and is not counted as a drop. A
+   decrease writes FB but does not wake the flow.
 
-The ecn and cnp bits are ignored in pull mode. In this build the ecn, cnp,
-ts_echo and qdepth fields are ignored in every mode.
+The ecn and cnp bits are ignored in pull mode. In this build the qdepth field
+is ignored in every mode.
 
 .. list-table:: Effect of an accepted event by effective mode
    :header-rows: 1
@@ -929,17 +931,17 @@ ts_echo and qdepth fields are ignored in every mode.
      - raises post_end
      - raises post_end, opens window if idle
    * - ACK
-     - advances snd_una, RTT sample (later)
-     - advances snd_una, RTT sample, increase or decrease (later)
+     - advances snd_una, RTT sample
+     - advances snd_una, RTT sample, increase or decrease
      - as sender
    * - NACK
      - rewind
-     - rewind, decrease (later)
+     - rewind, decrease
      - as sender
    * - CNP
      - Unsupported
-     - decrease (later)
-     - decrease (later)
+     - decrease
+     - decrease
 
 Feedback latency
 ----------------
@@ -947,14 +949,14 @@ Feedback latency
 An event changes FB (the interval included) within 16 cycles of its
 transfer on s_axis_fb, queueing included. Ingress issues an event one or two
 cycles after its transfer, and the feedback pipeline writes FB, wakes the
-flow and reports a drop 12 cycles after the issue. Ingress holds the events
+flow and reports a drop at most 12 cycles after the issue. Ingress holds the events
 of both stream ports in one queue of six entries, of which only the oldest
 four may issue, and drops its tready while the queue is full. A transmit pass
 whose read comes after the write uses the new values, so a decision with ts
 at least 16 + TxPipeDepth cycles after the transfer of a mark reflects it.
 
 The 16-cycle bound is the requirement. In this build an event of a flow
-waits until 12 cycles after the previous event of that flow issued, and an
+waits until 3 cycles after the previous event of that flow issued, and an
 event queued behind four waiting events waits with them, so an event that
 meets such a wait can exceed the bound. The README lists this under known
 issues with the measured figure.
@@ -1122,14 +1124,14 @@ Timing bounds
 - A flow that is valid, backlogged, credited and past its eligible time makes
   its decision within 64 cycles of the transfer of the event that made it so,
   when its class is the only one with due flows and m_axis_tx is ready. In
-  this build add the 12-cycle spacing of events of one flow. A flow idle for
+  this build add the 3-cycle spacing of events of one flow. A flow idle for
   more than 2^(stamp_w - 1) cycles may wait up to one level-0 span (1,020
   cycles) longer, because the pacer can misread its stored time.
-- A class's level-0 wheel takes times up to 1,019 cycles ahead of its own
-  position. In this build a later time is listed at the last slot of that
-  span, and the pass re-checks eligibility and lists the flow again. A listed
-  entry is never moved, so after a SETUP the flow's first pass comes within
-  1,040 cycles.
+- A class's level-0 wheel takes times up to 960 cycles ahead of its own
+  position. Later times go to level 1 or the overflow list (see Pacer
+  levels). A listed entry is never moved, so after a SETUP the flow's first
+  pass comes within one level-0 span if its old entry was in level 0, and
+  within 2^21 cycles if it was in level 1 or the overflow list.
 - A flow listed for a time already due can become poppable up to 3 cycles
   after that time, and the flows of one slot become poppable from 3 cycles
   after the slot's time at one flow per 2 cycles.
@@ -1713,7 +1715,7 @@ Errors
      - pipeline
      - 8 Duplicate
      - class duplicates
-   * - CNP in pull mode (every CNP in this build)
+   * - CNP in pull mode
      - pipeline
      - 9 Unsupported
      - class pipeline drops
@@ -1772,16 +1774,17 @@ known-issues list says where this build falls short.
      - with one of 16 paths echoing three times the depth of the others, its
        share of new packets below 5% within 2,000 feedback events
 
-In this build the 12-cycle spacing of events of one flow limits feedback
-throughput when events repeat, and each flow listed more than 1,019 cycles
-ahead costs one pass per level-0 span.
+In this build the 3-cycle spacing of events of one flow limits feedback
+throughput when events repeat.
 
 
-Not yet in this build
-=====================
+Congestion control, timers and pacer levels
+===========================================
 
-The rules in this section are the specification for the units built later.
-The formats, gains and rounding are fixed so that the model can be exact.
+The rules in this section cover sender-mode arithmetic, the delay estimator,
+the timer unit and the pacer levels. All but the timer unit are in this
+build. The formats, gains and rounding are fixed so that the model can be
+exact.
 Shifts truncate toward zero unless stated. Where a rule below needs a new
 field, the word layouts above will grow, and this note will give the new
 positions.
