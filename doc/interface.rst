@@ -1096,6 +1096,11 @@ charged one MTU at once, and 12 cycles later MTU - len is returned (all of
 it when the pass makes no data decision), so RTS decisions and passes
 without a decision cost nothing in the end. A class with no due flow at its
 turn, or whose due flows run out during its turn, loses a positive deficit.
+A class keeps its turn and its deficit while it has a due flow listed, even
+in a cycle in which none of its flows can be popped (a head in a bank that
+is not ok, or a ready-list stripe waiting on its link read). After 8 such
+cycles in which another class could pop, the turn passes and the class
+loses a positive deficit.
 Moving the turn costs no cycle: every class with a due flow that the turn
 passes over gets its QUANTUM in that cycle.
 

@@ -28,6 +28,7 @@ module rcc_ready_list
     input  logic                     hold_i,
     input  logic [     CtxBanks-1:0] bank_ok_i,
     output logic [NumClassesMax-1:0] cls_ready_o,
+    output logic [NumClassesMax-1:0] cls_listed_o,
     input  logic                     pop_valid_i,
     input  logic [       ClassW-1:0] pop_cls_i,
     output logic [        FlowW-1:0] pop_flow_o
@@ -128,7 +129,8 @@ module rcc_ready_list
     for (int k = 0; k < LinkBanks; k++) begin
       link_read_ok[k] = (wbuf_count_q[k] < WriteCountW'(ReadHoldLevel));
     end
-    cls_ready_o = '0;
+    cls_ready_o  = '0;
+    cls_listed_o = '0;
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
         arriving[c][s] = read_valid_q[ReadDelay-1] && (read_cls_q[ReadDelay-1] == ClassW'(c))
@@ -148,6 +150,9 @@ module rcc_ready_list
             (last_in_segment[c][s] || link_read_ok[link_bank(head_now[c][s])]);
       end
       cls_ready_o[c] = (available[c] != '0);
+      for (int s = 0; s < Stripes; s++) begin
+        if (seg_count_q[c][s] != '0) cls_listed_o[c] = 1'b1;
+      end
     end
 
     // Rotating choice of stripe per class
@@ -363,6 +368,12 @@ module rcc_ready_list
   endproperty
   assert property (pop_ready_p)
   else $error("rcc_ready_list: pop of a class that is not ready");
+
+  property ready_listed_p;
+    @(posedge clk) disable iff (!rst_n) (cls_ready_o & ~cls_listed_o) == '0;
+  endproperty
+  assert property (ready_listed_p)
+  else $error("rcc_ready_list: class ready with no flow listed");
 
   for (genvar c = 0; c < Cfg.num_classes; c++) begin : g_splice_checks
     property splice_room_p;

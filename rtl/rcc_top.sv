@@ -111,6 +111,7 @@ module rcc_top
   logic [CtxBanks-1:0][2:0] tx_wbuf_free;
 
   logic [NumClassesMax-1:0] cls_ready;
+  logic [NumClassesMax-1:0] cls_listed;
   logic [CtxBanks-1:0]      bank_ok;
   logic                     pop_valid;
   logic [ClassW-1:0]        pop_cls;
@@ -302,6 +303,7 @@ module rcc_top
       .wake_i      (wake),
       .bank_ok_i   (bank_ok),
       .cls_ready_o (cls_ready),
+      .cls_listed_o(cls_listed),
       .pop_valid_i (pop_valid),
       .pop_cls_i   (pop_cls),
       .pop_flow_o  (pop_flow),
@@ -323,6 +325,7 @@ module rcc_top
       .cls_cfg_i         (cls_cfg),
       .now_i             (now),
       .cls_ready_i       (cls_ready),
+      .cls_listed_i      (cls_listed),
       .bank_ok_o         (bank_ok),
       .pop_valid_o       (pop_valid),
       .pop_cls_o         (pop_cls),

@@ -18,6 +18,7 @@ module rcc_tx_arbiter
 
     // Pacer
     input  logic  [NumClassesMax-1:0] cls_ready_i,
+    input  logic  [NumClassesMax-1:0] cls_listed_i,
     output logic  [     CtxBanks-1:0] bank_ok_o,
     output logic                      pop_valid_o,
     output logic  [       ClassW-1:0] pop_cls_o,
@@ -68,6 +69,8 @@ module rcc_tx_arbiter
   localparam int unsigned QueueDepth = Cfg.dec_queue_depth;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned DeficitW = 20;  // signed, quantum plus refunds in flight
+  localparam int unsigned TurnPatience = 8;  // cycles a listed class may stall others
+  localparam int unsigned PatienceW = $clog2(TurnPatience + 1);
 
   // PIPELINE
   logic                            active_q;
@@ -150,9 +153,15 @@ module rcc_tx_arbiter
   // pop is debited one MTU at once and refunded the unused part when the
   // pass ends, so a turn overshoots by at most one MTU plus the refunds still
   // in flight, and a class with quantum >= MTU is served in every round.
-  // When the turn moves, it goes in the same cycle to the next ready class
-  // whose deficit plus quantum is positive. Ready classes passed over on the
-  // way get their quantum too.
+  // When the turn moves, it goes in the same cycle to the next listed class
+  // whose deficit plus quantum is positive. Listed classes passed over on
+  // the way get their quantum too.
+  //
+  // A class with flows listed can lack a poppable head for a few cycles (a
+  // stripe waiting on its link read, a head in a bank that is not ok, pacer
+  // hold). It keeps the turn and its deficit meanwhile, because passing the
+  // turn would cost it the rest of its quantum and flatten the shares. The
+  // wait is cut after TurnPatience cycles in which another class could pop.
   logic [NumClassesMax-1:0][DeficitW-1:0] deficit_q;
   logic [NumClassesMax-1:0][DeficitW-1:0] quantum_q;
   logic [NumClassesMax-1:0]               topped_q;
@@ -172,6 +181,10 @@ module rcc_tx_arbiter
   logic [NumClassesMax-1:0]               positive_next;
   logic [NumClassesMax-1:0]               refill_next;
   logic                                   stay;
+  logic                                   hold_turn;
+  logic                                   others_ready;
+  logic                                   impatient;
+  logic [    PatienceW-1:0]               patience_q;
   logic                                   found;
   logic [       ClassW-1:0]               next_cls;
   logic                                   advance;
@@ -240,19 +253,22 @@ module rcc_tx_arbiter
 
   // Turn and pop
   always_comb begin
-    candidate = cls_ready_i & refill_q;
-    stay      = cls_ready_i[turn_q] && positive_q[turn_q];
+    candidate = cls_listed_i & refill_q;
+    stay = cls_ready_i[turn_q] && positive_q[turn_q];
+    others_ready = (cls_ready_i & ~(NumClassesMax'(1) << turn_q)) != '0;
+    impatient = patience_q == PatienceW'(TurnPatience);
+    hold_turn = cls_listed_i[turn_q] && positive_q[turn_q] && !impatient;
 
-    next_cls  = '0;
+    next_cls = '0;
     for (int k = 0; k < NumClassesMax; k++) begin
       first[k]  = candidate[k] && !(|(candidate & ahead_of[k]));
-      passed[k] = cls_ready_i[k] && !candidate[k] && !(|(candidate & ahead_of[k]));
+      passed[k] = cls_listed_i[k] && !candidate[k] && !(|(candidate & ahead_of[k]));
       next_cls  = next_cls | (first[k] ? ClassW'(k) : '0);
     end
     found       = |candidate;
 
-    advance     = active_q && room && !stay;
-    pop_valid_o = active_q && room && (stay || found);
+    advance     = active_q && room && !stay && !hold_turn;
+    pop_valid_o = active_q && room && (stay || (advance && found && cls_ready_i[next_cls]));
     pop_cls_o   = stay ? turn_q : next_cls;
 
     topped      = '0;
@@ -260,8 +276,9 @@ module rcc_tx_arbiter
     debited     = '0;
     if (advance) begin
       topped = passed | first;
-      // The class ran dry during its turn: what it had left is dropped
-      drained[turn_q] = !cls_ready_i[turn_q] && positive_q[turn_q];
+      // The class ran dry during its turn, or kept others waiting too long:
+      // what it had left is dropped
+      drained[turn_q] = positive_q[turn_q];
     end
     if (pop_valid_o) begin
       debited[pop_cls_o] = 1'b1;
@@ -282,6 +299,7 @@ module rcc_tx_arbiter
       positive_q     <= '0;
       refill_q       <= '0;
       turn_q         <= '0;
+      patience_q     <= '0;
     end else begin
       for (int k = 0; k < NumClassesMax; k++) begin
         quantum_q[k] <= DeficitW'(cls_cfg_i[k].quantum);
@@ -296,6 +314,11 @@ module rcc_tx_arbiter
       refill_q       <= refill_next;
       if (advance && found) begin
         turn_q <= next_cls;
+      end
+      if (pop_valid_o || advance) begin
+        patience_q <= '0;
+      end else if (active_q && room && hold_turn && others_ready) begin
+        patience_q <= patience_q + PatienceW'(1);
       end
     end
   end
@@ -363,6 +386,14 @@ module rcc_tx_arbiter
   // moves to it, is positive
   a_pop_deficit :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> stay || refill_q[pop_cls_o]);
+
+  // A ready class always has flows listed
+  a_ready_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) (cls_ready_i & ~cls_listed_i) == '0);
+
+  // The turn is held for a class that cannot pop only a bounded time
+  a_patience :
+  assert property (@(posedge clk) disable iff (!rst_n) patience_q <= PatienceW'(TurnPatience));
 `endif
 
 endmodule
