@@ -26,7 +26,6 @@ module rcc_csr_count
 
   // CONSTANTS
   localparam int unsigned DataW = 32;
-  localparam int unsigned CounterW = 64;
   localparam int unsigned NumClasses = Cfg.num_classes;
   localparam int unsigned NumPaths = Cfg.num_paths;
   localparam int unsigned ReasonFirst = 1;  // DropBadType
@@ -99,87 +98,93 @@ module rcc_csr_count
   // A pipeline drop counts against its class as a duplicate or a drop, and
   // against its reason. RTO events and resent RTS have
   // no source in this build and read 0. Probes count apart from the
-  // classes.
-  logic [CounterW-1:0] count_dec_q      [            NumClasses];
-  logic [CounterW-1:0] count_bytes_q    [            NumClasses];
-  logic [CounterW-1:0] count_pdrop_q    [            NumClasses];
-  logic [CounterW-1:0] count_dup_q      [            NumClasses];
-  logic [CounterW-1:0] count_reason_q   [ReasonFirst:ReasonLast];
-  logic [CounterW-1:0] count_grants_q;
-  logic [CounterW-1:0] count_writeoff_q;
-  logic [CounterW-1:0] count_probes_q;
-  logic [CounterW-1:0] count_rx_drops_q;
-  logic [CounterW-1:0] count_unreach_q;
+  // classes. Four counters per class come first (decisions, bytes, drops,
+  // duplicates), then the reasons, then the global events.
+  localparam int unsigned HalfW = 32;
+  localparam int unsigned IncW = 32;
+  localparam int unsigned NumReasons = ReasonLast - ReasonFirst + 1;
+  localparam int unsigned ReasonBase = 4 * NumClasses;
+  localparam int unsigned EventBase = ReasonBase + NumReasons;
+  localparam int unsigned IndexGrants = EventBase;
+  localparam int unsigned IndexWriteoff = EventBase + 1;
+  localparam int unsigned IndexProbes = EventBase + 2;
+  localparam int unsigned IndexRxDrops = EventBase + 3;
+  localparam int unsigned IndexUnreach = EventBase + 4;
+  localparam int unsigned NumCounters = EventBase + 5;
+  localparam int unsigned CounterIndexW = $clog2(NumCounters);
 
+  logic [NumCounters-1:0][IncW-1:0] inc;
+  logic [NumCounters-1:0][IncW-1:0] inc_q;
+  logic [NumCounters-1:0]           carry_q;  // owed to the high half
+  logic [      HalfW-1:0]           low_q     [NumCounters];
+  logic [      HalfW-1:0]           high_q    [NumCounters];
+
+  // Increments, decoded from the input registers
+  always_comb begin
+    inc = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (dec_q.valid && dec_q.kind != DecProbe && dec_q.cls == ClassW'(c)) begin
+        inc[4*c]   = IncW'(1);
+        inc[4*c+1] = IncW'(dec_q.len);
+      end
+      if (pdrop_valid_q && pdrop_cls_q == ClassW'(c)) begin
+        if (pdrop_reason_q == DropDuplicate) begin
+          inc[4*c+3] = IncW'(1);
+        end else begin
+          inc[4*c+2] = IncW'(1);
+        end
+      end
+    end
+    for (int r = ReasonFirst; r <= ReasonLast; r++) begin
+      inc[ReasonBase+r-ReasonFirst] = IncW'(idrop_valid_q && idrop_reason_q == rcc_drop_e'(r)) +
+          IncW'(pdrop_valid_q && pdrop_reason_q == rcc_drop_e'(r));
+    end
+    inc[IndexGrants]   = IncW'(grant_q.grant_valid);
+    inc[IndexWriteoff] = grant_q.writeoff_valid ? IncW'(grant_q.writeoff_bytes) : '0;
+    inc[IndexProbes]   = IncW'(dec_q.valid && dec_q.kind == DecProbe);
+    inc[IndexRxDrops]  = IncW'(grant_q.drop_valid);
+    inc[IndexUnreach]  = IncW'(unreach_q);
+  end
+
+  // Each counter adds its low half, and the carry reaches the high half a
+  // cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < NumClasses; c++) begin
-        count_dec_q[c]   <= '0;
-        count_bytes_q[c] <= '0;
-        count_pdrop_q[c] <= '0;
-        count_dup_q[c]   <= '0;
+      inc_q   <= '0;
+      carry_q <= '0;
+      for (int i = 0; i < NumCounters; i++) begin
+        low_q[i]  <= '0;
+        high_q[i] <= '0;
       end
-      for (int r = ReasonFirst; r <= ReasonLast; r++) begin
-        count_reason_q[r] <= '0;
-      end
-      count_grants_q   <= '0;
-      count_writeoff_q <= '0;
-      count_probes_q   <= '0;
-      count_rx_drops_q <= '0;
-      count_unreach_q  <= '0;
     end else begin
-      for (int c = 0; c < NumClasses; c++) begin
-        if (dec_q.valid && dec_q.kind != DecProbe && dec_q.cls == ClassW'(c)) begin
-          count_dec_q[c]   <= count_dec_q[c] + CounterW'(1);
-          count_bytes_q[c] <= count_bytes_q[c] + CounterW'(dec_q.len);
-        end
-        if (pdrop_valid_q && pdrop_cls_q == ClassW'(c)) begin
-          if (pdrop_reason_q == DropDuplicate) begin
-            count_dup_q[c] <= count_dup_q[c] + CounterW'(1);
-          end else begin
-            count_pdrop_q[c] <= count_pdrop_q[c] + CounterW'(1);
-          end
-        end
-      end
-
-      for (int r = ReasonFirst; r <= ReasonLast; r++) begin
-        count_reason_q[r] <= count_reason_q[r]
-            + CounterW'(idrop_valid_q && idrop_reason_q == rcc_drop_e'(r))
-            + CounterW'(pdrop_valid_q && pdrop_reason_q == rcc_drop_e'(r));
-      end
-
-      if (grant_q.grant_valid) begin
-        count_grants_q <= count_grants_q + CounterW'(1);
-      end
-      if (grant_q.writeoff_valid) begin
-        count_writeoff_q <= count_writeoff_q + CounterW'(grant_q.writeoff_bytes);
-      end
-      if (dec_q.valid && dec_q.kind == DecProbe) begin
-        count_probes_q <= count_probes_q + CounterW'(1);
-      end
-      if (grant_q.drop_valid) begin
-        count_rx_drops_q <= count_rx_drops_q + CounterW'(1);
-      end
-      if (unreach_q) begin
-        count_unreach_q <= count_unreach_q + CounterW'(1);
+      inc_q <= inc;
+      for (int i = 0; i < NumCounters; i++) begin
+        {carry_q[i], low_q[i]} <= {1'b0, low_q[i]} + {1'b0, inc_q[i]};
+        high_q[i] <= high_q[i] + HalfW'(carry_q[i]);
       end
     end
   end
 
   // READ DECODE
-  // Reading a low word keeps the high word of the same cycle, and every
-  // high-word address returns it. Path counters read 0 until the path
-  // selector exists, but their low words still load the holding register.
-  logic [            15:0] class_offset;
-  logic [      ClassW-1:0] rd_class;
-  logic [             1:0] rd_kind;
-  logic [            15:0] drop_offset;
-  logic [ReasonIndexW-1:0] rd_reason;
-  logic [            15:0] event_offset;
-  logic [ EventIndexW-1:0] rd_event;
-  logic                    hit;
-  logic [    CounterW-1:0] rd_count;
-  logic [       DataW-1:0] hold_q;
+  // Reading a low word keeps the high word of the same cycle and the carry
+  // still owed to it, and every high-word address returns their sum. Path
+  // counters read 0 until the path selector exists, but their low words
+  // still load the holding register.
+  logic [             15:0] class_offset;
+  logic [       ClassW-1:0] rd_class;
+  logic [              1:0] rd_kind;
+  logic [             15:0] drop_offset;
+  logic [ ReasonIndexW-1:0] rd_reason;
+  logic [             15:0] event_offset;
+  logic [  EventIndexW-1:0] rd_event;
+  logic                     hit;
+  logic                     rd_counter;
+  logic [CounterIndexW-1:0] rd_index;
+  logic [        HalfW-1:0] rd_low;
+  logic [        HalfW-1:0] rd_high;
+  logic                     rd_carry;
+  logic [        DataW-1:0] hold_q;
+  logic                     hold_carry_q;
 
   assign class_offset = rd_addr_i - RegCountBase;
   assign rd_class     = class_offset[CountClassShift+:ClassW];
@@ -190,50 +195,55 @@ module rcc_csr_count
   assign rd_event     = event_offset[CountWordShift+:EventIndexW];
 
   always_comb begin
-    hit      = 1'b1;
-    rd_count = '0;
+    hit        = 1'b1;
+    rd_counter = 1'b0;
+    rd_index   = '0;
     if (rd_addr_i >= RegCountBase && rd_addr_i < ClassEnd) begin
       for (int c = 0; c < NumClasses; c++) begin
         if (rd_class == ClassW'(c)) begin
-          case (rd_kind)
-            2'd0:    rd_count = count_dec_q[c];
-            2'd1:    rd_count = count_bytes_q[c];
-            2'd2:    rd_count = count_pdrop_q[c];
-            default: rd_count = count_dup_q[c];
-          endcase
+          rd_counter = 1'b1;
+          rd_index   = CounterIndexW'(4 * c) + CounterIndexW'(rd_kind);
         end
       end
     end else if (rd_addr_i >= ReasonStart && rd_addr_i < ReasonEnd) begin
       for (int r = ReasonFirst; r <= ReasonLast; r++) begin
         if (rd_reason == ReasonIndexW'(r)) begin
-          rd_count = count_reason_q[r];
+          rd_counter = 1'b1;
+          rd_index   = CounterIndexW'(ReasonBase + r - ReasonFirst);
         end
       end
     end else if (rd_addr_i >= RegEventBase && rd_addr_i < EventEnd) begin
+      rd_counter = 1'b1;
       case (rd_event)
-        EventGrants:   rd_count = count_grants_q;
-        EventWriteoff: rd_count = count_writeoff_q;
-        EventProbes:   rd_count = count_probes_q;
-        EventRxDrops:  rd_count = count_rx_drops_q;
-        EventUnreach:  rd_count = count_unreach_q;
-        default:       rd_count = '0;
+        EventGrants:   rd_index = CounterIndexW'(IndexGrants);
+        EventWriteoff: rd_index = CounterIndexW'(IndexWriteoff);
+        EventProbes:   rd_index = CounterIndexW'(IndexProbes);
+        EventRxDrops:  rd_index = CounterIndexW'(IndexRxDrops);
+        EventUnreach:  rd_index = CounterIndexW'(IndexUnreach);
+        default:       rd_counter = 1'b0;
       endcase
     end else if (rd_addr_i >= RegPathBase && rd_addr_i < PathEnd) begin
-      rd_count = '0;
+      rd_counter = 1'b0;
     end else begin
       hit = 1'b0;
     end
   end
 
+  assign rd_low  = rd_counter ? low_q[rd_index] : '0;
+  assign rd_high = rd_counter ? high_q[rd_index] : '0;
+  assign rd_carry = rd_counter && carry_q[rd_index];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= '0;
+      hold_q       <= '0;
+      hold_carry_q <= 1'b0;
     end else if (rd_valid_i && hit && !rd_addr_i[2]) begin
-      hold_q <= rd_count[CounterW-1:DataW];
+      hold_q       <= rd_high;
+      hold_carry_q <= rd_carry;
     end
   end
 
-  assign rd_data_o = !hit ? '0 : rd_addr_i[2] ? hold_q : rd_count[DataW-1:0];
+  assign rd_data_o = !hit ? '0 : rd_addr_i[2] ? hold_q + DataW'(hold_carry_q) : rd_low;
 
   logic unused_count;
   assign unused_count = ^{

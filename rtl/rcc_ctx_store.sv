@@ -59,9 +59,10 @@ module rcc_ctx_store
   // Stage 0 is the issue cycle, which sends the RAM read. Read data, merged
   // with the write buffers, is on hand in StageData, where the result of
   // every older event of the flow still in the pipeline replaces it. The
-  // rules apply in StageApply, and an event of the same flow one cycle
-  // behind takes that result straight back into its own StageApply
-  // register. The reciprocal takes the rate from StageRecip, and the FB
+  // checks and the offset fields apply in StageApply, and the rate, window
+  // and last_dec in StageRate. An event of the same flow one cycle behind
+  // takes each stage's result straight back into its own register of that
+  // stage. The reciprocal takes the rate from StageRecip, and the FB
   // write enters the write buffer in StageWrite. Two fields close later:
   // rttvar in StageVar and rto in StageRto. Each takes its input from the
   // newest older event of the flow further down the pipeline, if any.
@@ -70,7 +71,8 @@ module rcc_ctx_store
   localparam int unsigned RamReadCycles = TxReadLatency;
   localparam int unsigned StageData = RamReadCycles;
   localparam int unsigned StageApply = StageData + 1;
-  localparam int unsigned StageRecip = StageApply + 1;
+  localparam int unsigned StageRate = StageApply + 1;
+  localparam int unsigned StageRecip = StageRate + 1;
   localparam int unsigned StageWrite = StageRecip + RecipLatency;
   localparam int unsigned StageDev = StageRecip;
   localparam int unsigned StageVar = StageDev + 1;
@@ -89,7 +91,8 @@ module rcc_ctx_store
         2 * CtxBanks
     );
   end
-  if (StageApply != SampleStages || StageRto >= StageWrite) begin : g_stage_check
+  if (StageApply != SampleStages || StageRto >= StageWrite ||
+      StageRto - StageData > StageWrite + 1 - StageRto) begin : g_stage_check
     $error("rcc_ctx_store: RTT sample or rto stage out of step with the pipeline");
   end
   if (WbufDepth < 2 || WbufDepth >= (1 << FreeW)) begin : g_wbuf_check
@@ -235,6 +238,15 @@ module rcc_ctx_store
     tx_ctx_t              tx_ram_wdata;
     logic                 fb_issue;
     logic                 fb_release;
+    logic                 fb_idle_drain;
+    logic [CountW-1:0]    fb_resv_read;
+    logic [CountW-1:0]    fb_resv_idle;
+    logic                 fb_base_req;
+    logic                 fb_base_we;
+    row_t                 fb_base_addr;
+    logic                 tx_base_req;
+    logic                 tx_base_we;
+    row_t                 tx_base_addr;
 
     assign bank_tx_rd[bank] = tx_rd_fire && (tx_rd_bank == CtxBankW'(bank));
     assign bank_fb_rd[bank] = issue_fire && (issue_bank == CtxBankW'(bank));
@@ -299,12 +311,17 @@ module rcc_ctx_store
     assign fb_issue = bank_fb_rd[bank];
     assign fb_release = write_valid && !write_result.write && (write_bank == CtxBankW'(bank));
 
+    // Both outcomes of the feedback read are summed ahead of it, because
+    // the read is decided late in the cycle.
+    assign fb_idle_drain = init_done_o && !bank_tx_rd[bank] && !fb_empty;
+    assign fb_resv_read = fb_resv_q[bank] + CountW'(1) - CountW'(fb_release);
+    assign fb_resv_idle = fb_resv_q[bank] - CountW'(fb_release) - CountW'(fb_idle_drain);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fb_resv_q[bank] <= '0;
       end else begin
-        fb_resv_q[bank] <= fb_resv_q[bank] + CountW'(fb_issue) - CountW'(fb_release) -
-            CountW'(fb_drain[bank]);
+        fb_resv_q[bank] <= fb_issue ? fb_resv_read : fb_resv_idle;
       end
     end
 
@@ -312,14 +329,25 @@ module rcc_ctx_store
     assign bank_block_o[bank] = !init_done_o || fb_full[bank] ||
         (tx_rd_valid_i && (tx_rd_bank == CtxBankW'(bank)));
 
-    // RAM access: init, then a read, else a drain
-    assign fb_ram_req = init_active_q || bank_read[bank] || fb_drain[bank];
-    assign fb_ram_we = init_active_q || !bank_read[bank];
-    assign fb_ram_addr = init_active_q ? init_row_q : (bank_read[bank] ? read_row : fb_head_row);
+    // RAM access: init, then a read, else a drain. The pins are formed
+    // without the feedback read first, which then takes one mux, because
+    // it comes from the issue choice late in the cycle.
+    assign fb_base_req = init_active_q || bank_tx_rd[bank] || !fb_empty;
+    assign fb_base_we = init_active_q || !bank_tx_rd[bank];
+    assign fb_base_addr = init_active_q ? init_row_q :
+        (bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : fb_head_row);
+    assign tx_base_req = init_active_q || bank_tx_rd[bank] || !tx_empty;
+    assign tx_base_we = init_active_q || !bank_tx_rd[bank];
+    assign tx_base_addr = init_active_q ? init_row_q :
+        (bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : tx_head_row);
+
+    assign fb_ram_req = fb_base_req || bank_fb_rd[bank];
+    assign fb_ram_we = fb_base_we && !bank_fb_rd[bank];
+    assign fb_ram_addr = bank_fb_rd[bank] ? row_of(issue_evt_i.flow) : fb_base_addr;
     assign fb_ram_wdata = init_active_q ? '0 : fb_head_data;
-    assign tx_ram_req = init_active_q || bank_read[bank] || tx_drain[bank];
-    assign tx_ram_we = init_active_q || !bank_read[bank];
-    assign tx_ram_addr = init_active_q ? init_row_q : (bank_read[bank] ? read_row : tx_head_row);
+    assign tx_ram_req = tx_base_req || bank_fb_rd[bank];
+    assign tx_ram_we = tx_base_we && !bank_fb_rd[bank];
+    assign tx_ram_addr = bank_fb_rd[bank] ? row_of(issue_evt_i.flow) : tx_base_addr;
     assign tx_ram_wdata = init_active_q ? '0 : tx_head_data;
 
     rcc_ram_sp #(
@@ -427,8 +455,8 @@ module rcc_ctx_store
   assign tx_rd_tx_o         = port_tx[PortTx];
 
   // FEEDBACK PIPELINE: ISSUE AND READ
-  logic    [StageApply:1] ev_valid_q;
-  ev_rec_t [StageApply:1] ev_q;
+  logic    [StageRate:1] ev_valid_q;
+  ev_rec_t [StageRate:1] ev_q;
   ev_rec_t                issue_rec;
 
   always_comb begin
@@ -446,7 +474,7 @@ module rcc_ctx_store
     if (!rst_n) begin
       ev_valid_q <= '0;
     end else begin
-      ev_valid_q <= {ev_valid_q[StageApply-1:1], issue_fire};
+      ev_valid_q <= {ev_valid_q[StageRate-1:1], issue_fire};
     end
   end
 
@@ -454,7 +482,7 @@ module rcc_ctx_store
     if (issue_fire) begin
       ev_q[1] <= issue_rec;
     end
-    for (int unsigned stage = 2; stage <= StageApply; stage++) begin
+    for (int unsigned stage = 2; stage <= StageRate; stage++) begin
       if (ev_valid_q[stage-1]) begin
         ev_q[stage] <= ev_q[stage-1];
       end
@@ -462,13 +490,20 @@ module rcc_ctx_store
   end
 
   // FORWARDING
-  // The newest older event of the flow wins: the one applying now, then the
-  // results on their way to the write, oldest stage first in the loop so
-  // that a later match overrides. The window end is summed here only for a
-  // word read from the tables.
+  // The newest older event of the flow wins: the one in the check stage,
+  // then the one in the rate stage, then the results on their way to the
+  // write, oldest stage first in the loop so that a later match overrides.
+  // A match in the check or rate stage leaves rate, window and last_dec to
+  // the rate stage, which takes them when the event gets there. The window
+  // end is summed here only for a word read from the tables.
   result_t               result;
+  fb_ctx_t               early_fb;
+  logic    [OffsetW-1:0] early_una_bdp;
+  fb_ctx_t               base_fb;
+  logic                  fwd_chain2;
   fb_ctx_t               fwd_fb;
   logic    [OffsetW-1:0] fwd_una_bdp;
+  logic                  fwd_chain;
   logic    [FlowIdW-1:0] data_flow;
 
   assign data_flow = ev_q[StageData].flow;
@@ -482,9 +517,15 @@ module rcc_ctx_store
         fwd_una_bdp = result_q[stage].una_bdp;
       end
     end
-    if (ev_valid_q[StageApply] && (ev_q[StageApply].flow == data_flow)) begin
-      fwd_fb      = result.fb;
+    fwd_chain2 = ev_valid_q[StageRate] && (ev_q[StageRate].flow == data_flow);
+    if (fwd_chain2) begin
+      fwd_fb      = base_fb;
       fwd_una_bdp = result.una_bdp;
+    end
+    fwd_chain = ev_valid_q[StageApply] && (ev_q[StageApply].flow == data_flow);
+    if (fwd_chain) begin
+      fwd_fb      = early_fb;
+      fwd_una_bdp = early_una_bdp;
     end
   end
 
@@ -492,12 +533,16 @@ module rcc_ctx_store
   fb_ctx_t               apply_fb_q;
   logic    [OffsetW-1:0] apply_una_bdp_q;
   tx_ctx_t               apply_tx_q;
+  logic                  apply_chain_q;
+  logic                  apply_chain2_q;
 
   always_ff @(posedge clk) begin
     if (port_valid[PortFb]) begin
       apply_fb_q      <= fwd_fb;
       apply_una_bdp_q <= fwd_una_bdp;
       apply_tx_q      <= port_tx[PortFb];
+      apply_chain_q   <= fwd_chain;
+      apply_chain2_q  <= fwd_chain2;
     end
   end
 
@@ -540,7 +585,26 @@ module rcc_ctx_store
 
   // The newest older event of the flow past StageVar or StageRto holds the
   // current rttvar or rto, unless this event is a SETUP, which clears both
-  // (its restart flag marks it).
+  // (its restart flag marks it). An event forwarded to this one before its
+  // rto closed may have left the pipeline since, so the last write's rto
+  // is kept one cycle more.
+  logic                 last_valid_q;
+  logic [FlowIdW-1:0]   last_flow_q;
+  logic [ StampW-1:0]   last_rto_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= result_valid_q[StageWrite];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_flow_q <= result_q[StageWrite].flow;
+    last_rto_q  <= result_q[StageWrite].fb.rto;
+  end
+
   always_comb begin
     var_in = result_q[StageVar].fb.rttvar;
     if (!result_q[StageVar].restart) begin
@@ -552,6 +616,9 @@ module rcc_ctx_store
     end
     rto_in = result_q[StageRto].fb.rto;
     if (!result_q[StageRto].restart) begin
+      if (last_valid_q && (last_flow_q == result_q[StageRto].flow)) begin
+        rto_in = last_rto_q;
+      end
       for (int stage = StageWrite; stage > int'(StageRto); stage--) begin
         if (result_valid_q[stage] && (result_q[stage].flow == result_q[StageRto].flow)) begin
           rto_in = result_q[stage].fb.rto;
@@ -581,9 +648,17 @@ module rcc_ctx_store
       .fb_i         (apply_fb_q),
       .una_bdp_i    (apply_una_bdp_q),
       .tx_i         (apply_tx_q),
+      .chain_i      (apply_chain_q),
+      .chain2_i     (apply_chain2_q),
+      .settled_rate_i    (result_q[StageRecip].fb.rate),
+      .settled_window_i  (result_q[StageRecip].fb.window),
+      .settled_last_dec_i(result_q[StageRecip].fb.last_dec),
       .rtt_ok_i     (rtt_ok),
       .rtt_above_i  (rtt_above),
-      .srtt_next_i  (srtt_next),
+      .srtt_next_i    (srtt_next),
+      .early_fb_o     (early_fb),
+      .early_una_bdp_o(early_una_bdp),
+      .base_fb_o      (base_fb),
       .fb_o         (result.fb),
       .una_bdp_o    (result.una_bdp),
       .write_o      (result.write),
@@ -600,8 +675,17 @@ module rcc_ctx_store
       .first_o      (result.first)
   );
 
-  assign result.flow = ev_q[StageApply].flow;
-  assign result.rtt  = rtt_sample;
+  // The sample waits a cycle for the rate stage
+  logic [SampleW-1:0] rtt_sample_q;
+
+  always_ff @(posedge clk) begin
+    if (ev_valid_q[StageApply]) begin
+      rtt_sample_q <= rtt_sample;
+    end
+  end
+
+  assign result.flow = ev_q[StageRate].flow;
+  assign result.rtt  = rtt_sample_q;
   assign result.dev  = '0;
 
   // A command response carries the TX word. Commands are one at a time, so
@@ -620,12 +704,12 @@ module rcc_ctx_store
     if (!rst_n) begin
       result_valid_q <= '0;
     end else begin
-      result_valid_q <= {result_valid_q[StageWrite-1:StageRecip], ev_valid_q[StageApply]};
+      result_valid_q <= {result_valid_q[StageWrite-1:StageRecip], ev_valid_q[StageRate]};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ev_valid_q[StageApply]) begin
+    if (ev_valid_q[StageRate]) begin
       result_q[StageRecip] <= result;
     end
     for (int unsigned stage = StageRecip + 1; stage <= StageWrite; stage++) begin
@@ -736,7 +820,7 @@ module rcc_ctx_store
 
   always_comb begin
     cmd_in_flight = 1'b0;
-    for (int unsigned stage = 1; stage <= StageApply; stage++) begin
+    for (int unsigned stage = 1; stage <= StageRate; stage++) begin
       if (ev_valid_q[stage] && ev_q[stage].kind inside {EvSetup, EvTeardown, EvModify, EvRead})
       begin
         cmd_in_flight = 1'b1;
@@ -772,6 +856,7 @@ module rcc_ctx_store
   localparam int unsigned FlowIndexW = $clog2(Cfg.num_flows);
 
   fb_ctx_t shadow_fb        [Cfg.num_flows];
+  fb_ctx_t shadow_early     [Cfg.num_flows];
   fb_ctx_t shadow_applied   [Cfg.num_flows];
   tx_ctx_t shadow_tx        [Cfg.num_flows];
   logic    shadow_fb_written[Cfg.num_flows];
@@ -798,6 +883,9 @@ module rcc_ctx_store
       shadow_fb[write_result.flow[FlowIndexW-1:0]] <= write_fb;
     end
     if (ev_valid_q[StageApply]) begin
+      shadow_early[ev_q[StageApply].flow[FlowIndexW-1:0]] <= early_fb;
+    end
+    if (ev_valid_q[StageRate]) begin
       shadow_applied[result.flow[FlowIndexW-1:0]] <= result.fb;
     end
     if (tx_wr_fire) begin
@@ -805,26 +893,39 @@ module rcc_ctx_store
     end
   end
 
+  // The check stage must see the checked fields of every older event, and
+  // the rate stage the rate, window and last_dec.
   logic    [FlowIndexW-1:0] apply_flow;
   fb_ctx_t                  apply_want;
   fb_ctx_t                  apply_got;
+  logic    [FlowIndexW-1:0] rate_flow;
+  logic    [   RateW-1:0]   rate_want;
+  logic    [ OffsetW-1:0]   window_want;
+  logic    [  StampW-1:0]   last_dec_want;
 
   // A flow with no applied event yet reads as after init
+  logic                     shadow_early_seen  [Cfg.num_flows];
   logic                     shadow_applied_seen[Cfg.num_flows];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned flow = 0; flow < Cfg.num_flows; flow ++) begin
+        shadow_early_seen[flow]   <= 1'b0;
         shadow_applied_seen[flow] <= 1'b0;
       end
-    end else if (ev_valid_q[StageApply]) begin
-      shadow_applied_seen[result.flow[FlowIndexW-1:0]] <= 1'b1;
+    end else begin
+      if (ev_valid_q[StageApply]) begin
+        shadow_early_seen[ev_q[StageApply].flow[FlowIndexW-1:0]] <= 1'b1;
+      end
+      if (ev_valid_q[StageRate]) begin
+        shadow_applied_seen[result.flow[FlowIndexW-1:0]] <= 1'b1;
+      end
     end
   end
 
   always_comb begin
     apply_flow          = ev_q[StageApply].flow[FlowIndexW-1:0];
-    apply_want          = shadow_applied_seen[apply_flow] ? shadow_applied[apply_flow] : '0;
+    apply_want          = shadow_early_seen[apply_flow] ? shadow_early[apply_flow] : '0;
     apply_got           = apply_fb_q;
     apply_want.interval = '0;
     apply_got.interval  = '0;
@@ -832,12 +933,44 @@ module rcc_ctx_store
     apply_got.rttvar    = '0;
     apply_want.rto      = '0;
     apply_got.rto       = '0;
+    apply_want.rate     = '0;
+    apply_got.rate      = '0;
+    apply_want.window   = '0;
+    apply_got.window    = '0;
+    apply_want.last_dec = '0;
+    apply_got.last_dec  = '0;
+    rate_flow           = ev_q[StageRate].flow[FlowIndexW-1:0];
+    rate_want           = '0;
+    window_want         = '0;
+    last_dec_want       = '0;
+    if (shadow_applied_seen[rate_flow]) begin
+      rate_want     = shadow_applied[rate_flow].rate;
+      window_want   = shadow_applied[rate_flow].window;
+      last_dec_want = shadow_applied[rate_flow].last_dec;
+    end
   end
 
   a_apply_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid_q[StageApply] |-> apply_got == apply_want)
   else $error("rcc_ctx_store: event of flow %0h applied to a stale FB word", apply_flow);
+
+  // An event that sets a field itself is checked only on the others
+  logic rate_set;
+  logic window_set;
+  logic last_dec_set;
+
+  assign rate_set     = u_modify.base_q.write && (ev_q[StageRate].kind inside {EvSetup, EvModify});
+  assign window_set   = u_modify.base_q.write && (ev_q[StageRate].kind == EvSetup);
+  assign last_dec_set = window_set;
+
+  a_rate_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid_q[StageRate] |->
+      (rate_set || u_modify.rate_q == rate_want) &&
+      (window_set || u_modify.window_q == window_want) &&
+      (last_dec_set || u_modify.last_dec_q == last_dec_want))
+  else $error("rcc_ctx_store: event of flow %0h applied to a stale rate or window", rate_flow);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
     logic    [FlowIndexW-1:0] flow;

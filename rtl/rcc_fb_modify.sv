@@ -1,4 +1,4 @@
-// Event rules of the feedback pipeline, applied in one stage to the forwarded word.
+// Event rules of the feedback pipeline, applied to the forwarded word over two stages.
 module rcc_fb_modify
   import rcc_pkg::*;
 #(
@@ -23,13 +23,26 @@ module rcc_fb_modify
     input fb_ctx_t                     fb_i,
     input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
+    input logic                        chain_i,    // the event in the rate stage is of this flow
+    input logic                        chain2_i,   // the event a stage past it is
+
+    // Rate, window and last_dec of the event a stage past the rate stage
+    input logic [  RateW-1:0] settled_rate_i,
+    input logic [OffsetW-1:0] settled_window_i,
+    input logic [ StampW-1:0] settled_last_dec_i,
 
     // RTT sample of the event, and srtt after it
     input logic                     rtt_ok_i,
     input logic [NumClassesMax-1:0] rtt_above_i,  // sample above each class target
     input logic [       StampW-1:0] srtt_next_i,
 
-    // Result, same stage
+    // Check stage result, every field but rate, window and last_dec
+    output fb_ctx_t               early_fb_o,
+    output logic    [OffsetW-1:0] early_una_bdp_o,
+
+    // Result, one cycle after the event, and the same word before its rate
+    // stage, whose rate, window and last_dec are not yet settled
+    output fb_ctx_t                 base_fb_o,
     output fb_ctx_t                 fb_o,
     output logic      [OffsetW-1:0] una_bdp_o,
     output logic                    write_o,
@@ -130,112 +143,33 @@ module rcc_fb_modify
   assign una_bdp        = fb_i.snd_una + cls_cfg_i[fb_i.cls].bdp;
   assign window_grant   = bdp_gt_grant ? una_bdp_i : fb_i.grant_end;
 
-  // SENDER ARITHMETIC
-  // Decrease and increase candidates of the rate and the window are formed
-  // from the forwarded values beside the checks, and the checks only select
-  // among them. Each clamp compare takes the terms of its sum directly.
-  rcc_cls_cfg_t               cls_cfg;
-  logic                       cc_mode;
-  logic                       ack_advance;
-  logic                       nack_accept;
-  logic                       congestion;
-  logic                       gate_open;
-  logic                       decrease;
-  logic                       increase;
-  logic                       sample;
-  logic                       stamp_borrow;
-  logic         [  GateW-1:0] gate_near;
-  logic         [  GateW-1:0] gate_wrap;
-  logic         [ StampW-1:0] last_dec;
-  logic         [ StampW-1:0] dec_bound;
-  logic         [  RateW-1:0] rate_shift;
-  logic         [  WideW-1:0] rate_dec_min;
-  logic         [  WideW-1:0] rate_sum;
-  logic         [  WideW-1:0] rate_sum_max;
-  logic         [  RateW-1:0] rate_dec;
-  logic         [  RateW-1:0] rate_inc;
-  logic         [OffsetW-1:0] window_shift;
-  logic         [  WideW-1:0] window_dec_min;
-  logic         [  WideW-1:0] window_sum;
-  logic         [  WideW-1:0] window_sum_max;
-  logic         [OffsetW-1:0] window_dec;
-  logic         [OffsetW-1:0] window_inc;
-  logic         [OffsetW-1:0] mtu;
+  // CONGESTION
+  // The congestion and increase decisions need only the checks. The rate,
+  // window and last_dec change in the next stage, where their own
+  // recurrence closes.
+  logic cc_mode;
+  logic ack_advance;
+  logic nack_accept;
+  logic congestion;
+  logic increase;
+  logic sample;
 
-  assign cls_cfg = cls_cfg_i[fb_i.cls];
   assign cc_mode = (mode_now == ModeSender) || (mode_now == ModeHybrid);
   assign ack_advance = (kind_i == EvAck) && checks_pass && !off_gt_max && off_gt_una;
   assign nack_accept = (kind_i == EvNack) && checks_pass && !una_gt_off && !off_gt_max;
   assign sample = ack_advance && rtt_ok_i;
   assign congestion  = cc_mode && (((kind_i == EvCnp) && checks_pass) || nack_accept ||
       (ack_advance && (ecn_i || cnp_i || (rtt_ok_i && rtt_above_i[fb_i.cls]))));
-
-  // elapsed(t, last_dec) >= srtt / 8, with the sum formed for both cases of
-  // the stored-time wrap and picked by the borrow
-  assign last_dec = fb_i.last_dec & StampMask;
-  assign dec_bound = fb_i.srtt >> 3;
-  assign stamp_borrow = stamp_i < last_dec;
-  assign gate_near = GateW'(stamp_i) - GateW'(last_dec) - GateW'(dec_bound);
-  assign gate_wrap = GateW'(stamp_i) + StampWrap - GateW'(last_dec) - GateW'(dec_bound);
-  assign gate_open    = (fb_i.srtt == '0) ||
-      (stamp_borrow ? !gate_wrap[GateW-1] : !gate_near[GateW-1]);
-  assign decrease = congestion && gate_open;
   assign increase = cc_mode && ack_advance && !congestion;
-
-  // R = min(R, max(R - (R >> s), RATE_MIN)) and R = max(R, min(R + AI, RATE_MAX))
-  assign rate_shift = fb_i.rate >> cls_cfg.md_shift;
-  assign rate_dec_min = WideW'(fb_i.rate) - WideW'(rate_shift) - WideW'(cls_cfg.rate_min);
-  assign rate_sum = WideW'(fb_i.rate) + WideW'(cls_cfg.ai_rate);
-  assign rate_sum_max = WideW'(cls_cfg.rate_max) - WideW'(fb_i.rate) - WideW'(cls_cfg.ai_rate);
-
-  always_comb begin
-    if (!rate_dec_min[WideW-1]) begin
-      rate_dec = fb_i.rate - rate_shift;
-    end else if (fb_i.rate < cls_cfg.rate_min) begin
-      rate_dec = fb_i.rate;
-    end else begin
-      rate_dec = cls_cfg.rate_min;
-    end
-    if (!rate_sum_max[WideW-1]) begin
-      rate_inc = rate_sum[RateW-1:0];
-    end else if (fb_i.rate > cls_cfg.rate_max) begin
-      rate_inc = fb_i.rate;
-    end else begin
-      rate_inc = cls_cfg.rate_max;
-    end
-  end
-
-  // The same for W, with MTU and WINDOW_MAX as limits
-  assign mtu = OffsetW'(mtu_i);
-  assign window_shift = fb_i.window >> cls_cfg.md_shift;
-  assign window_dec_min = WideW'(fb_i.window) - WideW'(window_shift) - WideW'(mtu);
-  assign window_sum = WideW'(fb_i.window) + WideW'(cls_cfg.ai_window);
-  assign window_sum_max = WideW'(cls_cfg.window_max) - WideW'(fb_i.window) -
-      WideW'(cls_cfg.ai_window);
-
-  always_comb begin
-    if (!window_dec_min[WideW-1]) begin
-      window_dec = fb_i.window - window_shift;
-    end else if (fb_i.window < mtu) begin
-      window_dec = fb_i.window;
-    end else begin
-      window_dec = mtu;
-    end
-    if (!window_sum_max[WideW-1]) begin
-      window_inc = window_sum[OffsetW-1:0];
-    end else if (fb_i.window > cls_cfg.window_max) begin
-      window_inc = fb_i.window;
-    end else begin
-      window_inc = cls_cfg.window_max;
-    end
-  end
 
   // APPLY
   result_t result;
   logic    window_open;
+  logic    set_window;
 
   always_comb begin
     window_open        = 1'b0;
+    set_window         = 1'b0;
     result             = '0;
     result.fb          = fb_i;
     // The window end is summed afresh for every event, so a changed BDP
@@ -361,6 +295,7 @@ module rcc_fb_modify
           result.fb.path      = args_i.path;
           result.fb.rate      = args_i.rate;
           result.fb.window    = cls_cfg_i[args_i.cls].bdp;
+          set_window          = 1'b1;
           result.fb.last_prog = stamp_i;
           result.fb.last_dec  = stamp_i;
           result.una_bdp      = cls_cfg_i[args_i.cls].bdp;
@@ -412,18 +347,219 @@ module rcc_fb_modify
       end
     endcase
 
-    if (decrease) begin
-      result.fb.rate     = rate_dec;
-      result.fb.window   = window_dec;
-      result.fb.last_dec = stamp_i;
-      result.write       = 1'b1;
-    end
-    if (increase) begin
-      result.fb.rate   = rate_inc;
-      result.fb.window = window_inc;
-    end
     if (sample) begin
       result.fb.srtt = srtt_next_i;
+    end
+  end
+
+  assign early_fb_o      = result.fb;
+  assign early_una_bdp_o = result.una_bdp;
+
+  // RATE STAGE REGISTERS
+  // SETUP sets rate, window and last_dec, and MODIFY sets the rate. Every
+  // other event of a flow right behind another takes those fields from the
+  // result of the rate stage in the same cycle, and one two events behind
+  // from the stage past it. Earlier events reach them with the word.
+  typedef struct packed {
+    logic [RateW-1:0]   rate_min;
+    logic [RateW-1:0]   rate_max;
+    logic [RateW-1:0]   ai_rate;
+    logic [OffsetW-1:0] window_max;
+    logic [15:0]        ai_window;
+    logic [3:0]         md_shift;
+  } limits_t;
+
+  logic                  set_rate;
+  logic                  set_last_dec;
+  limits_t               limits;
+  logic                  valid_q;
+  result_t               base_q;
+  limits_t               limits_q;
+  logic                  congestion_q;
+  logic                  increase_q;
+  logic                  sample_q;
+  logic                  first_q;
+  logic    [StampW-1:0]  stamp_q;
+  logic    [StampW-1:0]  srtt_q;           // srtt before the event
+  logic    [OffsetW-1:0] mtu_q;
+  logic    [RateW-1:0]   rate_q;
+  logic    [OffsetW-1:0] window_q;
+  logic    [StampW-1:0]  last_dec_q;
+  logic    [RateW-1:0]   rate_new;
+  logic    [OffsetW-1:0] window_new;
+  logic    [StampW-1:0]  last_dec_new;
+
+  assign set_rate = (kind_i == EvSetup || kind_i == EvModify) && result.write;
+  assign set_last_dec = (kind_i == EvSetup) && result.write;
+
+  always_comb begin
+    limits.rate_min   = cls_cfg_i[fb_i.cls].rate_min;
+    limits.rate_max   = cls_cfg_i[fb_i.cls].rate_max;
+    limits.ai_rate    = cls_cfg_i[fb_i.cls].ai_rate;
+    limits.window_max = cls_cfg_i[fb_i.cls].window_max;
+    limits.ai_window  = cls_cfg_i[fb_i.cls].ai_window;
+    limits.md_shift   = cls_cfg_i[fb_i.cls].md_shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_i) begin
+      base_q       <= result;
+      limits_q     <= limits;
+      congestion_q <= congestion;
+      increase_q   <= increase;
+      sample_q     <= sample;
+      first_q      <= fb_i.srtt == '0;
+      stamp_q      <= stamp_i;
+      srtt_q       <= fb_i.srtt;
+      mtu_q        <= OffsetW'(mtu_i);
+      if (set_rate || !(chain_i || chain2_i)) begin
+        rate_q <= result.fb.rate;
+      end else begin
+        rate_q <= chain_i ? rate_new : settled_rate_i;
+      end
+      if (set_window || !(chain_i || chain2_i)) begin
+        window_q <= result.fb.window;
+      end else begin
+        window_q <= chain_i ? window_new : settled_window_i;
+      end
+      if (set_last_dec || !(chain_i || chain2_i)) begin
+        last_dec_q <= result.fb.last_dec;
+      end else begin
+        last_dec_q <= chain_i ? last_dec_new : settled_last_dec_i;
+      end
+    end
+  end
+
+  // RATE STAGE
+  logic                gate_open;
+  logic                decrease;
+  logic                stamp_borrow;
+  logic [  GateW-1:0] gate_near;
+  logic [  GateW-1:0] gate_wrap;
+  logic [ StampW-1:0] last_dec;
+  logic [ StampW-1:0] dec_bound;
+  logic [  RateW-1:0] rate_shift;
+  logic [  WideW-1:0] rate_dec_min;
+  logic [  WideW-1:0] rate_sum;
+  logic [  WideW-1:0] rate_sum_max;
+  logic [  RateW-1:0] rate_dec;
+  logic [  RateW-1:0] rate_inc;
+  logic [OffsetW-1:0] window_shift;
+  logic [  WideW-1:0] window_dec_min;
+  logic [  WideW-1:0] window_sum;
+  logic [  WideW-1:0] window_sum_max;
+  logic [OffsetW-1:0] window_dec;
+  logic [OffsetW-1:0] window_inc;
+
+  // elapsed(t, last_dec) >= srtt / 8, with the sum formed for both cases of
+  // the stored-time wrap and picked by the borrow
+  assign last_dec = last_dec_q & StampMask;
+  assign dec_bound = srtt_q >> 3;
+  assign stamp_borrow = stamp_q < last_dec;
+  assign gate_near = GateW'(stamp_q) - GateW'(last_dec) - GateW'(dec_bound);
+  assign gate_wrap = GateW'(stamp_q) + StampWrap - GateW'(last_dec) - GateW'(dec_bound);
+  assign gate_open    = (srtt_q == '0) ||
+      (stamp_borrow ? !gate_wrap[GateW-1] : !gate_near[GateW-1]);
+  assign decrease = congestion_q && gate_open;
+
+  // R = min(R, max(R - (R >> s), RATE_MIN)) and R = max(R, min(R + AI, RATE_MAX))
+  assign rate_shift = rate_q >> limits_q.md_shift;
+  assign rate_dec_min = WideW'(rate_q) - WideW'(rate_shift) - WideW'(limits_q.rate_min);
+  assign rate_sum = WideW'(rate_q) + WideW'(limits_q.ai_rate);
+  assign rate_sum_max = WideW'(limits_q.rate_max) - WideW'(rate_q) - WideW'(limits_q.ai_rate);
+
+  always_comb begin
+    if (!rate_dec_min[WideW-1]) begin
+      rate_dec = rate_q - rate_shift;
+    end else if (rate_q < limits_q.rate_min) begin
+      rate_dec = rate_q;
+    end else begin
+      rate_dec = limits_q.rate_min;
+    end
+    if (!rate_sum_max[WideW-1]) begin
+      rate_inc = rate_sum[RateW-1:0];
+    end else if (rate_q > limits_q.rate_max) begin
+      rate_inc = rate_q;
+    end else begin
+      rate_inc = limits_q.rate_max;
+    end
+  end
+
+  // The same for W, with MTU and WINDOW_MAX as limits
+  assign window_shift = window_q >> limits_q.md_shift;
+  assign window_dec_min = WideW'(window_q) - WideW'(window_shift) - WideW'(mtu_q);
+  assign window_sum = WideW'(window_q) + WideW'(limits_q.ai_window);
+  assign window_sum_max = WideW'(limits_q.window_max) - WideW'(window_q) -
+      WideW'(limits_q.ai_window);
+
+  always_comb begin
+    if (!window_dec_min[WideW-1]) begin
+      window_dec = window_q - window_shift;
+    end else if (window_q < mtu_q) begin
+      window_dec = window_q;
+    end else begin
+      window_dec = mtu_q;
+    end
+    if (!window_sum_max[WideW-1]) begin
+      window_inc = window_sum[OffsetW-1:0];
+    end else if (window_q > limits_q.window_max) begin
+      window_inc = window_q;
+    end else begin
+      window_inc = limits_q.window_max;
+    end
+  end
+
+  // Whether the new rate is zero, from each candidate's terms, so the test
+  // does not wait for the selects. R - (R >> s) is zero only for R = 0 or
+  // s = 0, and an unclamped R + AI does not wrap.
+  logic rate_zero;
+  logic dec_zero;
+  logic inc_zero;
+
+  always_comb begin
+    if (!rate_dec_min[WideW-1]) begin
+      dec_zero = (rate_q == '0) || (limits_q.md_shift == '0);
+    end else if (rate_q < limits_q.rate_min) begin
+      dec_zero = rate_q == '0;
+    end else begin
+      dec_zero = limits_q.rate_min == '0;
+    end
+    if (!rate_sum_max[WideW-1]) begin
+      inc_zero = (rate_q == '0) && (limits_q.ai_rate == '0);
+    end else if (rate_q > limits_q.rate_max) begin
+      inc_zero = rate_q == '0;
+    end else begin
+      inc_zero = limits_q.rate_max == '0;
+    end
+    rate_zero = rate_q == '0;
+    if (decrease) begin
+      rate_zero = dec_zero;
+    end
+    if (increase_q) begin
+      rate_zero = inc_zero;
+    end
+  end
+
+  always_comb begin
+    rate_new     = rate_q;
+    window_new   = window_q;
+    last_dec_new = last_dec_q;
+    if (decrease) begin
+      rate_new     = rate_dec;
+      window_new   = window_dec;
+      last_dec_new = stamp_q;
+    end
+    if (increase_q) begin
+      rate_new   = rate_inc;
+      window_new = window_inc;
     end
   end
 
@@ -431,26 +567,33 @@ module rcc_fb_modify
   // fresh reciprocal of the rate it carries, so a word that passes a rate
   // change on its way to the write stage still lands with the new interval.
   // Only a flow never set up has rate 0, and it keeps interval 0.
-  assign fb_o          = result.fb;
-  assign una_bdp_o     = result.una_bdp;
-  assign write_o       = result.write;
-  assign recip_o       = result.fb.rate != '0;
-  assign wake_o        = result.wake;
-  assign restart_o     = result.restart;
-  assign cls_o         = result.cls;
-  assign rsp_o         = result.rsp;
-  assign rsp_error_o   = result.rsp_error;
-  assign rsp_gen_o     = result.rsp_gen;
-  assign drop_o        = result.drop;
-  assign drop_reason_o = result.drop_reason;
-  assign sample_o      = sample;
-  assign first_o       = fb_i.srtt == '0;
+  always_comb begin
+    fb_o          = base_q.fb;
+    fb_o.rate     = rate_new;
+    fb_o.window   = window_new;
+    fb_o.last_dec = last_dec_new;
+  end
+
+  assign base_fb_o     = base_q.fb;
+  assign una_bdp_o     = base_q.una_bdp;
+  assign write_o       = base_q.write || decrease;
+  assign recip_o       = !rate_zero;
+  assign wake_o        = base_q.wake;
+  assign restart_o     = base_q.restart;
+  assign cls_o         = base_q.cls;
+  assign rsp_o         = base_q.rsp;
+  assign rsp_error_o   = base_q.rsp_error;
+  assign rsp_gen_o     = base_q.rsp_gen;
+  assign drop_o        = base_q.drop;
+  assign drop_reason_o = base_q.drop_reason;
+  assign sample_o      = sample_q;
+  assign first_o       = first_q;
 
   // The rules read only the offsets and generation of the TX word, and the
   // CC limits of the class. The sums are clamped below their carry.
   logic unused_bits;
 
-  assign unused_bits = ^{tx_i, cls_cfg, rate_sum[WideW-1:RateW], window_sum[WideW-1:OffsetW]};
+  assign unused_bits = ^{tx_i, rate_sum[WideW-1:RateW], window_sum[WideW-1:OffsetW]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -459,16 +602,30 @@ module rcc_fb_modify
       valid_i |-> !(result.drop && (result.write || result.wake || result.rsp)))
   else $error("rcc_fb_modify: dropped event with a write, wake or response");
 
-  a_decrease_accepted :
+  a_congestion_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_i && (decrease || increase) |-> !result.drop && cc_mode)
+      valid_i && (congestion || increase) |-> !result.drop && cc_mode)
   else $error("rcc_fb_modify: rate change on a dropped event or outside sender mode");
+
+  a_chain_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i && chain_i |-> valid_q)
+  else $error("rcc_fb_modify: chained to an empty rate stage");
 
   a_known_result :
   assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> !$isunknown(
       {result.write, result.wake, result.rsp, result.drop}
   ))
   else $error("rcc_fb_modify: unknown outcome");
+
+  a_recip_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> recip_o == (rate_new != '0))
+  else $error("rcc_fb_modify: reciprocal request out of step with the new rate");
+
+  a_rate_known :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !$isunknown(
+      {decrease, increase_q, write_o}
+  ))
+  else $error("rcc_fb_modify: unknown rate stage outcome");
 `endif
 
 endmodule

@@ -494,19 +494,25 @@ module rcc_ingress
   // FEEDBACK QUEUE AND ISSUE WINDOW
   // One age-ordered array. Slot 0 is the oldest event, and only the first
   // Window slots may issue. The rest is the short queue in front of them.
+  // Each entry keeps its bank one-hot and its flow matches in flops, so
+  // only the bank blocks from the context store feed the issue choice.
   evt_t                 queue_evt    [    Depth];
-  logic [ CtxBankW-1:0] queue_bank   [    Depth];
+  logic [ CtxBanks-1:0] queue_bank   [    Depth];  // one-hot
+  logic [    Depth-1:0] same_q       [    Depth];  // same flow as the older entry in each slot
+  logic [HistDepth-1:0] recent_q     [    Depth];  // same flow as each recent issue
   logic [  FlowIdW-1:0] hist_flow_q  [HistDepth];
   logic [HistDepth-1:0] hist_valid_q;
   logic [   Window-1:0] entry_valid;
   logic [   Window-1:0] order_hold;
   logic [   Window-1:0] hazard_hold;
   logic [   Window-1:0] waiting;
+  logic [   Window-1:0] blocked;
   logic [   Window-1:0] eligible;
   logic [    SlotW-1:0] issue_slot;
+  logic [    Depth-1:0] issue_hot;
   logic [   CountW-1:0] write_slot;
   logic                 hold_any;
-  logic [ CtxBankW-1:0] hold_bank;
+  logic [ CtxBanks-1:0] hold_bank;
   logic [ CtxBanks-1:0] hold_q;
 
   // Eligibility
@@ -515,18 +521,14 @@ module rcc_ingress
       entry_valid[p] = CountW'(p) < count_q;
       order_hold[p]  = 1'b0;
       for (int o = 0; o < p; o++) begin
-        if (queue_evt[o].flow == queue_evt[p].flow) begin
+        if (same_q[p][o]) begin
           order_hold[p] = 1'b1;
         end
       end
-      hazard_hold[p] = 1'b0;
-      for (int k = 0; k < HistDepth; k++) begin
-        if (hist_valid_q[k] && hist_flow_q[k] == queue_evt[p].flow) begin
-          hazard_hold[p] = 1'b1;
-        end
-      end
-      waiting[p]  = entry_valid[p] && !order_hold[p] && !hazard_hold[p];
-      eligible[p] = waiting[p] && !bank_block_i[queue_bank[p]];
+      hazard_hold[p] = |recent_q[p];
+      waiting[p]     = entry_valid[p] && !order_hold[p] && !hazard_hold[p];
+      blocked[p]     = |(queue_bank[p] & bank_block_i);
+      eligible[p]    = waiting[p] && !blocked[p];
     end
   end
 
@@ -534,6 +536,7 @@ module rcc_ingress
   always_comb begin
     issue_valid_o = 1'b0;
     issue_slot    = '0;
+    issue_hot     = '0;
     issue_evt_o   = queue_evt[0];
     hold_any      = 1'b0;
     hold_bank     = '0;
@@ -541,9 +544,10 @@ module rcc_ingress
       if (eligible[p]) begin
         issue_valid_o = 1'b1;
         issue_slot    = SlotW'(p);
+        issue_hot     = Depth'(1) << p;
         issue_evt_o   = queue_evt[p];
       end
-      if (waiting[p] && bank_block_i[queue_bank[p]]) begin
+      if (waiting[p] && blocked[p]) begin
         hold_any  = 1'b1;
         hold_bank = queue_bank[p];
       end
@@ -557,7 +561,7 @@ module rcc_ingress
     if (!rst_n) begin
       hold_q <= '0;
     end else begin
-      hold_q <= hold_any ? (CtxBanks'(1) << hold_bank) : '0;
+      hold_q <= hold_any ? hold_bank : '0;
     end
   end
 
@@ -581,16 +585,64 @@ module rcc_ingress
     end
   end
 
+  // Flow matches of the new event against every entry and recent issue
+  logic [    Depth-1:0] push_same;
+  logic [HistDepth-1:0] push_recent;
+  logic                 push_issued;
+
+  always_comb begin
+    for (int j = 0; j < Depth; j++) begin
+      push_same[j] = queue_evt[j].flow == push_evt.flow;
+    end
+    push_issued = |(push_same & issue_hot);
+    push_recent = '0;
+    push_recent[0] = issue_valid_o && push_issued;
+    for (int k = 1; k < HistDepth; k++) begin
+      push_recent[k] = hist_valid_q[k-1] && (hist_flow_q[k-1] == push_evt.flow);
+    end
+  end
+
   // Entries behind the issued one move up a slot, and a new one lands
-  // after the last valid slot.
+  // after the last valid slot. The match columns move with the entries.
+  function automatic int source(int index, logic shift, int from);
+    return (shift && index >= from && index + 1 < Depth) ? index + 1 : index;
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int p = 0; p < Depth; p++) begin
       if (push && CountW'(p) == write_slot) begin
         queue_evt[p]  <= push_evt;
-        queue_bank[p] <= bank_of(push_evt.flow);
+        queue_bank[p] <= CtxBanks'(1) << bank_of(push_evt.flow);
       end else if (issue_valid_o && SlotW'(p) >= issue_slot) begin
         queue_evt[p]  <= queue_evt[(p+1<Depth)?p+1 : p];
         queue_bank[p] <= queue_bank[(p+1<Depth)?p+1 : p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < Depth; p++) begin
+        same_q[p]   <= '0;
+        recent_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < Depth; p++) begin
+        if (push && CountW'(p) == write_slot) begin
+          for (int o = 0; o < Depth; o++) begin
+            same_q[p][o] <= (o < p) && push_same[source(o, issue_valid_o, int'(issue_slot))];
+          end
+          recent_q[p] <= push_recent;
+        end else begin
+          for (int o = 0; o < Depth; o++) begin
+            same_q[p][o] <= (o < p) &&
+                same_q[source(p, issue_valid_o, int'(issue_slot))]
+                      [source(o, issue_valid_o, int'(issue_slot))];
+          end
+          recent_q[p] <= {recent_q[source(p, issue_valid_o, int'(issue_slot))][HistDepth-2:0],
+                          issue_valid_o && (|(same_q[source(p, issue_valid_o, int'(issue_slot))] &
+                                              issue_hot))};
+        end
       end
     end
   end
@@ -695,6 +747,31 @@ module rcc_ingress
   for (genvar k = 0; k < HistDepth; k++) begin : g_hazard_check
     assert property (@(posedge clk) disable iff (!rst_n)
         issue_valid_o && hist_valid_q[k] |-> hist_flow_q[k] != issue_evt_o.flow);
+  end
+
+  // The kept matches against the flows themselves
+  for (genvar p = 0; p < Window; p++) begin : g_match_check
+    logic order_want;
+    logic hazard_want;
+
+    always_comb begin
+      order_want = 1'b0;
+      for (int o = 0; o < p; o++) begin
+        if (queue_evt[o].flow == queue_evt[p].flow) begin
+          order_want = 1'b1;
+        end
+      end
+      hazard_want = 1'b0;
+      for (int k = 0; k < HistDepth; k++) begin
+        if (hist_valid_q[k] && hist_flow_q[k] == queue_evt[p].flow) begin
+          hazard_want = 1'b1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[p] |-> order_hold[p] == order_want && hazard_hold[p] == hazard_want &&
+        queue_bank[p] == CtxBanks'(1) << bank_of(queue_evt[p].flow));
   end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fb_bank_hold_o));
 

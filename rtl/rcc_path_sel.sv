@@ -56,8 +56,9 @@ module rcc_path_sel
   localparam logic [LfsrW-1:0] LfsrSeed = 16'd1;
   localparam logic [RowAddrW-1:0] LastDest = RowAddrW'(NumDests - 1);
 
-  // Request to response, in cycles: table read 2, then three compute stages
-  localparam int unsigned ChooseLatency = 5;
+  // Request to response, in cycles: request register, table read 2, then
+  // three compute stages
+  localparam int unsigned ChooseLatency = PathChooseLatency;
 
   if (Cfg.num_paths != NumPaths) begin : g_paths_check
     $error("rcc_path_sel: the path table is built for %0d paths", NumPaths);
@@ -270,10 +271,8 @@ module rcc_path_sel
   // the newest row.
   logic        [NumDests-1:0] update_newest_q;
   logic        [NumDests-1:0] choice_newest_q;
-  logic                       update_read_copy;
   logic                       update_write_copy;
   logic                       choose_read;
-  logic                       choice_read_copy;
   logic                       choice_write_copy;
   row_t                       update_rdata      [2];
   choice_row_t                choice_rdata      [2];
@@ -283,11 +282,53 @@ module rcc_path_sel
   logic        [RowAddrW-1:0] u3_dest_q;
   row_t                       u3_row_q;
 
-  assign update_read_copy  = update_newest_q[slot.dest];
-  assign update_write_copy = slot_valid ? !update_read_copy : 1'b1;
+  // REQUEST REGISTERS
+  // Both requests are registered with the copy that holds their row, so
+  // the table pins are driven from flops. The copy bit written in the same
+  // cycle is taken over the stored one.
+  logic                       read_valid_q;
+  update_t                    read_slot_q;
+  logic                       read_copy_q;
+  logic                       choose_read_q;
+  logic        [RowAddrW-1:0] choose_dest_q;
+  logic        [   PathW-1:0] choose_cur_q;
+  logic                       choose_spray_q;
+  logic                       choose_gap_q;
+  logic                       choose_copy_q;
+  logic        [RowAddrW-1:0] choose_dest;
+
+  assign update_write_copy = read_valid_q ? !read_copy_q : 1'b1;
   assign choose_read       = choose_valid_i && table_ready;
-  assign choice_read_copy  = choice_newest_q[choose_dest_i[RowAddrW-1:0]];
-  assign choice_write_copy = choose_read ? !choice_read_copy : 1'b1;
+  assign choice_write_copy = choose_read_q ? !choose_copy_q : 1'b1;
+  assign choose_dest       = choose_dest_i[RowAddrW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q  <= 1'b0;
+      choose_read_q <= 1'b0;
+    end else begin
+      read_valid_q  <= slot_valid;
+      choose_read_q <= choose_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_slot_q    <= slot;
+    choose_dest_q  <= choose_dest;
+    choose_cur_q   <= choose_cur_i;
+    choose_spray_q <= choose_policy_i == PolicySpray;
+    choose_gap_q   <= choose_gap_i;
+    if (u3_valid_q && (u3_dest_q == slot.dest)) begin
+      read_copy_q <= update_write_copy;
+    end else begin
+      read_copy_q <= update_newest_q[slot.dest];
+    end
+    if (u3_valid_q && (u3_dest_q == choose_dest)) begin
+      choose_copy_q <= choice_write_copy;
+    end else begin
+      choose_copy_q <= choice_newest_q[choose_dest];
+    end
+  end
 
   for (genvar k = 0; k < 2; k++) begin : g_copy
     logic                       update_rd;
@@ -299,14 +340,14 @@ module rcc_path_sel
     logic        [RowAddrW-1:0] choice_addr;
     choice_row_t                choice_wdata;
 
-    assign update_rd = slot_valid && (update_read_copy == 1'(k));
+    assign update_rd = read_valid_q && (read_copy_q == 1'(k));
     assign update_wr = init_active_q || (u3_valid_q && (update_write_copy == 1'(k)));
-    assign update_addr = update_rd ? slot.dest : (init_active_q ? init_row_q : u3_dest_q);
+    assign update_addr = update_rd ? read_slot_q.dest : (init_active_q ? init_row_q : u3_dest_q);
     assign update_wdata = init_active_q ? ResetRow : u3_row_q;
 
-    assign choice_rd = choose_read && (choice_read_copy == 1'(k));
+    assign choice_rd = choose_read_q && (choose_copy_q == 1'(k));
     assign choice_wr = init_active_q || (u3_valid_q && (choice_write_copy == 1'(k)));
-    assign choice_addr  = choice_rd ? choose_dest_i[RowAddrW-1:0] :
+    assign choice_addr  = choice_rd ? choose_dest_q :
         (init_active_q ? init_row_q : u3_dest_q);
     assign choice_wdata = init_active_q ? ResetChoiceRow : choice_of(u3_row_q);
 
@@ -374,7 +415,7 @@ module rcc_path_sel
       u3_valid_q <= 1'b0;
       u4_valid_q <= 1'b0;
     end else begin
-      u1_valid_q <= slot_valid;
+      u1_valid_q <= read_valid_q;
       u2_valid_q <= u1_valid_q;
       u3_valid_q <= u2_valid_q;
       u4_valid_q <= u3_valid_q;
@@ -383,8 +424,8 @@ module rcc_path_sel
 
   // U1: forward selects for U2
   always_ff @(posedge clk) begin
-    u1_q <= slot;
-    u1_copy_q <= update_read_copy;
+    u1_q <= read_slot_q;
+    u1_copy_q <= read_copy_q;
     u2_q <= u1_q;
     u2_copy_q <= u1_copy_q;
     u2_fwd_q <= {
@@ -504,16 +545,16 @@ module rcc_path_sel
     if (!rst_n) begin
       c1_valid_q <= 1'b0;
     end else begin
-      c1_valid_q <= choose_read;
+      c1_valid_q <= choose_read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_dest_q  <= choose_dest_i[RowAddrW-1:0];
-    c1_cur_q   <= choose_cur_i;
-    c1_spray_q <= choose_policy_i == PolicySpray;
-    c1_gap_q   <= choose_gap_i;
-    c1_copy_q  <= choice_read_copy;
+    c1_dest_q  <= choose_dest_q;
+    c1_cur_q   <= choose_cur_q;
+    c1_spray_q <= choose_spray_q;
+    c1_gap_q   <= choose_gap_q;
+    c1_copy_q  <= choose_copy_q;
   end
 
   // C2

@@ -38,6 +38,8 @@ package rcc_pkg;
   localparam int unsigned FbHazardCycles = 3;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
+  // Path choice, request to answer
+  localparam int unsigned PathChooseLatency = 6;
   // Most flows in the transmit pipeline at once, pop to done
   localparam int unsigned TxPipeDepth = 14;
   localparam int unsigned NumClassesMax = 8;

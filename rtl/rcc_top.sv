@@ -313,11 +313,12 @@ module rcc_top
 
   // TRANSMIT ARBITER
   rcc_tx_arbiter #(
-      .Cfg     (Cfg),
-      .fb_ctx_t(rcc_fb_ctx_t),
-      .tx_ctx_t(rcc_tx_ctx_t),
-      .done_t  (rcc_tx_done_t),
-      .beat_t  (rcc_tx_beat_t)
+      .Cfg          (Cfg),
+      .ChooseLatency(PathChooseLatency),
+      .fb_ctx_t     (rcc_fb_ctx_t),
+      .tx_ctx_t     (rcc_tx_ctx_t),
+      .done_t       (rcc_tx_done_t),
+      .beat_t       (rcc_tx_beat_t)
   ) u_tx_arbiter (
       .clk               (clk),
       .rst_n             (rst_n),
