@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 SPRAY, FLOWLET = 1, 2
 NUM_PATHS = 16
-CHOOSE_LATENCY = 5
+CHOOSE_LATENCY = 6
 EWMA_MASK = (1 << 20) - 1
 
 CONFIGS = {
@@ -530,4 +530,42 @@ async def test_random_mix(dut):
             bench.set_config(hysteresis=rng.randrange(64))
     await bench.settle()
     cocotb.log.info(f"random mix: {len(bench.probes)} probes, {len(bench.fail_pulses)} failures")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_probe_interval_under_samples(dut):
+    """Depth samples every cycle while two paths are down: probes keep the interval and order."""
+    bench = Bench(dut, threshold=2, interval=16)
+    await bench.start()
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 17)
+    down = [(33, 6), (40, 2)]
+    for dest, path in down:
+        await bench.fail_path(dest, path, 2)
+    await bench.settle()
+    failed = bench.model.failed()
+    assert failed == sorted(down), f"failed paths {failed}"
+    assert bench.fail_pulses == [path for _, path in down], f"failure pulses {bench.fail_pulses}"
+
+    # Samples to the down paths, to other paths of their destinations and elsewhere
+    start = bench.cycle
+    targets = down + [(33, 0), (40, 15), (7, 3)]
+    for _ in range(800):
+        dest, path = rng.choice(targets)
+        await bench.step(sample=(dest, path, rng.randrange(1 << 16), rng.randrange(2)))
+    end = bench.cycle
+    await bench.settle()
+    assert bench.model.failed() == failed, "a sample brought a path up"
+
+    earlier = [probe for probe in bench.probes if probe[0] < start]
+    probes = [probe for probe in bench.probes if start <= probe[0] < end]
+    if earlier:
+        probes = earlier[-1:] + probes
+    check_probe_order(bench, probes, failed, None if len(earlier) < 2 else earlier[-2][1:])
+    gaps = [b[0] - a[0] for a, b in zip(probes, probes[1:])]
+    cocotb.log.info(f"probes under samples: {len(probes)} in {end - start} cycles, "
+                    f"gaps {sorted(set(gaps))}")
+    least = (end - start) // bench.interval - 1
+    assert len(probes) >= least, f"{len(probes)} probes in {end - start} cycles, expected {least}"
+    assert all(gap == bench.interval for gap in gaps), f"probe gaps {gaps}"
     bench.finish()
