@@ -112,7 +112,7 @@ test: test-run
 # The rows of dv/mutants/mutants.csv are deliberate test bugs, each run on its
 # own copy of rtl/. MUTANT_TESTS names the test modules, as paths under dv/,
 # whose rows take part (empty for every row), and any row of theirs that is
-# not killed or waived fails.
+# not killed, proved equivalent or waived fails.
 MUTANT_TESTS ?= unit/ctx_store/test_ctx_store unit/rate_unit/test_rate_unit unit/path_sel/test_path_sel \
 	unit/grant/test_grant_unit
 MUTANT_JOBS ?= 2

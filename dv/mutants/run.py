@@ -4,11 +4,13 @@
 A row is applied to build/mutants/ID/rtl, and its tests run there through the
 make test rules. Every test also runs once on an unmutated copy, and a row is
 killed only when a test case that passed on that copy fails. A wall-clock
-time-out, a build error or a crash is never a kill.
+time-out, a build error or a crash is never a kill. A surviving row with an
+equivalence proof in eqy/rowID is equivalent only when that proof passes.
 """
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
@@ -17,7 +19,22 @@ import time
 import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-GOOD = {"killed", "waived"}
+GOOD = {"killed", "waived", "equivalent"}
+PROOFS = ROOT / "dv/mutants/eqy"
+
+
+def read_added(path):
+    """Tests added to rows after their draw, by row id."""
+    added = {}
+    if path.exists():
+        for row in read_table(path):
+            added.setdefault(row["id"], []).extend(row["test"].split())
+    return added
+
+
+def row_tests(row, added):
+    return row["test"].split() + [test for test in added.get(row["id"], [])
+                                  if test not in row["test"].split()]
 
 
 def read_table(path):
@@ -30,12 +47,18 @@ def make_copy(folder, row=None):
     shutil.rmtree(folder, ignore_errors=True)
     copy = folder / "rtl"
     shutil.copytree(ROOT / "rtl", copy)
+    place = ("in place", None)
     if row is not None:
         target = copy / pathlib.Path(row["file"]).relative_to("rtl")
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            return [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+            # An edit moved the text: run it where it now stands if that is one line
+            found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+            if len(found) != 1:
+                return ("gone", found)
+            number = found[0]
+            place = ("moved", number)
         line = lines[number - 1]
         lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
         target.write_text("".join(lines))
@@ -43,7 +66,7 @@ def make_copy(folder, row=None):
         text = file_list.read_text().splitlines(keepends=True)
         file_list.write_text("".join(f"{copy}/{line[4:]}" if line.startswith("rtl/") else line
                                      for line in text))
-    return True
+    return place
 
 
 def run_test(folder, test, timeout):
@@ -73,27 +96,71 @@ def run_test(folder, test, timeout):
     return cases, "ran"
 
 
-def run_row(row, folder, timeout, baselines):
+def run_proof(row, folder, gold, timeout):
+    """Run the row's equivalence proof against the unmutated copy in gold, if it has one."""
+    configs = sorted((PROOFS / f"row{row['id']}").glob("*.eqy"))
+    if not configs:
+        return None
+    macros = " ".join(str(ROOT / line.strip()) for line in (ROOT / "dv/macros.f").read_text().splitlines()
+                      if line.strip())
+    work = folder / "eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for config in configs:
+        text = config.read_text().replace("RTL_GOLD", str(gold / "rtl"))
+        text = text.replace("RTL_GATE", str(folder / "rtl")).replace("MACROS", macros)
+        (work / config.name).write_text(text)
+        run = work / config.stem
+        log = work / f"{config.stem}.log"
+        try:
+            with log.open("w") as handle:
+                result = subprocess.run(["eqy", "-f", "-j", os.environ.get("PROOF_JOBS", "2"),
+                                         "-d", str(run), str(work / config.name)],
+                                        cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "survived", f"proof {config.name} timed out after {timeout} s, see {log}"
+        except OSError as error:
+            return "survived", f"proof {config.name} could not run: {error}"
+        if result.returncode != 0 or not (run / "PASS").exists():
+            return "survived", f"proof {config.name} did not pass (rc {result.returncode}), see {log}"
+    return "equivalent", f"simulation survived, proof {' '.join(c.name for c in configs)} passed"
+
+
+def run_row(row, folder, timeout, baselines, tests, proof_timeout):
     start = time.time()
-    for test in row["test"].split():
+    outcome = run_tests(row, folder, timeout, baselines, tests)
+    if outcome[0] == "survived":
+        gold = folder.parent / f"base_{tests[0].replace('/', '_')}"
+        proof = run_proof(row, folder, gold, proof_timeout)
+        if proof is not None:
+            outcome = proof
+    return (*outcome, start)
+
+
+def run_tests(row, folder, timeout, baselines, tests):
+    for test in tests:
         cases, status = run_test(folder, test, timeout)
         base_cases, base_status = baselines[test].result()
         if base_status != "ran" or not any(base_cases.values()):
-            return "no-baseline", f"{test} on the unmutated copy: {base_status}", start
+            return "no-baseline", f"{test} on the unmutated copy: {base_status}"
         if status != "ran":
-            return status.split(":")[0].split(" ")[0], f"{test}: {status}", start
+            return status.split(":")[0].split(" ")[0], f"{test}: {status}"
         caught = sorted(name for name, passed in base_cases.items()
                         if passed and not cases.get(name, False))
         if caught:
-            return "killed", f"{test}: {' '.join(caught)}", start
-    return "survived", "every test case that passes unmutated passes", start
+            return "killed", f"{test}: {' '.join(caught)}"
+    return "survived", "every test case that passes unmutated passes"
 
 
-def report(results, row, outcome, detail, seconds):
-    results.append({"id": row["id"], "unit": row["unit"], "kind": row["kind"], "test": row["test"],
+def report(results, row, outcome, detail, seconds, tests, place=("in place", None)):
+    where = f"line {place[1]}" if place[0] == "moved" else place[0]
+    results.append({"id": row["id"], "unit": row["unit"], "kind": row["kind"],
+                    "test": " ".join(tests), "line": row["line"], "place": where,
                     "outcome": outcome, "seconds": seconds, "detail": detail})
-    print(f"{row['id']:>3} {row['unit']:<12} {row['kind']:<8} {outcome:<12} {seconds:>5} s  {detail}",
-          flush=True)
+    moved = f"(moved to line {place[1]}) " if place[0] == "moved" else ""
+    print(f"{row['id']:>3} {row['unit']:<12} {row['kind']:<8} {outcome:<12} {seconds:>5} s  "
+          f"{moved}{detail}", flush=True)
 
 
 def main():
@@ -101,7 +168,10 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=ROOT / "dv/mutants/mutants.csv")
     parser.add_argument("--out", type=pathlib.Path, default=ROOT / "build/mutants")
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--added", type=pathlib.Path, default=ROOT / "dv/mutants/added_tests.csv")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock seconds per equivalence proof")
     parser.add_argument("--tests", default="", help="run only rows judged by these tests")
     parser.add_argument("--ids", default="", help="run only these row ids")
     args = parser.parse_args()
@@ -111,8 +181,9 @@ def main():
     rows = read_table(args.table)
     if not rows:
         sys.exit(f"no row in {args.table}")
+    added = read_added(args.added)
     tests, ids = set(args.tests.split()), set(args.ids.replace(",", " ").split())
-    chosen = [row for row in rows if (not tests or set(row["test"].split()) <= tests)
+    chosen = [row for row in rows if (not tests or set(row_tests(row, added)) <= tests)
               and (not ids or row["id"] in ids)]
     skipped = [row for row in rows if row not in chosen]
     if not chosen:
@@ -121,29 +192,36 @@ def main():
     # Rows whose line is gone are judged before anything runs
     results = []
     live = []
+    places = {}
     for row in chosen:
-        moved = make_copy(out / row["id"], row)
-        if moved is True:
+        place = make_copy(out / row["id"], row)
+        if place[0] != "gone":
             live.append(row)
+            places[row["id"]] = place
             continue
-        where = f", the old text is now on line {' '.join(map(str, moved))}" if moved else ""
+        found = place[1]
+        where = (f", the old text is on lines {' '.join(map(str, found))}" if found
+                 else ", the old text is nowhere in the file")
         report(results, row, "line-gone",
-               f"line {row['line']} of {row['file']} no longer holds the old text{where}", 0)
+               f"line {row['line']} of {row['file']} no longer holds the old text{where}", 0,
+               row_tests(row, added), place)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = {}
-        for test in sorted({test for row in live for test in row["test"].split()}):
+        for test in sorted({test for row in live for test in row_tests(row, added)}):
             folder = out / f"base_{test.replace('/', '_')}"
             make_copy(folder)
             baselines[test] = pool.submit(run_test, folder, test, args.timeout)
-        futures = {pool.submit(run_row, row, out / row["id"], args.timeout, baselines): row
+        futures = {pool.submit(run_row, row, out / row["id"], args.timeout, baselines,
+                               row_tests(row, added), args.proof_timeout): row
                    for row in live}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, detail, start = future.result()
             if outcome == "survived" and row.get("waived", "").strip():
                 outcome, detail = "waived", row["waived"].strip()
-            report(results, row, outcome, detail, round(time.time() - start))
+            report(results, row, outcome, detail, round(time.time() - start),
+                   row_tests(row, added), places[row["id"]])
 
     for test, future in sorted(baselines.items()):
         cases, status = future.result()
@@ -154,7 +232,11 @@ def main():
         writer.writeheader()
         writer.writerows(results)
     for row in skipped:
-        print(f"{row['id']:>3} {row['unit']:<12} not run ({row['test']} not selected)")
+        print(f"{row['id']:>3} {row['unit']:<12} not run ({' '.join(row_tests(row, added))} "
+              f"not all selected)")
+    moved = [result["id"] for result in results if result["place"].startswith("line ")]
+    if moved:
+        print(f"moved and run on their new line: rows {' '.join(moved)}")
     counts = {}
     for result in results:
         counts[result["outcome"]] = counts.get(result["outcome"], 0) + 1
