@@ -5,7 +5,7 @@ class Datapath:
     """Sender-side datapath and network: turns decisions into ACKs after a delay."""
 
     def __init__(self, env, delay=(60, 160), ack=True, duplicate=0.0, receiver=None, loss=0.0,
-                 cnp=0.0):
+                 cnp=0.0, ecn=0.0):
         self.env = env
         self.rng = env.rng
         self.delay = delay
@@ -14,6 +14,7 @@ class Datapath:
         self.receiver = receiver
         self.loss = loss
         self.cnp = cnp
+        self.ecn = ecn
         self.lost = {}  # flow -> (gen, seq) of a lost packet awaiting its resend
         self.last_ack_time = {}
         self.acks = 0
@@ -51,8 +52,10 @@ class Datapath:
         when = max(when, self.last_ack_time.get(key, 0))
         self.last_ack_time[key] = when
         end = seq_add(dec.seq, dec.len)
+        mark = 1 if self.ecn and self.rng.random() < self.ecn else 0
         word = pack_fb(FbType.ACK, dec.flow, gen=dec.gen, offset=end, ts_echo=dec.ts,
-                       qdepth=self.rng.randint(0, 200), dest=dec.dest, path=dec.path)
+                       qdepth=self.rng.randint(0, 200), dest=dec.dest, path=dec.path,
+                       ecn=mark)
         env.at(when, lambda: self._send(word))
         if self.duplicate and self.rng.random() < self.duplicate:
             env.at(when + self.rng.randint(1, 40), lambda: self._send(word))

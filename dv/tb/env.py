@@ -236,6 +236,9 @@ class Env:
         self.sleeping = False
         self.wake_event.set()
         await RisingEdge(self.dut.clk)
+        # The monitor may not have run yet on this edge, so the caller would
+        # see the cycle at which the idle stretch began.
+        self.cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
 
     # END OF TEST
     async def drain(self, limit, quiet_cycles=400):

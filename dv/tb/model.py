@@ -13,8 +13,19 @@ REWIND_MOD = 16
 GEN_MOD = 256
 
 # Most transmit passes in flight at once
-TX_PIPE_DEPTH = 8
+TX_PIPE_DEPTH = 14
 FRAC = 1 << 24
+
+# Delay estimator
+RTT_SAMPLE_MAX = (1 << 24) - 1
+# A pass reads FB no later than this many cycles after an event's transfer
+FB_LATENCY = 16
+# The event time of a stream event lies in [transfer, transfer + EVENT_SLACK]
+# unless the model is told to take the transfer cycle exactly.
+EVENT_SLACK = FB_LATENCY
+# The model's time base is aligned on one stored event time, which may itself
+# lie a cycle or two after its transfer.
+EVENT_EARLY = 4
 
 
 @dataclass
@@ -24,6 +35,15 @@ class ClassConfig:
     quantum: int = 4096
     bdp: int = 1048576
     max_lag: int = 65536
+    target_delay: int = 6750
+    md_shift: int = 2
+    ai_rate: int = 0x00010000
+    ai_window: int = 64
+    rate_min: int = 0x00010000
+    rate_max: int = 0xDE000000
+    window_max: int = 2097152
+    rto_min: int = 45000
+    rto_max: int = 4500000
 
 
 @dataclass
@@ -60,11 +80,17 @@ class TimeBase:
         self.base_value = None
         self.base_cycle = None
         self.epoch = 0  # counts writes of TIME
+        self.exact = False  # offset confirmed against a stored event time
+
+    def adjust(self, delta):
+        self.base_value += delta
+        self.exact = True
 
     def set(self, value, cycle):
         self.base_value = value
         self.base_cycle = cycle
         self.epoch += 1
+        self.exact = False
 
     def known(self):
         return self.base_value is not None
@@ -99,6 +125,27 @@ class FlowState:
     unsched_end: int = 0
     rewind_off: int = 0
     rewind_cnt: int = 0
+    srtt: int = 0
+    rttvar: int = 0
+    rto: int = 0
+    # bounds over the allowed event times
+    srtt_lo: int = 0
+    srtt_hi: int = 0
+    rttvar_lo: int = 0
+    rttvar_hi: int = 0
+    rto_lo: int = 0
+    rto_hi: int = 0
+    # stored event times as windows [lo, hi] of full times
+    last_dec_lo: int = 0
+    last_dec_hi: int = 0
+    last_dec: int = 0  # at the transfer cycle (the sender-build rule)
+    last_prog_lo: int = 0
+    last_prog_hi: int = 0
+    arith_known: bool = True  # False once a decrease gate could not be decided
+    rtt_samples: int = 0
+    decreases: int = 0
+    increases: int = 0
+    limit_hist: list = field(default_factory=list)  # (time, snd_una + window)
     # TX side, as the decisions show it
     snd_nxt: int = 0
     snd_max: int = 0
@@ -138,12 +185,18 @@ class ClassCounters:
 class Model:
     def __init__(self, build=None):
         self.build = build or BuildConfig()
+        # True: the event time is the transfer cycle (sender builds). False: any
+        # cycle up to EVENT_SLACK later, and results are kept as bounds.
+        self.exact_event_time = False
         self.time = TimeBase()
         self.reset_state()
 
     def reset_state(self):
         self.mtu = 4096
         self.classes = [ClassConfig() for _ in range(8)]
+        for config in self.classes:
+            config.rto_max = min(config.rto_max, 1 << (self.build.stamp_w - 2))
+        self.rx_valid = set()
         self.flows = {}
         self.counters = [ClassCounters() for _ in range(8)]
         self.ingress_drops = {reason: 0 for reason in Drop}
@@ -171,12 +224,40 @@ class Model:
     def flow_mode(self, state):
         return self.effective_mode(state.mode, state.cls)
 
-    def credit_ok(self, state, end, mode):
+    def credit_ok(self, state, end, mode, ts=None):
         if mode in (Mode.PULL, Mode.HYBRID) and seq_gt(end, state.grant_end):
             return False
-        if mode in (Mode.SENDER, Mode.HYBRID) and seq_gt(end, seq_add(state.snd_una, state.window)):
-            return False
+        if mode in (Mode.SENDER, Mode.HYBRID):
+            limit = seq_add(state.snd_una, state.window)
+            if ts is not None:
+                limit = self.sender_limit_max(state, ts)
+            if seq_gt(end, limit):
+                return False
         return True
+
+    def sender_limit_max(self, state, ts):
+        """Highest snd_una + window that a pass at ts may have read.
+
+        A pass reads FB with every event transferred FB_LATENCY cycles before it,
+        and possibly later ones, so a window cut shortly before ts may be unseen."""
+        best = seq_add(state.snd_una, state.window)
+        earliest = ts - FB_LATENCY - 2
+        before = None
+        for time, limit in state.limit_hist:
+            if time >= earliest:
+                best = seq_max(best, limit)
+            else:
+                before = limit
+        if before is not None:
+            best = seq_max(best, before)
+        return best
+
+    def _note_limit(self, state, now):
+        """Record the sender limit in force before a change at now."""
+        state.limit_hist.append((now, seq_add(state.snd_una, state.window)))
+        horizon = now - 4096
+        while len(state.limit_hist) > 1 and state.limit_hist[1][0] < horizon:
+            state.limit_hist.pop(0)
 
     def backlog(self, state):
         if seq_gt(state.post_end, state.snd_nxt):
@@ -227,6 +308,11 @@ class Model:
             return self._pipeline_drop(state, Drop.GEN)
         kind = desc.kind
         offset = desc.offset
+        mode = self.flow_mode(state)
+        sender = mode in (Mode.SENDER, Mode.HYBRID)
+        if kind == FbType.CNP and not sender:
+            return self._pipeline_drop(state, Drop.UNSUPPORTED)
+        self._note_limit(state, now)
         if kind == FbType.GRANT:
             if seq_gt(offset, seq_add(state.snd_una, GRANT_RANGE)):
                 return self._pipeline_drop(state, Drop.RANGE)
@@ -238,21 +324,144 @@ class Model:
                 return self._pipeline_drop(state, Drop.RANGE)
             if not seq_gt(offset, state.snd_una):
                 return self._pipeline_drop(state, Drop.DUPLICATE)
+            sample = self.rtt_sample(now, desc.ts_echo)
+            late = self.rtt_sample(now + self.slack(), desc.ts_echo)
+            early = self.rtt_sample(now - self.early(), desc.ts_echo)
+            target = self.classes[state.cls].target_delay
+            congestion = bool(desc.ecn or desc.cnp) or \
+                (sample is not None and sample > target)
+            if not (desc.ecn or desc.cnp) and sender and \
+                    (sample is not None and sample > target) != (late is not None and late > target):
+                state.arith_known = False
+            if (sample is None) != (late is None):
+                state.arith_known = False
+            srtt_before = (state.srtt, state.srtt_lo, state.srtt_hi)
             self._raise_una(state, offset)
+            self._set_prog(state, now)
+            if sample is not None:
+                # an echo within the early slack of t still gives a sample at t
+                self._rtt_update(state, sample, 0 if early is None else early,
+                                 RTT_SAMPLE_MAX if late is None else late)
+            if sender:
+                if congestion:
+                    self._decrease(state, now, srtt_before)
+                else:
+                    self._increase(state, now)
         elif kind == FbType.NACK:
             if seq_gt(offset, state.snd_max) or seq_gt(state.snd_una, offset):
                 return self._pipeline_drop(state, Drop.RANGE)
             if not state.rewind_pending:
                 state.una_at_nack = state.snd_una
             state.last_nack_time = now
+            if seq_gt(offset, state.snd_una):
+                self._set_prog(state, now)
             self._raise_una(state, offset)
             state.rewind_off = offset
             state.rewind_cnt = (state.rewind_cnt + 1) % REWIND_MOD
             state.rewind_pending = True
+            if sender:
+                self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
         elif kind == FbType.CNP:
-            return self._pipeline_drop(state, Drop.UNSUPPORTED)
+            self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
         self._touch(state, now)
         return Drop.NONE
+
+    # SENDER-MODE ARITHMETIC AND DELAY ESTIMATOR
+    @staticmethod
+    def rtt_sample(now, ts_echo):
+        diff = (now - ts_echo) % (1 << 64)
+        if diff >= 1 << 63:
+            return None
+        return min(diff, RTT_SAMPLE_MAX)
+
+    def slack(self):
+        return 0 if self.exact_event_time else EVENT_SLACK
+
+    def early(self):
+        return 0 if self.exact_event_time else EVENT_EARLY
+
+    def _set_prog(self, state, now):
+        state.last_prog_lo, state.last_prog_hi = now - self.early(), now + self.slack()
+
+    @staticmethod
+    def _estimate(srtt, rttvar, sample):
+        if srtt == 0:
+            return 8 * sample, 2 * sample
+        srtt = srtt - (srtt >> 3) + sample
+        return srtt, rttvar - (rttvar >> 2) + abs(sample - (srtt >> 3))
+
+    def _rtt_update(self, state, sample, early, late):
+        config = self.classes[state.cls]
+        state.rtt_samples += 1
+
+        def rto(srtt, rttvar):
+            return min(max((srtt >> 3) + rttvar, config.rto_min), config.rto_max)
+
+        state.srtt, state.rttvar = self._estimate(state.srtt, state.rttvar, sample)
+        state.rto = rto(state.srtt, state.rttvar)
+        # Bounds: srtt is monotone in its inputs; rttvar takes the extremes of
+        # |M - srtt'/8| over the bounds, which is wider than needed but safe.
+        candidates = []
+        for srtt in {state.srtt_lo, state.srtt_hi}:
+            for rttvar in {state.rttvar_lo, state.rttvar_hi}:
+                for value in {early, late}:
+                    candidates.append(self._estimate(srtt, rttvar, value))
+        srtts = [c[0] for c in candidates]
+        state.srtt_lo, state.srtt_hi = min(srtts), max(srtts)
+        if state.srtt_lo == state.srtt_hi:
+            state.rttvar_lo = min(c[1] for c in candidates)
+            state.rttvar_hi = max(c[1] for c in candidates)
+        else:
+            low_v = min(v - (v >> 2) for v in (state.rttvar_lo, state.rttvar_hi)) \
+                if min(state.srtt_lo, state.srtt_hi) else 0
+            high_v = max(v - (v >> 2) for v in (state.rttvar_lo, state.rttvar_hi))
+            s_lo, s_hi = state.srtt_lo >> 3, state.srtt_hi >> 3
+            dev_lo = max(0, early - s_hi, s_lo - late)
+            dev_hi = max(late - s_lo, s_hi - early)
+            state.rttvar_lo = min(low_v + dev_lo, min(c[1] for c in candidates))
+            state.rttvar_hi = max(high_v + dev_hi, max(c[1] for c in candidates))
+        state.rto_lo = rto(state.srtt_lo, state.rttvar_lo)
+        state.rto_hi = rto(state.srtt_hi, state.rttvar_hi)
+
+    def _elapsed(self, now, past):
+        return (now - past) % (1 << self.build.stamp_w)
+
+    def _decrease(self, state, now, srtt_before):
+        srtt, srtt_lo, srtt_hi = srtt_before
+        gate = srtt >> 3
+        opened = self._elapsed(now, state.last_dec) >= gate
+        # Over the allowed event times and stored times the gate may differ
+        least = max(0, now - self.early() - state.last_dec_hi)
+        most = now + self.slack() - state.last_dec_lo
+        if not (least >= srtt_hi >> 3 or most < srtt_lo >> 3):
+            state.arith_known = False
+        if not opened:
+            return
+        config = self.classes[state.cls]
+        shift = config.md_shift
+        rate = min(state.rate, max(state.rate - (state.rate >> shift), config.rate_min))
+        state.window = min(state.window, max(state.window - (state.window >> shift), self.mtu))
+        state.last_dec_lo, state.last_dec_hi = now - self.early(), now + self.slack()
+        state.last_dec = now
+        state.decreases += 1
+        self._new_rate(state, rate, now)
+
+    def _increase(self, state, now):
+        config = self.classes[state.cls]
+        rate = max(state.rate, min(state.rate + config.ai_rate, config.rate_max))
+        state.window = max(state.window, min(state.window + config.ai_window, config.window_max))
+        state.increases += 1
+        self._new_rate(state, rate, now)
+
+    def _new_rate(self, state, rate, now):
+        if rate == state.rate:
+            return
+        state.rate = rate
+        state.interval_raw = None
+        exact = interval_exact(rate)
+        # keep only the extremes: the pacing bracket needs no more
+        state.intervals = [min(state.intervals + [exact]), max(state.intervals + [exact])]
+        state.settle_time = now
 
     def _raise_una(self, state, offset):
         state.snd_una = seq_max(state.snd_una, offset)
@@ -293,13 +502,25 @@ class Model:
     def command(self, op, flow, args, now):
         """Apply a flow command at its issue. Returns (error, gen)."""
         mode, cls, policy, path, dest, rate = args
-        if op not in (CmdOp.SETUP, CmdOp.TEARDOWN, CmdOp.MODIFY, CmdOp.READ):
-            # op 7, and the receive commands that this build lacks
+        if op not in (CmdOp.SETUP, CmdOp.TEARDOWN, CmdOp.MODIFY, CmdOp.READ,
+                      CmdOp.RX_SETUP, CmdOp.RX_TEARDOWN):
+            # op 7
             self.irq_status |= 2
             return True, None
         if flow >= self.build.num_flows:
             self.irq_status |= 2
             return True, None
+        if op in (CmdOp.RX_SETUP, CmdOp.RX_TEARDOWN):
+            # the receive entry; the generation field is unspecified
+            valid = flow in self.rx_valid
+            if (op == CmdOp.RX_SETUP) == valid:
+                self.irq_status |= 2
+                return True, None
+            if op == CmdOp.RX_SETUP:
+                self.rx_valid.add(flow)
+            else:
+                self.rx_valid.discard(flow)
+            return False, None
         if op == CmdOp.SETUP and dest >= self.build.num_dests:
             self.irq_status |= 2
             return True, None
@@ -331,6 +552,10 @@ class Model:
             fresh.modes = {self.effective_mode(mode, cls)}
             fresh.post_hist = {0}
             fresh.setup_time = now
+            # the CMD_OP write takes effect a few cycles before its response
+            fresh.last_dec_lo = fresh.last_prog_lo = now - EVENT_EARLY
+            fresh.last_dec = now + 8  # inside the command's window; a straddle is flagged
+            fresh.last_dec_hi = fresh.last_prog_hi = now + 256
             fresh.record = [] if record is not None else None
             self.flows[flow] = fresh
             return False, gen
@@ -352,7 +577,8 @@ class Model:
             state.path = path
             state.rate = rate
             state.interval_raw = None
-            state.intervals = sorted(set(state.intervals + [interval_exact(rate)]))
+            state.intervals = [min(state.intervals + [interval_exact(rate)]),
+                               max(state.intervals + [interval_exact(rate)])]
             new_mode = self.flow_mode(state)
             state.modes = set(state.modes) | {new_mode}
             state.settle_time = now
@@ -369,6 +595,12 @@ class Model:
         """First CMD_STATUS read that shows a command complete."""
         if op == CmdOp.TEARDOWN:
             self.flow(flow).teardown_time = done_now
+        if op == CmdOp.SETUP:
+            state = self.flow(flow)
+            if state.setup_time is not None and state.last_dec_hi > done_now >= state.last_dec_lo:
+                state.last_dec_hi = done_now
+            if state.setup_time is not None and state.last_prog_hi > done_now >= state.last_prog_lo:
+                state.last_prog_hi = done_now
 
     # TIME
     def time_written(self):

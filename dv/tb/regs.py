@@ -116,6 +116,9 @@ class Regs:
     CLS_QUANTUM = 0x0004
     CLS_BDP = 0x0008
     CLS_MAX_LAG = 0x000C
+    CLS_SENDER = {"target_delay": 0x0010, "md_shift": 0x0014, "ai_rate": 0x0018,
+                  "ai_window": 0x001C, "rate_min": 0x0020, "rate_max": 0x0024,
+                  "window_max": 0x0028, "rto_min": 0x002C, "rto_max": 0x0030}
     COUNT_BASE = 0x1000
     COUNT_CLASS_STRIDE = 0x20
     COUNT_DROP_BASE = 0x1100
@@ -186,8 +189,18 @@ class Regs:
         return resp
 
     async def set_class(self, class_index, mode=None, policy=None, quantum=None, bdp=None,
-                        max_lag=None):
+                        max_lag=None, **sender):
         config = self.env.model.classes[class_index]
+        # Sender-mode registers, in an order that keeps every write legal
+        order = ("rate_max", "rate_min", "window_max", "rto_max", "rto_min", "target_delay",
+                 "md_shift", "ai_rate", "ai_window")
+        for name in order:
+            if name in sender and sender[name] is not None:
+                await self.wr(self.cls_reg(class_index, self.CLS_SENDER[name]), sender[name])
+                setattr(config, name, sender[name])
+        unknown = set(sender) - set(order)
+        if unknown:
+            raise ValueError(f"unknown class fields {unknown}")
         if mode is not None or policy is not None:
             new_mode = config.mode if mode is None else mode
             new_policy = config.policy if policy is None else policy
@@ -295,7 +308,8 @@ class Regs:
             compare("dest", fb.dest, state.dest)
             compare("path", fb.path, state.path)
             compare("policy", fb.policy, state.policy)
-            compare("rate", fb.rate, state.rate)
+            if state.arith_known:
+                compare("rate", fb.rate, state.rate)
             if exact:
                 compare("snd_una", fb.snd_una, state.snd_una)
                 compare("grant_end", fb.grant_end, state.grant_end)
@@ -307,7 +321,33 @@ class Regs:
                     compare("rewind_off", fb.rewind_off, state.rewind_off)
             if state.rate and not interval_in_bound(fb.interval, state.rate):
                 errors.append(f"interval {fb.interval:#x} not within 2^-16 of 2^48/{state.rate}")
-            compare("window", fb.window, state.window)
+            if state.arith_known:
+                compare("window", fb.window, state.window)
+            elif state.valid:
+                env.log.info("READ flow %d: gate undecided, rate %#x window %#x (model %#x %#x)",
+                             flow, fb.rate, fb.window, state.rate, state.window)
+            if exact and model.time.exact and state.valid:
+                def compare_range(name, seen, low, high):
+                    if not low <= seen <= high:
+                        errors.append(f"{name} {seen:#x} not in [{low:#x}, {high:#x}]")
+
+                if model.exact_event_time:
+                    compare("srtt", fb.srtt, state.srtt)
+                    compare("rttvar", fb.rttvar, state.rttvar)
+                    compare("rto", fb.rto, state.rto)
+                else:
+                    compare_range("srtt", fb.srtt, state.srtt_lo, state.srtt_hi)
+                    compare_range("rttvar", fb.rttvar, state.rttvar_lo, state.rttvar_hi)
+                    compare_range("rto", fb.rto, state.rto_lo, state.rto_hi)
+
+                def compare_time(name, seen, low, high):
+                    if not any((seen - t) & mask == 0 for t in range(low, high + 1)):
+                        errors.append(f"{name} {seen:#x} not in [{low & mask:#x}, "
+                                      f"{high & mask:#x}]")
+
+                compare_time("last_prog", fb.last_prog, state.last_prog_lo, state.last_prog_hi)
+                if state.arith_known:
+                    compare_time("last_dec", fb.last_dec, state.last_dec_lo, state.last_dec_hi)
             if exact and tx.gen == fb.gen and state.valid:
                 compare("tx.snd_nxt", tx.snd_nxt, state.snd_nxt)
                 compare("tx.snd_max", tx.snd_max, state.snd_max)

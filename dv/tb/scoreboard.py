@@ -134,7 +134,7 @@ class Scoreboard:
                        f"not at a posted end")
         if seq_gt(end, dec.demand):
             self.error(f"flow {dec.flow}: demand {dec.demand:#x} below packet end {end:#x}")
-        if not any(model.credit_ok(state, end, mode) for mode in state.modes):
+        if not any(model.credit_ok(state, end, mode, ts) for mode in state.modes):
             self.error(f"flow {dec.flow}: uncredited send to {end:#x} (grant_end "
                        f"{state.grant_end:#x}, snd_una {state.snd_una:#x}, window "
                        f"{state.window:#x}, modes {sorted(state.modes)})")
@@ -228,6 +228,9 @@ class Scoreboard:
     def check_quiet(self):
         """After traffic drains: nothing left that the model says could be sent."""
         for state in self.model.flows.values():
+            if not state.arith_known and self.model.flow_mode(state) != Mode.PULL:
+                # the window is not known exactly after an undecided decrease gate
+                continue
             if self.model.sendable(state):
                 self.error(f"flow {state.flow}: still has credited backlog at the end "
                            f"(snd_nxt {state.snd_nxt:#x}, post_end {state.post_end:#x}, "

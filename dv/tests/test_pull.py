@@ -13,6 +13,8 @@ MTU = 4096
 # A flow made ready by an event decides within 64 cycles of its transfer, plus
 # the 12-cycle spacing of events of one flow in this build.
 READY_TO_DECISION = 64 + 12
+# First pass of a flow after its SETUP, when its old entry sits in a far slot
+FIRST_PASS = 1040
 
 
 async def wait_for(env, predicate, limit, step=5):
@@ -261,11 +263,13 @@ async def test_teardown_and_setup_again(dut):
     await ClockCycles(dut.clk, 20)
     start = len(log)
     host.post(flow, 2 * MTU)
-    if not await wait_for(env, lambda: len(log) >= start + 2, 1024 + 2 * READY_TO_DECISION):
-        env.scoreboard.error("new generation sent no unscheduled data within 1,024 + 2 x 76 "
+    # An old entry is listed at most one level-0 span ahead: first pass within
+    # 1,040 cycles of the SETUP, then the two packets.
+    if not await wait_for(env, lambda: len(log) >= start + 2, FIRST_PASS + 2 * READY_TO_DECISION):
+        env.scoreboard.error("new generation sent no unscheduled data within 1,040 + 2 x 76 "
                              "cycles of the POST")
         # Tell a late first pass (old entry in a far slot) from one that never comes
-        late_bound = log[0][1] + 5000 + 1024 + 2 * READY_TO_DECISION - env.now()
+        late_bound = log[0][1] + 5000 + FIRST_PASS + 2 * READY_TO_DECISION - env.now()
         if await wait_for(env, lambda: len(log) >= start + 2, max(late_bound, 0)):
             env.scoreboard.error(f"new generation sent {env.now() - log[start][1]} cycles "
                                  f"before now, after the old entry's time")
@@ -384,8 +388,12 @@ async def test_command_errors(dut):
     await regs.teardown(flow + 1)                                    # invalid flow
     await regs.modify(flow + 1, rate=rate)
     await regs.command(7, flow)                                      # unknown op
-    await regs.command(CmdOp.RX_SETUP, flow)                         # not in this build
+    await regs.command(CmdOp.RX_SETUP, flow, cls=2)                  # receive side
+    await regs.command(CmdOp.RX_SETUP, flow, cls=2)                  # entry valid
     await regs.command(CmdOp.RX_TEARDOWN, flow)
+    await regs.command(CmdOp.RX_TEARDOWN, flow)                      # entry invalid
+    await regs.command(CmdOp.RX_SETUP, build.num_flows, cls=1)       # flow range
+    await regs.command(CmdOp.RX_TEARDOWN, build.num_flows + 3)
     await regs.check_flow(flow)
 
     # A CMD_OP write while busy starts nothing

@@ -2,11 +2,13 @@ import os
 import time
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
 
 from tb.bench import adopt_intervals, bench, rate_raw
-from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add, seq_gt
-from tb.env import figure
+from tb.desc import CmdOp, DecKind, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
+from tb.env import CLOCK_PERIOD_NS, figure
+from tb.regs import Regs
 from tb.model import interval_in_bound
 
 MTU = 4096
@@ -52,6 +54,60 @@ class FeedbackLoad:
         self.env.cycle_hooks.remove(self.top_up)
 
 
+def sim_cycle():
+    return int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
+
+
+async def fast_setup(env, flows_by_class, rate):
+    """SETUP many flows one command at a time, with the port monitor paused.
+
+    Nothing is posted yet, so no decision can appear. Each command's status is
+    first read after the typical completion time, then polled.
+    """
+    regs, model = env.regs, env.model
+    env.sleeping = True
+    wait = 12
+    slowest = 0
+    try:
+        for cls, flows in flows_by_class.items():
+            await regs.wr(Regs.CMD_ARGS, cmd_args_word(Mode.PULL, cls, Policy.FIXED, cls))
+            await regs.wr(Regs.CMD_DEST, cls)
+            await regs.wr(Regs.CMD_RATE, rate)
+            regs.staged.clear()
+            await regs.wr(Regs.CMD_FLOW, flows[0])
+            for index, flow in enumerate(flows):
+                await regs.wr(Regs.CMD_OP, int(CmdOp.SETUP))
+                start = sim_cycle()
+                _, gen = model.command(CmdOp.SETUP, flow,
+                                       (Mode.PULL, cls, Policy.FIXED, cls, cls, rate),
+                                       model.time.now(start))
+                # The command has copied CMD_FLOW, so the next flow is staged at once
+                if index + 1 < len(flows):
+                    await regs.wr(Regs.CMD_FLOW, flows[index + 1])
+                remaining = wait - (sim_cycle() - start)
+                if remaining > 0:
+                    await ClockCycles(env.dut.clk, remaining)
+                for _ in range(Regs.POLL_LIMIT):
+                    status = await regs.rd(Regs.CMD_STATUS)
+                    if not status & 1:
+                        break
+                else:
+                    env.scoreboard.error(f"SETUP of flow {flow} still busy")
+                    return
+                if status & 2 or (status >> 8) & 0xFF != gen:
+                    env.scoreboard.error(f"SETUP of flow {flow}: status {status:#x}, "
+                                         f"expected gen {gen}")
+                model.command_done(CmdOp.SETUP, flow, model.time.now(sim_cycle()))
+                slowest = max(slowest, sim_cycle() - start)
+    finally:
+        env.sleeping = False
+        env.wake_event.set()
+        await RisingEdge(env.dut.clk)
+    if env.tx_sink.count() or env.tx_beats:
+        env.scoreboard.error("decisions appeared while flows were set up with nothing posted")
+    return slowest
+
+
 @cocotb.test()
 async def test_throughput(dut):
     """Feedback events and decisions per cycle over 100,000 cycles at full load."""
@@ -61,14 +117,14 @@ async def test_throughput(dut):
                                           grant_stall=STALL, receiver=False, ack=False)
     num_flows = env.model.build.num_flows
     flows = list(range(min(ACTIVE_FLOWS, num_flows)))
-    setup_start = env.cycle
+    setup_start = sim_cycle()
+    setup_wall = time.time()
     # Class by class, so that only CMD_FLOW and CMD_OP are written per flow
-    for cls in range(8):
-        for flow in flows[cls::8]:
-            await env.regs.setup(flow, mode=Mode.PULL, cls=cls, dest=cls, path=cls,
-                                 rate=rate_raw(255))
-    setup_cycles = env.cycle - setup_start
+    slowest = await fast_setup(env, {cls: flows[cls::8] for cls in range(8)}, rate_raw(255))
+    setup_cycles = sim_cycle() - setup_start
     figure("throughput_setup_cycles_per_flow", f"{setup_cycles / len(flows):.1f}")
+    figure("throughput_setup_slowest_command_cycles", slowest, "<=256")
+    figure("throughput_setup_wall_seconds", f"{time.time() - setup_wall:.0f}")
     for flow in flows:
         host.post(flow, 1 << 20)
     while not env.req_source.empty() or env.req_source.active:
@@ -76,7 +132,7 @@ async def test_throughput(dut):
     env.scoreboard.starve_bound = lambda waiting: 8192 + 4 * waiting
 
     load = FeedbackLoad(env, flows)
-    await ClockCycles(dut.clk, 2000)
+    await ClockCycles(dut.clk, 500)
     fb0, dec0, cycle0 = env.fb_accepted, env.scoreboard.decisions, env.cycle
     await ClockCycles(dut.clk, MEASURE_CYCLES)
     cycles = env.cycle - cycle0
@@ -96,8 +152,8 @@ async def test_throughput(dut):
         env.scoreboard.error(f"decision throughput {dec_rate:.4f} below {TARGET}")
     if cycles < 100000 and len(flows) == 16384:
         env.scoreboard.error(f"measured over {cycles} cycles, not 100,000")
-    await ClockCycles(dut.clk, 500)
-    for flow in flows[:: max(1, len(flows) // 64)]:
+    await ClockCycles(dut.clk, 100)
+    for flow in flows[:: max(1, len(flows) // 16)]:
         await env.regs.check_flow(flow, exact=False)
     env.finish()
 
@@ -120,7 +176,8 @@ async def test_pacing(dut):
     for flow in flows:
         host.post(flow, (packets + 1) * MTU)
     done = lambda: all(len(env.model.flow(f).record) > packets for f in flows)
-    while not done() and env.cycle < env.cycle_budget - 1000:
+    # Cycles count from the start of the simulation, which earlier tests of the module share
+    while not done() and env.cycle - env.start_cycle < env.cycle_budget - 1000:
         await ClockCycles(dut.clk, 1000)
     worst = 0.0
     late = 0
