@@ -39,9 +39,10 @@ Findings
        always write a new deadline, and a disarm takes effect only while the
        entry still holds the deadline that its check carried. The check also
        treats posted but unacknowledged bytes as a reason to stay armed.
-     - ``make model``, pipeline.m, invariant no lost timer. Planned:
-       directed top-level test that lands a POST and a send inside a check,
-       drops the packet and expects an RTO.
+     - ``make model``, pipeline.m, invariant no lost timer. Timer unit tests
+       test_timer.test_disarm_race and
+       test_timer_narrow.test_disarm_race_narrow. Planned: top-level test once
+       the timer is connected.
    * - DR2
      - A sender-mode flow sends 400 KB and an RTO rewinds it to 0. The late
        cumulative ACK for 400 KB lies beyond the rewound snd_nxt and is
@@ -49,9 +50,9 @@ Findings
      - high
      - TX keeps snd_max, which is never rewound. ACK and NACK ranges are
        checked against snd_max, and every pop raises snd_nxt to snd_una.
-     - ``make model``, credit.m, liveness backlog drains. Planned: directed
-       test with an RTO followed by a late cumulative ACK beyond the rewind
-       point.
+     - ``make model``, credit.m, liveness backlog drains.
+       test_pull.test_nack_rewind (ranges against snd_max). Planned: top-level
+       RTO test once the timer is connected.
    * - DR3
      - A listed flow is torn down and set up again. TX still holds the old
        generation's snd_nxt, the POST idle test reads it, no unscheduled
@@ -62,8 +63,7 @@ Findings
        (post_end equal to snd_una), so a rewound snd_nxt cannot hide an idle
        flow either.
      - ``make model``, credit.m, assertion idle flow missed its window.
-       Planned: directed test of teardown and setup of a listed flow, then a
-       POST, expecting unscheduled data.
+       test_pull.test_teardown_and_setup_again, which fails (known issue).
    * - DR4
      - A flow sleeps for 2^31 to 2^32 cycles. Its 32-bit eligible time then
        reads as seconds in the future and it waits up to 4.8 s. The decrease
@@ -73,9 +73,9 @@ Findings
        elapsed-time comparison against a bound of at most 2^30 cycles. A
        misread delays by at most that bound, and the maximum-lag rule caps
        any catch-up. The stored-time width is a configuration field.
-     - Planned: unit and top-level tests on the narrow stored-time build,
-       idle past the alias point, with the service bound and no-burst
-       checks.
+     - test_alias.test_idle_past_alias (narrow build),
+       test_wrap.test_stored_time_wrap_32, pacer unit
+       test_tx_pacer.test_stamp_alias.
    * - DR5
      - 64 flows of one bank share a wheel slot. 64 pops in a row read that
        TX bank, its write buffer never drains and overflows, and feedback for
@@ -84,9 +84,9 @@ Findings
      - The bank is an XOR-fold of the flow ID. A pop needs write-buffer
        room for every TX write already in flight to its bank, and a
        feedback event that has waited a cycle takes the bank.
-     - ``make model``, pipeline.m, write buffer and starvation assertions
-       on one shared bank. Planned: top-level test with flow IDs at a stride
-       of 16 in one slot, measuring mark latency in that bank.
+     - ``make model``, pipeline.m, write buffer and starvation assertions on
+       one shared bank. Planned: top-level test with flow IDs at a stride of 16
+       in one slot.
    * - DR6
      - Every level-0 insert is a read-modify-write of a slot's head and
        tail. At 0.98 decisions per cycle one class's slot table needs about
@@ -94,8 +94,7 @@ Findings
      - high
      - Slot occupancy bits sit in flops, and each class's level-0 slot table
        is banked on the slot's low bits with an insert queue per bank.
-     - Planned: throughput test with every flow in one class, and a wheel
-       unit test at one insert and one release per cycle.
+     - Pacer unit tests test_tx_pacer.test_throughput and test_one_class_paced.
    * - DR7
      - Level 0 spans exactly one 1,024-cycle level-1 slot, so about 1,000
        entries of a slot cannot be cascaded before they are due. Started
@@ -103,8 +102,8 @@ Findings
      - medium
      - Level 1 has 2,048 slots of 512 cycles, and slot k+1 is cascaded while
        slot k is served.
-     - Planned: throughput test with all 16,384 flows at intervals near
-       16,700 cycles, checking the lateness bound.
+     - Pacer unit test test_tx_pacer.test_all_flows_level1, which fails (known
+       issue).
    * - DR8
      - 500 deadlines expire in one scan while checks get one issue slot in
        64. The scanner emits an unserved entry again, and the duplicate
@@ -113,9 +112,9 @@ Findings
      - Each entry has a pending bit, set by the scanner and cleared by the
        check. Checks carry their deadline, and internal events take every
        issue slot that external feedback leaves free.
-     - ``make model``, pipeline.m, invariant one check per expiry. Planned:
-       incast test with hundreds of simultaneous RTOs, expecting exactly one
-       rewind per expiry.
+     - ``make model``, pipeline.m, invariant one check per expiry. Timer unit
+       tests test_timer.test_incast and test_timer_narrow.test_incast_narrow.
+       Planned: top-level rewind count once the timer is connected.
    * - DR9
      - A pull-mode flow with data in flight receives a POST. No unscheduled
        window opens because the flow is busy, the receiver grants only the
@@ -124,9 +123,8 @@ Findings
      - Decisions carry the demand offset. An uncredited pull or hybrid flow
        whose post_end is beyond its last announced demand emits an RTS
        decision.
-     - ``make model``, credit.m, liveness backlog drains. Planned: directed
-       test of a POST in mid-transfer in pull mode, expecting an RTS and
-       completion.
+     - ``make model``, credit.m, liveness backlog drains.
+       test_pull.test_rts_on_post_mid_transfer.
    * - DR10
      - Eight senders hold grants and an RTS from a shorter ninth demotes one
        of them and takes its slot. Nine senders then hold unreceived grants,
@@ -134,8 +132,9 @@ Findings
      - high
      - A demoted sender keeps its slot, without new grants, until its
        granted bytes are received or written off.
-     - Planned: receiver test with SRPT preemption, never more than 8
-       senders per class with unreceived grants.
+     - Grant unit test test_grant_unit.test_demotion, top-level
+       test_grant.test_demotion_keeps_slot and
+       test_grant.test_incast_many_senders.
    * - SR1
      - The last grant or the RTS of a pull flow is lost. The flow sleeps
        with backlog and no credit, nothing is in flight, its timer has been
@@ -145,7 +144,8 @@ Findings
        expiry the check rewinds, which also forgets the announced demand,
        so the next pop sends the RTS again. On a grant timeout the receiver
        returns granted_end to received_end.
-     - ``make model``, credit.m, liveness backlog drains.
+     - ``make model``, credit.m, liveness backlog drains. Not built: the timer
+       is not connected (known issue).
    * - SR2
      - In sender mode grant_end stays put while snd_una advances. After
        2^31 bytes serial arithmetic reads the stale grant_end as almost 2 GB
@@ -162,8 +162,7 @@ Findings
      - medium
      - TX stores the last length, and the pop multiplies it by the interval
        that it reads from FB, so a rate cut reaches the next packet.
-     - Planned: directed test that lands a rate cut between two packets and
-       checks the very next eligible time.
+     - test_sender.test_mark_to_interval.
    * - SR4
      - The 16-cycle feedback budget counted the pipeline stages but not the
        queueing in front of the issue window or the bank wait.
@@ -171,5 +170,5 @@ Findings
      - The queue in front of the issue window is kept to two entries and
        s_axis_fb drops tready when it is full, so the budget holds from the
        handshake. A blocked event takes its bank after one cycle.
-     - Planned: latency measurement from the fb handshake to the new
-       interval under 25% repeats, bank conflicts and backpressure.
+     - test_sender.test_mark_to_interval and test_throughput.test_mark_latency
+       at light load. Under full load the bound is not met (known issue).
