@@ -263,18 +263,14 @@ async def test_teardown_and_setup_again(dut):
     await ClockCycles(dut.clk, 20)
     start = len(log)
     host.post(flow, 2 * MTU)
-    # An old entry is listed at most one level-0 span ahead: first pass within
-    # 1,040 cycles of the SETUP, then the two packets.
-    if not await wait_for(env, lambda: len(log) >= start + 2, FIRST_PASS + 2 * READY_TO_DECISION):
-        env.scoreboard.error("new generation sent no unscheduled data within 1,040 + 2 x 76 "
-                             "cycles of the POST")
-        # Tell a late first pass (old entry in a far slot) from one that never comes
-        late_bound = log[0][1] + 5000 + FIRST_PASS + 2 * READY_TO_DECISION - env.now()
-        if await wait_for(env, lambda: len(log) >= start + 2, max(late_bound, 0)):
-            env.scoreboard.error(f"new generation sent {env.now() - log[start][1]} cycles "
-                                 f"before now, after the old entry's time")
-        else:
-            env.scoreboard.error("new generation sent nothing even after the old entry's time")
+    # The old entry sits in level 1, about 5,000 cycles ahead. The SETUP makes
+    # it due when its level-1 slot is cascaded (Timing bounds, Pacer levels),
+    # so the first pass comes no later than the old entry's time plus one
+    # level-0 span, then the two packets.
+    late_bound = log[0][1] + 5000 + FIRST_PASS + 2 * READY_TO_DECISION - env.now()
+    if not await wait_for(env, lambda: len(log) >= start + 2, max(late_bound, 0)):
+        env.scoreboard.error("new generation sent nothing by the old entry's time plus one "
+                             "level-0 span")
     if len(log) >= start + 2:
         for _, _, dec in log[start:start + 2]:
             if dec.gen != new_gen or dec.kind != DecKind.DATA or not dec.unsched or dec.cls != 3:
