@@ -204,6 +204,12 @@ module rcc_wheel_l1
   assign time_ok = (slot_rel == '0) || slot_rel[SlotW-1]
       || ((slot_rel == SlotW'(1)) && (now_offset >= Shift'(Lead)));
 
+  // The cursor runs at most two slots ahead of the clock, so a larger lead
+  // means the time base was written back. The cursor then restarts at the
+  // current slot, because new inserts go to slots it has already passed.
+  logic rewound;
+  assign rewound = init_done_i && !slot_rel[SlotW-1] && (slot_rel > SlotW'(2));
+
   always_comb begin
     stripes_idle = 1'b1;
     for (int p = 0; p < Stripes; p++) begin
@@ -562,6 +568,7 @@ module rcc_wheel_l1
     end else begin
       // The engine follows the clock until the RAMs are ready.
       if (!init_done_i) next_slot_q <= now_slot + 1'b1;
+      else if (rewound) next_slot_q <= now_slot;
       else if (start) next_slot_q <= next_slot_q + 1'b1;
 
       if (start) occ_q[next_slot_q] <= '0;
