@@ -1116,9 +1116,11 @@ QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.
 Output queue
 ------------
 
-Decisions wait in a 16-entry queue for m_axis_tx. The arbiter starts a pass
+Decisions wait in a 32-entry queue for m_axis_tx. The arbiter starts a pass
 only when the queue can hold the decisions of every pass in flight, so no
-decision is ever dropped. A probe decision enters the queue only in a cycle
+decision is ever dropped. The queue is deeper than the plan's 16 entries
+because path choice made the pass 14 cycles long, and 16 entries could not
+cover the passes in flight while m_axis_tx stalls on 5% of cycles. A probe decision enters the queue only in a cycle
 in which no pass pushes a decision and the queue has room to spare. tvalid is
 high while the queue holds a decision.
 

@@ -81,7 +81,7 @@ package rcc_pkg;
       fbq_depth: 2,
       issue_window: 4,
       wbuf_depth: 4,
-      dec_queue_depth: 16,
+      dec_queue_depth: 32,
       req_queue_depth: 4
   };
 
@@ -101,7 +101,7 @@ package rcc_pkg;
       fbq_depth: 2,
       issue_window: 4,
       wbuf_depth: 4,
-      dec_queue_depth: 16,
+      dec_queue_depth: 32,
       req_queue_depth: 4
   };
 
@@ -123,7 +123,7 @@ package rcc_pkg;
       fbq_depth: 2,
       issue_window: 4,
       wbuf_depth: 4,
-      dec_queue_depth: 16,
+      dec_queue_depth: 32,
       req_queue_depth: 4
   };
 
