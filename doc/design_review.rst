@@ -63,7 +63,7 @@ Findings
        (post_end equal to snd_una), so a rewound snd_nxt cannot hide an idle
        flow either.
      - ``make model``, credit.m, assertion idle flow missed its window.
-       test_pull.test_teardown_and_setup_again, which fails (known issue).
+       test_pull.test_teardown_and_setup_again.
    * - DR4
      - A flow sleeps for 2^31 to 2^32 cycles. Its 32-bit eligible time then
        reads as seconds in the future and it waits up to 4.8 s. The decrease
