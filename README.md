@@ -56,7 +56,7 @@ What this build does, each item tested as the Results section says:
 
 ## Running
 
-The test command is `make -j8 test`. CI (.ci/run) installs the Python packages and runs `make lint`, `make elab` and the test command. Outside CI, `make model` runs the two Murphi models (the rumur package must be installed), `make mutants` runs the mutant table, and `make synth` synthesizes and times the full build. Which tool runs each step is in tools/README.rst.
+The test command is `make -j8 test` (any job count works). CI (.ci/run) installs the Python packages and runs `make lint`, `make elab`, the test command with one job per core, and `make mutants`, which runs the mutant table's rows for the units whose tests pass. Outside CI, `make model` runs the two Murphi models (the rumur package must be installed) and `make synth` synthesizes and times the full build. Which tool runs each step is in tools/README.rst.
 
 ## Measured results
 
