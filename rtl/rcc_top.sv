@@ -466,9 +466,9 @@ module rcc_top
       .path_fail_path_o (path_fail_path)
   );
 
-  // NOT YET BUILT
-  // The timer unit is not in this build, so no RTO check is raised and arms
-  // go nowhere.
+  // NOT YET CONNECTED
+  // The timer unit is not instantiated yet, so no RTO check is raised and
+  // arms go nowhere.
   assign rto_valid    = 1'b0;
   assign rto_flow     = '0;
   assign rto_deadline = '0;
