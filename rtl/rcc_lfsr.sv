@@ -27,7 +27,7 @@ module rcc_lfsr #(
       13: return 64'h100D;
       14: return 64'h2015;
       15: return 64'h6000;
-      16: return 64'hD008;
+      16: return 64'hB400;  // taps 16, 14, 13, 11, the path choice polynomial
       17: return 64'h12000;
       18: return 64'h20400;
       19: return 64'h40023;

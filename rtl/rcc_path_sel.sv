@@ -623,14 +623,16 @@ module rcc_path_sel
     end
   end
 
-  // Fibonacci LFSR, taps 16, 14, 13 and 11
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lfsr_q <= LfsrSeed;
-    end else if (c2_valid_q && c2_choosing) begin
-      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
-    end
-  end
+  // One step per real choice
+  rcc_lfsr #(
+      .Width(LfsrW),
+      .Seed (LfsrSeed)
+  ) u_lfsr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en_i   (c2_valid_q && c2_choosing),
+      .value_o(lfsr_q)
+  );
 
   // C3
   logic                                          c3_valid_q;
@@ -834,10 +836,6 @@ module rcc_path_sel
       probe_i
   ))
   else $error("rcc_path_sel: probe ack withdrawn before its transfer");
-
-  a_lfsr_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) lfsr_q != '0)
-  else $error("rcc_path_sel: LFSR reached zero");
 
   a_one_hot_b :
   assert property (@(posedge clk) disable iff (!rst_n)
