@@ -110,7 +110,7 @@ module rcc_ctx_store
     rcc_ev_kind_e             kind;
     logic                     ecn;
     logic                     cnp;
-    logic [StampW-1:0]        stamp;   // now at issue
+    logic [StampW-1:0]        stamp;   // event time
   } ev_rec_t;
 
   // Result of the event, carried to the write stage
@@ -467,7 +467,7 @@ module rcc_ctx_store
     issue_rec.kind   = issue_evt_i.kind;
     issue_rec.ecn    = issue_evt_i.ecn;
     issue_rec.cnp    = issue_evt_i.cnp;
-    issue_rec.stamp  = now_i[StampW-1:0] & StampMask;
+    issue_rec.stamp  = issue_evt_i.t_in[StampW-1:0] & StampMask;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -562,7 +562,7 @@ module rcc_ctx_store
       .rst_n         (rst_n),
       .cls_cfg_i     (cls_cfg_i),
       .issue_valid_i (issue_fire),
-      .time_i        (now_i),
+      .time_i        (issue_evt_i.t_in),
       .ts_echo_i     (issue_evt_i.ts_echo),
       .sample_ok_o   (rtt_ok),
       .sample_o      (rtt_sample),
@@ -768,7 +768,7 @@ module rcc_ctx_store
   // selector, are read by units that are not built.
   logic unused_inputs;
 
-  assign unused_inputs = ^{glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
+  assign unused_inputs = ^{now_i, glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
                            write_result.una_bdp, write_result.sample, write_result.first,
                            write_result.rtt, write_result.dev};
 

@@ -13,6 +13,7 @@ module rcc_ingress
     input logic clk,
     input logic rst_n,
     input logic port_enable_i,
+    input logic [TimeW-1:0] now_i,
 
     // Feedback events
     input  fb_desc_t s_axis_fb_tdata,
@@ -114,6 +115,7 @@ module rcc_ingress
     fb_reason        = DropNone;
 
     fb_evt           = '0;
+    fb_evt.t_in      = now_i;
     fb_evt.qdepth    = fb_head.qdepth;
     fb_evt.ts_echo   = fb_head.ts_echo;
     fb_evt.offset    = fb_head.offset;
@@ -208,6 +210,7 @@ module rcc_ingress
 
   always_comb begin
     req_evt        = '0;
+    req_evt.t_in   = now_i;
     req_evt.kind   = EvPost;
     req_evt.offset = req_head.post_end;
     req_evt.flow   = req_head.flow;
@@ -297,6 +300,7 @@ module rcc_ingress
     cmd_discard     = 1'b0;
 
     cmd_evt         = '0;
+    cmd_evt.t_in    = now_i;
     cmd_evt.args    = cmd_i.args;
     cmd_evt.flow    = cmd_i.flow;
 
@@ -337,6 +341,7 @@ module rcc_ingress
 
   always_comb begin
     rto_evt         = '0;
+    rto_evt.t_in    = now_i;
     rto_evt.kind    = EvRtoCheck;
     rto_evt.flow    = rto_flow_i;
     rto_evt.ts_echo = TimeW'(rto_deadline_i);

@@ -302,6 +302,7 @@ package rcc_pkg;
   } rcc_ev_kind_e;
 
   typedef struct packed {
+    logic [TimeW-1:0]   t_in;     // transfer cycle, the event time
     rcc_cmd_args_t      args;     // commands only
     logic [DepthW-1:0]  qdepth;
     logic [TimeW-1:0]   ts_echo;  // RTO check: deadline in the low bits

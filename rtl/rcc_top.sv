@@ -226,6 +226,7 @@ module rcc_top
       .clk               (clk),
       .rst_n             (rst_n),
       .port_enable_i     (init_done),
+      .now_i             (now),
       .s_axis_fb_tdata   (s_axis_fb_tdata),
       .s_axis_fb_tvalid  (s_axis_fb_tvalid),
       .s_axis_fb_tready  (s_axis_fb_tready),
