@@ -831,7 +831,8 @@ MODIFY
    hybrid opens none. The flow is woken.
 READ
    Returns FB and TX as stored, with no error for an invalid flow. Nothing
-   changes.
+   changes. Which events and passes it reflects is given under command order
+   against events and under READ against transmit passes.
 RX_SETUP
    If the receive entry of the flow is valid, the command fails and nothing
    changes. Otherwise the entry becomes valid in the class from CMD_ARGS,
@@ -854,6 +855,25 @@ A receive command may overtake RTS and RX_PROG events that wait for the
 grant scheduler. So an RTS or RX_PROG of the flow whose transfer follows the
 completion of the command applies after it, and for one transferred earlier
 the order is free.
+
+READ against transmit passes
+----------------------------
+
+A READ takes FB and TX in one cycle after its CMD_OP write and before it
+completes. A pass writes TX in the cycle its decision enters the output
+queue, so the READ reflects every pass whose decision was transferred on
+m_axis_tx before the CMD_OP write. It reflects no pass popped after the
+completion. A pass in between, still in flight or with its decision in the
+output queue, may or may not be reflected.
+
+The READ therefore shows TX exactly as the decisions transferred before its
+CMD_OP write leave it when no decision of the flow is transferred from the
+CMD_OP write until the first cycle after the completion in which
+m_axis_tx_tvalid is low. A test that compares TX with the decisions it has
+seen checks this window and repeats a READ that met a decision of its flow.
+Quiet streams do not make a flow quiet. A flow that is backlogged and
+credited stays listed until its eligible time, which can be many thousands
+of cycles after its last event at a low rate.
 
 
 Feedback events
@@ -1326,6 +1346,8 @@ Two events of one flow on one port
    cycles after the first.
 A command and an event of one flow
    As given under command order against events.
+A READ and a transmit pass of one flow
+   As given under READ against transmit passes.
 Two commands
    Commands never meet, because software starts one at a time.
 An event and a transmit pass of one flow
