@@ -58,9 +58,9 @@ FB = Struct([("interval", 40), ("last_prog", 32), ("rto", 32), ("rttvar", 32), (
 TX = Struct([("idle_since", 32), ("rewind_cnt", 4), ("last_send", 32), ("path", 4),
              ("last_len", 14), ("elig_frac", 24), ("elig", 32), ("demand_sent", 32),
              ("snd_max", 32), ("snd_nxt", 32), ("busy", 1), ("gen", 8)])
-EVT = Struct([("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3), ("mode", 2),
-              ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16), ("gen", 8),
-              ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
+EVT = Struct([("t_in", 64), ("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3),
+              ("mode", 2), ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16),
+              ("gen", 8), ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
 RSP = Struct([("tx", TX.width), ("fb", FB.width), ("gen", 8), ("error", 1)])
 WAKE = Struct([("flow", 16), ("cls", 3), ("restart", 1)])
 CLS = Struct([("rto_max", 32), ("rto_min", 32), ("window_max", 32), ("rate_max", 32),
@@ -68,7 +68,7 @@ CLS = Struct([("rto_max", 32), ("rto_min", 32), ("window_max", 32), ("rate_max",
               ("target_delay", 32), ("max_lag", 32), ("bdp", 32), ("quantum", 16), ("policy", 2),
               ("mode", 2)])
 assert CLS.width == 328
-assert FB.width == 464 and TX.width == 247 and EVT.width == 205
+assert FB.width == 464 and TX.width == 247 and EVT.width == 269
 
 
 def bank_of(flow):
@@ -538,6 +538,7 @@ class Bench:
     def issue(self, ev):
         dut = self.dut
         dut.issue_valid_i.value = 1
+        ev["t_in"] = self.now
         dut.issue_evt_i.value = EVT.pack(ev)
         if self.last_issue.get(ev["flow"]) == self.cycle - 1:
             self.counts["back_to_back"] += 1
