@@ -991,6 +991,108 @@ module rcc_ctx_store
         port_valid[port] |-> port_tx[port] == want_tx)
     else $error("rcc_ctx_store: port %0d read of flow %0h returned a stale TX word", port, flow);
   end
+
+  // Every accepted TX write lands in the TX RAM exactly once, in the order its
+  // bank took it, so a newer write of a row is never overwritten by an older
+  // one. A shadow FIFO per bank holds the accepted writes that have not
+  // landed yet.
+  localparam int unsigned LandSlots = WbufDepth + 1;
+  localparam int unsigned LandPtrW = $clog2(LandSlots);
+  localparam int unsigned LandCountW = $clog2(LandSlots + 1);
+
+  typedef struct packed {
+    row_t    row;
+    tx_ctx_t data;
+  } tx_land_t;
+
+  function automatic logic [LandPtrW-1:0] land_next(logic [LandPtrW-1:0] ptr);
+    return (ptr == LandPtrW'(LandSlots - 1)) ? '0 : ptr + LandPtrW'(1);
+  endfunction
+
+  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_tx_land_check
+    tx_land_t [ LandSlots-1:0] pending_q;
+    logic     [  LandPtrW-1:0] head_q;
+    logic     [  LandPtrW-1:0] tail_q;
+    logic     [LandCountW-1:0] count_q;
+    logic                      accept;
+    logic                      land;
+    tx_land_t                  head;
+    tx_land_t                  entry;
+    logic                      row_found;
+    tx_ctx_t                   row_oldest;
+
+    assign accept = tx_wr_fire && (tx_wr_bank == CtxBankW'(bank));
+    assign land   = !init_active_q && g_bank[bank].tx_ram_req && g_bank[bank].tx_ram_we;
+    assign head   = pending_q[head_q];
+
+    always_comb begin
+      entry.row  = row_of(tx_wr_flow_i);
+      entry.data = tx_wr_data_i;
+    end
+
+    // Oldest pending write of the row that the RAM writes
+    always_comb begin
+      logic [LandPtrW-1:0] index;
+      row_found  = 1'b0;
+      row_oldest = '0;
+      index      = head_q;
+      for (int unsigned age = 0; age < LandSlots; age++) begin
+        if (!row_found && age < count_q && pending_q[index].row == g_bank[bank].tx_ram_addr) begin
+          row_found  = 1'b1;
+          row_oldest = pending_q[index].data;
+        end
+        index = land_next(index);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q  <= '0;
+        tail_q  <= '0;
+        count_q <= '0;
+      end else begin
+        if (land && count_q != '0) begin
+          head_q <= land_next(head_q);
+        end
+        if (accept) begin
+          pending_q[tail_q] <= entry;
+          tail_q            <= land_next(tail_q);
+        end
+        count_q <= count_q + LandCountW'(accept) - LandCountW'(land && count_q != '0);
+      end
+    end
+
+    a_tx_land_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) land |-> count_q != '0)
+    else $error("rcc_ctx_store: bank %0d TX RAM written with no accepted write pending", bank);
+
+    a_tx_land_row_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        land |-> row_found && g_bank[bank].tx_ram_wdata == row_oldest)
+    else
+      $error(
+          "rcc_ctx_store: bank %0d TX RAM row %0h written with other than its oldest write",
+          bank,
+          g_bank[bank].tx_ram_addr
+      );
+
+    a_tx_land_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        land && count_q != '0 |->
+        g_bank[bank].tx_ram_addr == head.row && g_bank[bank].tx_ram_wdata == head.data)
+    else $error("rcc_ctx_store: bank %0d TX RAM write is not the oldest accepted write", bank);
+
+    a_tx_none_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(count_q) == 32'(g_bank[bank].tx_count) && 32'(count_q) <= WbufDepth)
+    else
+      $error(
+          "rcc_ctx_store: bank %0d holds %0d TX writes, %0d accepted and not landed",
+          bank,
+          g_bank[bank].tx_count,
+          count_q
+      );
+  end
 `endif
 
 endmodule
