@@ -1,12 +1,13 @@
 import copy
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
 from tb.env import figure
 from tb.model import FB_LATENCY, TX_PIPE_DEPTH, interval_in_bound
+from tb.scoreboard import Scoreboard
 
 MTU = 4096
 SCRATCH_FLOW = 0x03FF
@@ -25,13 +26,69 @@ async def sender_bench(dut, seed, budget, **kwargs):
     return env, datapath, rx, host
 
 
-async def quiet_checks(env, flows, limit=40000):
+async def queue_empty(env, limit=4000):
+    """Wait for a cycle in which m_axis_tx_tvalid is low."""
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        if str(env.dut.m_axis_tx_tvalid.value) == "0":
+            return True
+    return False
+
+
+async def settled_check(env, flow, limit, tries=8):
+    """READ one flow and compare it exactly, once no decision of the flow meets the READ.
+
+    A READ fixes TX only when no decision of its flow is transferred from its
+    CMD_OP write until m_axis_tx_tvalid is low after it completes. A flow that
+    is paced slowly may still send after the streams have been quiet for a
+    while, so a READ that met one of its decisions is not judged: the traffic
+    drains again and the READ is repeated.
+    """
+    scoreboard = env.scoreboard
+    met = []
+    held = []
+    prefixes = (f"READ flow {flow}:", f"READ of flow {flow} ")
+
+    def on_decision(dec, ts, state):
+        if dec.flow == flow:
+            met.append(ts)
+
+    def hold(text):
+        if text.startswith(prefixes):
+            held.append(text)
+        else:
+            Scoreboard.error(scoreboard, text)
+
+    scoreboard.listeners.append(on_decision)
+    try:
+        for attempt in range(tries):
+            met.clear()
+            held.clear()
+            scoreboard.error = hold
+            try:
+                await env.regs.check_flow(flow)
+            finally:
+                del scoreboard.error
+            if await queue_empty(env) and not met:
+                for text in held:
+                    scoreboard.error(text)
+                return
+            env.log.info("READ %d of flow %d met decisions stamped %s and is repeated, not "
+                         "judged: %s", attempt + 1, flow, met, held)
+            if not await env.drain(limit=limit, quiet_cycles=1200):
+                scoreboard.error("traffic did not drain")
+        scoreboard.error(f"flow {flow}: each of {tries} READs met a decision of the flow")
+    finally:
+        scoreboard.listeners.remove(on_decision)
+
+
+async def quiet_checks(env, flows, limit=100000):
     """Wait until nothing moves, then READ every flow and compare it exactly."""
     if not await env.drain(limit=limit, quiet_cycles=1200):
         env.scoreboard.error("traffic did not drain")
     env.scoreboard.check_quiet()
     for flow in flows:
-        await env.regs.check_flow(flow)
+        await settled_check(env, flow, limit)
 
 
 def arithmetic_counts(env, flows):
