@@ -10,10 +10,12 @@ module rcc_timer
     output logic               init_done_o,
     // Arms from the transmit pipeline
     input  logic               tx_req_valid_i,
+    output logic               tx_req_ready_o,
     input  logic [FlowIdW-1:0] tx_req_flow_i,
     input  logic [ StampW-1:0] tx_req_deadline_i,
     // Refresh, disarm, re-arm and clear from the feedback pipeline
     input  logic               fb_req_valid_i,
+    output logic               fb_req_ready_o,
     input  logic [        1:0] fb_req_kind_i,
     input  logic [FlowIdW-1:0] fb_req_flow_i,
     input  logic [ StampW-1:0] fb_req_deadline_i,
@@ -137,8 +139,12 @@ module rcc_timer
   end
 
   // REQUEST STAGE
-  // Feedback applies before transmit in one cycle. Two requests of one flow
+  // A request is taken only while its bank keeps room for it. Feedback
+  // applies before transmit in one cycle, and two requests of one flow
   // become one op here, so each bank sees at most one op per flow per cycle.
+  logic [Banks-1:0] bank_room;
+  logic             fb_take;
+  logic             tx_take;
   op_t              fb_op;
   op_t              tx_op;
   op_t              a_op;
@@ -149,6 +155,11 @@ module rcc_timer
   logic [Banks-1:0] b_valid_q;
   logic [ RowW-1:0] b_row_q;
   op_t              b_op_q;
+
+  assign fb_req_ready_o = !init_active_q && bank_room[bank_of(fb_req_flow_i)];
+  assign tx_req_ready_o = !init_active_q && bank_room[bank_of(tx_req_flow_i)];
+  assign fb_take        = fb_req_valid_i && fb_req_ready_o;
+  assign tx_take        = tx_req_valid_i && tx_req_ready_o;
 
   always_comb begin
     fb_op = '0;
@@ -180,7 +191,7 @@ module rcc_timer
     tx_op.value = coarse_ceil(tx_req_deadline_i[Cfg.stamp_w-1:0]);
   end
 
-  assign same_flow = fb_req_valid_i && tx_req_valid_i && (fb_req_flow_i == tx_req_flow_i);
+  assign same_flow = fb_take && tx_take && (fb_req_flow_i == tx_req_flow_i);
 
   // The arm overwrites deadline and armed bit, and a clear from the feedback
   // request still applies.
@@ -197,8 +208,8 @@ module rcc_timer
       a_valid_q <= '0;
       b_valid_q <= '0;
     end else begin
-      a_valid_q <= fb_req_valid_i ? (Banks'(1) << bank_of(fb_req_flow_i)) : '0;
-      b_valid_q <= (tx_req_valid_i && !same_flow) ? (Banks'(1) << bank_of(tx_req_flow_i)) : '0;
+      a_valid_q <= fb_take ? (Banks'(1) << bank_of(fb_req_flow_i)) : '0;
+      b_valid_q <= (tx_take && !same_flow) ? (Banks'(1) << bank_of(tx_req_flow_i)) : '0;
     end
   end
 
@@ -238,6 +249,7 @@ module rcc_timer
         .b_valid_i       (b_valid_q[b]),
         .b_row_i         (b_row_q),
         .b_op_i          (b_op_q),
+        .room_o          (bank_room[b]),
         .found_valid_o   (found_valid[b]),
         .found_row_o     (found_row[b]),
         .found_deadline_o(found_deadline[b]),
@@ -324,9 +336,22 @@ module rcc_timer
   else $error("rcc_timer: request for a flow beyond num_flows");
 
   a_requests_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_take || tx_take |-> init_done_o)
+  else $error("rcc_timer: request taken before init done");
+
+  a_fb_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fb_req_valid_i || tx_req_valid_i |-> init_done_o)
-  else $error("rcc_timer: request before init done");
+                   fb_req_valid_i && !fb_req_ready_o |=> fb_req_valid_i && $stable(
+      {fb_req_kind_i, fb_req_flow_i, fb_req_deadline_i, fb_req_check_i}
+  ))
+  else $error("rcc_timer: feedback request withdrawn before it was taken");
+
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_req_valid_i && !tx_req_ready_o |=> tx_req_valid_i && $stable(
+      {tx_req_flow_i, tx_req_deadline_i}
+  ))
+  else $error("rcc_timer: transmit request withdrawn before it was taken");
 
   a_check_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,6 +24,7 @@ module rcc_timer_bank
     input  logic               b_valid_i,
     input  logic [   RowW-1:0] b_row_i,
     input  op_t                b_op_i,
+    output logic               room_o,            // two more requests can be taken
     // Checks fired by the scanner, oldest slot first
     output logic               found_valid_o,
     output logic [   RowW-1:0] found_row_o,
@@ -39,6 +40,9 @@ module rcc_timer_bank
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
   localparam int unsigned ScanBound = Words * FrameCycles;
 
+  if (QueueDepth < 4) begin : g_depth_check
+    $error("rcc_timer_bank: a queue of %0d cannot keep room for two requests", QueueDepth);
+  end
   if (WordW < 1 || RowW != WordW + SlotW) begin : g_row_check
     $error("rcc_timer_bank: %0d rows do not make RAM words of %0d", RowW, Slots);
   end
@@ -193,12 +197,17 @@ module rcc_timer_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (next_count > (CountW + 1)'(QueueDepth)) begin
-      count_q <= CountW'(QueueDepth);
     end else begin
       count_q <= CountW'(next_count);
     end
   end
+
+  // ROOM
+  // A request taken now reaches the queue one cycle after the ones already
+  // in the request stage, before this bank pops again, so room is kept for
+  // both of those and two more.
+  assign room_o = ({1'b0, count_q} + (CountW + 1)'(a_valid_i) + (CountW + 1)'(b_valid_i)) <=
+      (CountW + 1)'(QueueDepth - 2);
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < QueueDepth; i++) begin

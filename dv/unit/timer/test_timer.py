@@ -3,10 +3,11 @@
 import heapq
 import os
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 REFRESH, DISARM, REARM, CLEAR = 0, 1, 2, 3
 GRAIN = 1024  # deadline unit of the table, cycles
@@ -137,6 +138,12 @@ class Bench:
         self.checks = []  # (time, flow, stamp)
         self.delays = []  # check time minus the stored deadline
         self.answered = 0
+        # Requests wait here, in port order, until the unit takes them. A
+        # held request keeps the deadline of its first offer.
+        self.waiting = {"fb": deque(), "tx": deque()}
+        self.held = {"fb": None, "tx": None}
+        self.offered = {"fb": 0, "tx": 0}
+        self.taken = {"fb": 0, "tx": 0}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -189,8 +196,15 @@ class Bench:
             kind, delay, rto = choice
             self.answer(self.now + delay, flow, kind, stamp, rto)
 
+    def port_free(self, port):
+        return self.held[port] is None and not self.waiting[port]
+
+    def busy(self):
+        return not (self.port_free("fb") and self.port_free("tx"))
+
     async def step(self, fb=None, tx=None, ready=None):
-        """One cycle. fb is (kind, flow, rto, check) and tx is (flow, rto), rto in cycles from now."""
+        """One cycle. fb is (kind, flow, rto, check) and tx is (flow, rto), rto in cycles from
+        the first offer. A request the unit refuses is offered again in later cycles."""
         dut = self.dut
         now = self.now
 
@@ -211,33 +225,62 @@ class Bench:
             self.on_check(flow, stamp)
 
         # Requests of this cycle, feedback first
-        if fb is None and self.fb_due and self.fb_due[0][0] <= now:
-            fb = heapq.heappop(self.fb_due)[2]
-            self.answered += 1
-        self.idle_inputs()
         if fb is not None:
-            kind, flow, rto, check = fb
-            deadline = now + rto
+            self.waiting["fb"].append(fb)
+        if tx is not None:
+            self.waiting["tx"].append(tx)
+        if self.held["fb"] is None:
+            if self.waiting["fb"]:
+                kind, flow, rto, check = self.waiting["fb"].popleft()
+                self.held["fb"] = (kind, flow, now + rto, check)
+            elif self.fb_due and self.fb_due[0][0] <= now:
+                kind, flow, rto, check = heapq.heappop(self.fb_due)[2]
+                self.held["fb"] = (kind, flow, now + rto, check)
+                self.answered += 1
+        if self.held["tx"] is None and self.waiting["tx"]:
+            flow, rto = self.waiting["tx"].popleft()
+            self.held["tx"] = (flow, now + rto)
+        self.idle_inputs()
+        if self.held["fb"] is not None:
+            kind, flow, deadline, check = self.held["fb"]
             dut.fb_req_valid_i.value = 1
             dut.fb_req_kind_i.value = kind
             dut.fb_req_flow_i.value = flow
             dut.fb_req_deadline_i.value = self.stamp(deadline)
             dut.fb_req_check_i.value = check
-            self.model.request(now, flow, kind, deadline, check)
-        if tx is not None:
-            flow, rto = tx
-            deadline = now + rto
+        if self.held["tx"] is not None:
+            flow, deadline = self.held["tx"]
             dut.tx_req_valid_i.value = 1
             dut.tx_req_flow_i.value = flow
             dut.tx_req_deadline_i.value = self.stamp(deadline)
-            self.model.request(now, flow, REFRESH, deadline)
         dut.now_i.value = now & ((1 << 64) - 1)
+
+        await ReadOnly()
+        fb_taken = self.held["fb"] is not None and int(dut.fb_req_ready_o.value)
+        tx_taken = self.held["tx"] is not None and int(dut.tx_req_ready_o.value)
+        for port in ("fb", "tx"):
+            if self.held[port] is not None:
+                self.offered[port] += 1
+        if fb_taken:
+            kind, flow, deadline, check = self.held["fb"]
+            self.model.request(now, flow, kind, deadline, check)
+            self.held["fb"] = None
+            self.taken["fb"] += 1
+        if tx_taken:
+            flow, deadline = self.held["tx"]
+            self.model.request(now, flow, REFRESH, deadline)
+            self.held["tx"] = None
+            self.taken["tx"] += 1
 
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         self.now += 1
         if self.live and (self.now & 63) == 0:
             self.check_live()
+
+    def take_rate(self, port):
+        """Requests taken per cycle offered on one port."""
+        return self.taken[port] / max(1, self.offered[port])
 
     def check_live(self):
         """Every armed entry without a check out gets one within the bound."""
@@ -269,7 +312,7 @@ class Bench:
         self.ready_prob = 1.0
         self.resume_live()
         await self.idle(sweeps * self.scan_bound + 4 * APPLY_SLACK)
-        while self.fb_due:
+        while self.fb_due or self.busy():
             await self.step()
         await self.idle(sweeps * self.scan_bound + 4 * APPLY_SLACK)
 
@@ -456,9 +499,11 @@ async def both_ports_random(bench, cycles, pool_size, rto_range):
     bench.policy = answer_policy(bench, rto_range)
     pool = rng.sample(range(bench.flows), pool_size)
     for _ in range(cycles):
-        tx = (rng.choice(pool), rng.randint(*rto_range))
+        tx = None
+        if bench.port_free("tx"):
+            tx = (rng.choice(pool), rng.randint(*rto_range))
         fb = None
-        if not (bench.fb_due and bench.fb_due[0][0] <= bench.now):
+        if bench.port_free("fb") and not (bench.fb_due and bench.fb_due[0][0] <= bench.now):
             fb = (REFRESH, rng.choice(pool), rng.randint(*rto_range), 0)
         await bench.step(fb=fb, tx=tx)
     await bench.drain()
@@ -493,13 +538,47 @@ async def both_ports_same(bench, cycles):
         if bench.fb_due and bench.fb_due[0][0] <= bench.now:
             if rng.random() < 0.5:
                 tx_flow = bench.fb_due[0][2][1]
-        else:
+        elif bench.port_free("fb"):
             fb_flow = tx_flow if rng.random() < 0.5 else rng.choice(active)
             fb = (REFRESH, fb_flow, rng.randint(100, 700), 0)
-        await bench.step(fb=fb, tx=(tx_flow, rng.randint(100, 700)))
+        tx = (tx_flow, rng.randint(100, 700)) if bench.port_free("tx") else None
+        await bench.step(fb=fb, tx=tx)
     await bench.drain()
     cocotb.log.info(f"same-flow traffic: {len(bench.checks)} checks, {bench.answered} answers")
     bench.finish()
+
+
+async def full_rate(bench, cycles, flows, repeat, rto_range):
+    """Each port offers a request every cycle it is free. A request names the flow of
+    the one before it, on either port, with probability repeat, else a flow drawn from
+    flows. Feedback answers to checks take the feedback port when they are due."""
+    rng = bench.rng
+    bench.policy = answer_policy(bench, rto_range)
+    last = rng.choice(flows)
+
+    def pick():
+        nonlocal last
+        if rng.random() >= repeat:
+            last = rng.choice(flows)
+        return last
+
+    start = bench.now
+    for _ in range(cycles):
+        fb = None
+        if bench.port_free("fb") and not (bench.fb_due and bench.fb_due[0][0] <= bench.now):
+            fb = (REFRESH, pick(), rng.randint(*rto_range), 0)
+        tx = (pick(), rng.randint(*rto_range)) if bench.port_free("tx") else None
+        await bench.step(fb=fb, tx=tx)
+    elapsed = bench.now - start
+    rates = {port: bench.take_rate(port) for port in ("fb", "tx")}
+    taken = (bench.taken["fb"] + bench.taken["tx"]) / elapsed
+    await bench.drain()
+    cocotb.log.info(f"{elapsed} cycles over {len(flows)} flows: taken per offered cycle "
+                    f"feedback {rates['fb']:.4f}, transmit {rates['tx']:.4f}, "
+                    f"{taken:.4f} requests per cycle, {len(bench.checks)} checks, "
+                    f"{bench.answered} answers")
+    bench.finish()
+    return rates, taken
 
 
 # TESTS
@@ -550,3 +629,31 @@ async def test_both_ports_same_flow(dut):
     bench = Bench(dut, seed=6)
     await bench.reset()
     await both_ports_same(bench, 20000)
+
+
+@cocotb.test()
+async def test_full_rate_repeats(dut):
+    """Both ports every cycle on uniform random flows with 25% back-to-back repeats."""
+    bench = Bench(dut, seed=7)
+    await bench.reset()
+    # A flow sees a request about every 8,000 cycles, so these deadlines keep the
+    # expiries below the one check per cycle that the output can carry.
+    rates, _ = await full_rate(bench, 30000, range(bench.flows), 0.25, (2000, 40000))
+    for port, rate in rates.items():
+        assert rate >= 0.98, f"{port} port took {rate:.4f} of the cycles it offered, below 0.98"
+
+
+async def one_bank(bench, cycles):
+    """Both ports every cycle on the flows of one bank, which must refuse, never drop."""
+    flows = [flow_of(5, row) for row in range(bench.flows // 16)]
+    _, taken = await full_rate(bench, cycles, flows, 0.0, (300, 3000))
+    # Distinct rows of one bank leave the queue at 7 in 16 cycles.
+    assert taken >= 0.42, f"one bank took {taken:.4f} requests per cycle, below 7 in 16"
+
+
+@cocotb.test()
+async def test_full_rate_one_bank(dut):
+    """Both ports every cycle on flows that all share one table bank."""
+    bench = Bench(dut, seed=8)
+    await bench.reset()
+    await one_bank(bench, 20000)

@@ -74,3 +74,11 @@ async def test_both_ports_same_flow_narrow(dut):
     bench = base.Bench(dut, seed=16)
     await bench.reset()
     await base.both_ports_same(bench, 20000)
+
+
+@cocotb.test()
+async def test_full_rate_one_bank_narrow(dut):
+    """Both ports every cycle on the 64 flows of one table bank."""
+    bench = base.Bench(dut, seed=17)
+    await bench.reset()
+    await base.one_bank(bench, 20000)
