@@ -135,6 +135,20 @@ Findings
      - Grant unit test test_grant_unit.test_demotion, top-level
        test_grant.test_demotion_keeps_slot and
        test_grant.test_incast_many_senders.
+   * - DR11
+     - Arms and refreshes for many flows of one timer bank arrive at one per
+       cycle on each port. The bank applies 7 requests in 16 cycles, so its
+       8-entry queue overflows within a few cycles, and a lost arm leaves a
+       flow with data in flight that never times out.
+     - high
+     - A request for a flow that is still queued folds into the queued one,
+       keeping the disarm rule of DR1. Each request port has a ready, low
+       while the request's bank holds more than 6 queued and accepted
+       requests, and the pipelines wait on it, so no request is dropped.
+     - Timer unit tests test_timer.test_full_rate_one_bank,
+       test_timer_narrow.test_full_rate_one_bank_narrow and
+       test_timer.test_full_rate_repeats. Planned: top-level test once the
+       timer is connected.
    * - SR1
      - The last grant or the RTS of a pull flow is lost. The flow sleeps
        with backlog and no credit, nothing is in flight, its timer has been

@@ -1869,6 +1869,31 @@ The transmit pipeline arms the timer on a data decision that leaves idle
 RTO, and on an RTS decision or an uncredited sleep with backlog in pull or
 hybrid mode.
 
+The deadline table takes requests from the two pipelines, each port offering
+at most one per cycle with a valid and a ready. A request is taken in a cycle
+where both are high, and an offered request must stay unchanged until it is
+taken. Requests taken in one cycle apply feedback first. The kinds are:
+
+- arm (transmit) and refresh (feedback): deadline = the request's deadline,
+  armed.
+- re-arm (feedback): as refresh, and the pending check is answered.
+- clear (feedback): the pending check is answered, and the entry is kept.
+- disarm (feedback): the pending check is answered, and the entry is
+  disarmed only while it still holds the deadline that the check carried.
+
+The table sits in 16 banks on the XOR-fold of the flow ID that the context
+store uses. A bank applies a request every second cycle and gives one of
+every eight of those turns to the scanner, so it applies requests for
+distinct flows at 7 in 16 cycles. Each bank queues up to 8 requests, and a
+request for a flow that is still queued is folded into the queued one: a
+newer arm, refresh, re-arm or clear replaces or extends it, and only a
+disarm behind an arm, refresh, re-arm or disarm of its flow takes a queue
+entry of its own. Ready is low until init done, and then low for a request
+whose bank holds more than 6 queued and accepted requests, so no request is
+ever dropped. Requests spread over the banks are seldom refused, while
+requests that all fall in one bank are taken at no less than 7 in 16 cycles
+and the pipelines must then wait.
+
 A check fires when min(elapsed(t, last_prog), elapsed(t, TX.idle_since)) >=
 the effective RTO. It acts no earlier than that and no later than 8,192
 cycles after it, and a flow never has two checks queued. A valid check does
