@@ -20,6 +20,7 @@ rtl/rcc_tx_pacer.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv
 rtl/rcc_tx_arbiter.sv
+rtl/rcc_grant_buckets.sv
 rtl/rcc_grant_sched.sv
 rtl/rcc_grant_pacer.sv
 rtl/rcc_path_probe.sv

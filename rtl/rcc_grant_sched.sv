@@ -114,25 +114,21 @@ module rcc_grant_sched
     return index;
   endfunction
 
-  function automatic logic [OffsetW-1:0] seq_max3(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b,
-                                                  logic [OffsetW-1:0] c);
-    logic b_gt_a;
-    logic c_gt_a;
-    logic c_gt_b;
-    b_gt_a = seq_gt(b, a);
-    c_gt_a = seq_gt(c, a);
-    c_gt_b = seq_gt(c, b);
-    if (!b_gt_a && !c_gt_a) return a;
-    if (!c_gt_b) return b;
-    return c;
-  endfunction
-
   function automatic logic [SlotW-1:0] slot_num(logic [ClassW-1:0] cls, logic [SlotIdxW-1:0] index);
     return SlotW'({cls, index});
   endfunction
 
+  // Every stored time and every timeout test use the registered time, so
+  // the offset of one cycle cancels.
   logic [StampW-1:0] now_stamp;
-  assign now_stamp = now_i[StampW-1:0] & StampMask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_stamp <= '0;
+    end else begin
+      now_stamp <= now_i[StampW-1:0] & StampMask;
+    end
+  end
 
   // INIT
   logic init_done_q;
@@ -257,14 +253,10 @@ module rcc_grant_sched
   logic [NumClassesMax-1:0] promote_busy_q;
   logic [NumClassesMax-1:0] cand_valid_q;
   logic [NumClassesMax-1:0][FlowW-1:0] cand_flow_q;
+  logic [NumClassesMax-1:0][BankW-1:0] cand_bank_q;
   logic [NumClassesMax-1:0][BucketW-1:0] cand_bucket_q;
   logic [NumClassesMax-1:0][SlotIdxW-1:0] cand_slot_q;
   logic [ClassW-1:0] promote_rr_q;
-
-  // BUCKET LISTS
-  logic [NumClassesMax-1:0][NumBuckets-1:0] nonempty_q;
-  logic [NumClassesMax-1:0][NumBuckets-1:0][FlowW-1:0] head_q;
-  logic [NumClassesMax-1:0][NumBuckets-1:0][FlowW-1:0] tail_q;
 
   // WRITE BUFFERS
   logic [Banks-1:0][WbufDepth-1:0] wb_valid_q;
@@ -281,7 +273,18 @@ module rcc_grant_sched
       inflight[b] = 3'((s1_valid_q && bank_of_flow(s1_op_q.flow) == BankW'(b)) ? 1 : 0) +
           3'((s2_valid_q && bank_of_flow(s2_op_q.flow) == BankW'(b)) ? 1 : 0) +
           3'((s3_valid_q && bank_of_flow(s3_op_q.flow) == BankW'(b)) ? 1 : 0);
-      room_ok[b] = (32'(wb_count[b]) + 32'(inflight[b]) + 1) <= WbufDepth;
+    end
+  end
+
+  // Room is judged a cycle ahead, off the issue path. The operation issued
+  // this cycle may go to any bank, so each bank keeps a place for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_ok <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        room_ok[b] <= (32'(wb_count[b]) + 32'(inflight[b]) + 2) <= WbufDepth;
+      end
     end
   end
 
@@ -298,11 +301,20 @@ module rcc_grant_sched
   op_t issue_op;
   logic issue_promote;
   logic issue_ext;
+  logic [BankW-1:0] relist_bank;
+  logic [BankW-1:0] release_bank;
+  logic [BankW-1:0] ext_bank;
+  logic [BankW-1:0] issue_bank;
+
+  // Each source's bank is found before the choice, so the choice selects a
+  // bank instead of folding the chosen flow again.
+  assign relist_bank  = bank_of_flow(relist_head);
+  assign release_bank = bank_of_flow(release_head.flow);
+  assign ext_bank     = bank_of_flow(rx_evt_i.flow[FlowW-1:0]);
 
   always_comb begin
     for (int c = 0; c < NumClassesMax; c++) begin
-      promote_ok[c] = cand_valid_q[c] && !promote_busy_q[c] &&
-          room_ok[bank_of_flow(cand_flow_q[c])];
+      promote_ok[c] = cand_valid_q[c] && !promote_busy_q[c] && room_ok[cand_bank_q[c]];
     end
     promote_any = (promote_ok != '0);
     promote_cls = promote_rr_q;
@@ -311,11 +323,12 @@ module rcc_grant_sched
         promote_cls = ClassW'(promote_rr_q + ClassW'(k));
     end
 
-    relist_room   = !relist_empty && room_ok[bank_of_flow(relist_head)];
-    release_room  = !release_empty && room_ok[bank_of_flow(release_head.flow)];
-    ext_room      = rx_valid_i && room_ok[bank_of_flow(rx_evt_i.flow[FlowW-1:0])];
+    relist_room   = !relist_empty && room_ok[relist_bank];
+    release_room  = !release_empty && room_ok[release_bank];
+    ext_room      = rx_valid_i && room_ok[ext_bank];
 
     issue_op      = '0;
+    issue_bank    = ext_bank;
     issue         = init_done_q;
     issue_promote = 1'b0;
     issue_ext     = 1'b0;
@@ -325,6 +338,7 @@ module rcc_grant_sched
       relist_pop    = init_done_q;
       issue_op.kind = OpRelist;
       issue_op.flow = relist_head;
+      issue_bank    = relist_bank;
     end else if (release_room) begin
       release_pop       = init_done_q;
       issue_op.kind     = OpRelease;
@@ -333,6 +347,7 @@ module rcc_grant_sched
       issue_op.cls      = release_head.cls;
       issue_op.slot     = release_head.slot;
       issue_op.writeoff = release_head.writeoff;
+      issue_bank        = release_bank;
     end else if (promote_any) begin
       issue_promote   = init_done_q;
       issue_op.kind   = OpPromote;
@@ -340,6 +355,7 @@ module rcc_grant_sched
       issue_op.cls    = promote_cls;
       issue_op.bucket = cand_bucket_q[promote_cls];
       issue_op.slot   = cand_slot_q[promote_cls];
+      issue_bank      = cand_bank_q[promote_cls];
     end else if (ext_room) begin
       issue_ext       = init_done_q;
       issue_op.flow   = rx_evt_i.flow[FlowW-1:0];
@@ -360,7 +376,6 @@ module rcc_grant_sched
   assign rx_ready_o = issue_ext;
 
   // DEMAND TABLE BANKS
-  logic [BankW-1:0] issue_bank;
   logic [Banks-1:0] bank_req;
   logic [Banks-1:0] bank_we;
   logic [Banks-1:0][RowW-1:0] bank_addr;
@@ -369,7 +384,6 @@ module rcc_grant_sched
   logic [Banks-1:0] drain;
   logic [Banks-1:0][$clog2(WbufDepth)-1:0] drain_index;
 
-  assign issue_bank = bank_of_flow(issue_op.flow);
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
@@ -693,83 +707,33 @@ module rcc_grant_sched
   end
 
   // S4: BUCKET LISTS AND DEMOTION
+  // Each operation either pushes its flow or, as a promotion, pops it.
   logic s4_pop;
-  logic [ClassW-1:0] s4_push_cls;
-  logic [BucketW-1:0] s4_push_bucket;
-  logic s4_push_append;
-  logic s4_pop_last;
-  logic link_req;
-  logic link_we;
-  logic [FlowW-1:0] link_addr;
-  logic [FlowW-1:0] link_rdata;
-  logic s5_pop_q;
-  logic s6_pop_q;
-  logic s7_pop_q;
-  logic s5_next_q;
-  logic s6_next_q;
-  logic [ClassW-1:0] s5_cls_q;
-  logic [ClassW-1:0] s6_cls_q;
-  logic [ClassW-1:0] s7_cls_q;
-  logic [BucketW-1:0] s5_bucket_q;
-  logic [BucketW-1:0] s6_bucket_q;
+  logic [NumClassesMax-1:0] class_any;
+  logic [NumClassesMax-1:0][BucketW-1:0] class_best;
+  logic [NumClassesMax-1:0][FlowW-1:0] class_head;
+  logic pop_done;
+  logic [ClassW-1:0] pop_done_cls;
 
   assign s4_pop = s4_valid_q && (s4_op_q.kind == OpPromote);
-  assign s4_push_cls = s4_entry_q.cls;
-  assign s4_push_bucket = s4_bucket_q;
-  assign s4_push_append = s4_push_q && nonempty_q[s4_push_cls][s4_push_bucket];
-  assign s4_pop_last = tail_q[s4_op_q.cls][s4_op_q.bucket] == s4_op_q.flow;
 
-  always_comb begin
-    link_req  = s4_push_append || (s4_pop && !s4_pop_last);
-    link_we   = s4_push_append;
-    link_addr = s4_push_append ? tail_q[s4_push_cls][s4_push_bucket] : s4_op_q.flow;
-  end
-
-  rcc_ram_sp #(
-      .Depth(NumFlows),
-      .Width(FlowW)
-  ) u_link_ram (
-      .clk    (clk),
-      .req_i  (link_req),
-      .we_i   (link_we),
-      .addr_i (link_addr),
-      .wdata_i(s4_op_q.flow),
-      .rdata_o(link_rdata)
+  rcc_grant_buckets #(
+      .NumFlows  (NumFlows),
+      .NumBuckets(NumBuckets)
+  ) u_buckets (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_i        (s4_push_q),
+      .pop_i         (s4_pop),
+      .cls_i         (s4_pop ? s4_op_q.cls : s4_entry_q.cls),
+      .bucket_i      (s4_pop ? s4_op_q.bucket : s4_bucket_q),
+      .flow_i        (s4_op_q.flow),
+      .class_any_o   (class_any),
+      .class_best_o  (class_best),
+      .class_head_o  (class_head),
+      .pop_done_o    (pop_done),
+      .pop_done_cls_o(pop_done_cls)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nonempty_q <= '0;
-      s5_pop_q   <= 1'b0;
-      s6_pop_q   <= 1'b0;
-      s7_pop_q   <= 1'b0;
-      s5_next_q  <= 1'b0;
-      s6_next_q  <= 1'b0;
-    end else begin
-      s5_pop_q  <= s4_pop;
-      s6_pop_q  <= s5_pop_q;
-      s7_pop_q  <= s6_pop_q;
-      s5_next_q <= s4_pop && !s4_pop_last;
-      s6_next_q <= s5_next_q;
-      if (s4_pop && s4_pop_last) nonempty_q[s4_op_q.cls][s4_op_q.bucket] <= 1'b0;
-      if (s4_push_q) nonempty_q[s4_push_cls][s4_push_bucket] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s5_cls_q    <= s4_op_q.cls;
-    s6_cls_q    <= s5_cls_q;
-    s7_cls_q    <= s6_cls_q;
-    s5_bucket_q <= s4_op_q.bucket;
-    s6_bucket_q <= s5_bucket_q;
-    if (s4_push_q) begin
-      tail_q[s4_push_cls][s4_push_bucket] <= s4_op_q.flow;
-      if (!nonempty_q[s4_push_cls][s4_push_bucket]) begin
-        head_q[s4_push_cls][s4_push_bucket] <= s4_op_q.flow;
-      end
-    end
-    if (s6_next_q) head_q[s6_cls_q][s6_bucket_q] <= link_rdata;
-  end
 
   // Worst live sender per class, highest slot index on a tie
   logic [NumClassesMax-1:0] worst_valid_q;
@@ -838,7 +802,6 @@ module rcc_grant_sched
   // PROMOTION CANDIDATES
   logic [NumClassesMax-1:0] class_free_any;
   logic [NumClassesMax-1:0][SlotIdxW-1:0] class_free_index;
-  logic [NumClassesMax-1:0][BucketW-1:0] class_best;
 
   always_comb begin
     for (int c = 0; c < NumClassesMax; c++) begin
@@ -850,10 +813,6 @@ module rcc_grant_sched
           class_free_index[c] = SlotIdxW'(i);
         end
       end
-      class_best[c] = '0;
-      for (int k = NumBuckets - 1; k >= 0; k--) begin
-        if (nonempty_q[c][k]) class_best[c] = BucketW'(k);
-      end
     end
   end
 
@@ -864,7 +823,7 @@ module rcc_grant_sched
       promote_rr_q   <= '0;
     end else begin
       for (int c = 0; c < NumClassesMax; c++) begin
-        cand_valid_q[c] <= class_free_any[c] && (nonempty_q[c] != '0);
+        cand_valid_q[c] <= class_free_any[c] && class_any[c];
       end
       // A class stays busy one cycle past its head update, so the next
       // candidate is taken from the updated head.
@@ -872,14 +831,15 @@ module rcc_grant_sched
         promote_busy_q[promote_cls] <= 1'b1;
         promote_rr_q <= promote_cls + 1'b1;
       end
-      if (s7_pop_q) promote_busy_q[s7_cls_q] <= 1'b0;
+      if (pop_done) promote_busy_q[pop_done_cls] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumClassesMax; c++) begin
       cand_bucket_q[c] <= class_best[c];
-      cand_flow_q[c]   <= head_q[c][class_best[c]];
+      cand_flow_q[c]   <= class_head[c];
+      cand_bank_q[c]   <= bank_of_flow(class_head[c]);
       cand_slot_q[c]   <= class_free_index[c];
     end
   end
@@ -905,30 +865,48 @@ module rcc_grant_sched
   end
 
   // SLOT UPDATES
+  // Every slot tests the commit and the pipeline's update against its own
+  // state, so no update path reads through the 64-way slot multiplexer.
   logic [SlotW-1:0] upd_slot;
-  logic upd_match;
-  logic kill_match;
   logic [SlotW-1:0] load_slot;
-  logic [OffsetW-1:0] upd_granted;
-  logic [OffsetW-1:0] commit_granted;
-  logic upd_advance;
-  logic commit_same;
+  logic [NumSlots-1:0] upd_match;
+  logic [NumSlots-1:0] upd_hit;
+  logic [NumSlots-1:0] upd_advance;
+  logic [NumSlots-1:0] commit_hit;
+  logic [NumSlots-1:0][OffsetW-1:0] next_granted;
+  logic kill_match;
+  logic received_beyond_end;
   logic [NumSlots-1:0] kill_next;
   logic [NumSlots-1:0] expire_set;
 
   assign upd_slot = slot_num(s3_entry_q.cls, s3_entry_q.slot);
   assign load_slot = slot_num(s3_op_q.cls, s3_op_q.slot);
-  assign upd_match = slot_valid_q[upd_slot] && (slot_flow_q[upd_slot] == s3_op_q.flow) &&
-      (slot_gen_q[upd_slot] == s3_entry_q.gen);
-  assign kill_match = upd_match;
-  assign commit_same = grant_valid_i && (grant_slot_i == upd_slot);
-  assign upd_granted = seq_max3(
-      slot_granted_q[upd_slot],
-      commit_same ? grant_end_i : slot_granted_q[upd_slot],
-      s3_entry_q.received
-  );
-  assign commit_granted = seq_max(grant_end_i, slot_granted_q[grant_slot_i]);
-  assign upd_advance = (s3_entry_q.received != slot_received_q[upd_slot]);
+  assign received_beyond_end = seq_gt(s3_entry_q.received, grant_end_i);
+
+  // granted_end rises to the largest of its value, the commit and the
+  // update's received_end, tested pairwise in parallel.
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic end_ahead;
+      logic received_ahead;
+      logic commit_in;
+      logic received_wins;
+      upd_match[s] = (upd_slot == SlotW'(s)) && slot_valid_q[s] &&
+          (slot_flow_q[s] == s3_op_q.flow) && (slot_gen_q[s] == s3_entry_q.gen);
+      upd_hit[s] = s3_slot_upd_q && upd_match[s];
+      upd_advance[s] = (s3_entry_q.received != slot_received_q[s]);
+      commit_hit[s] = grant_valid_i && (grant_slot_i == SlotW'(s)) && slot_valid_q[s];
+      commit_in = grant_valid_i && (grant_slot_i == SlotW'(s));
+      end_ahead = commit_in && seq_gt(grant_end_i, slot_granted_q[s]);
+      received_ahead = upd_hit[s] && seq_gt(s3_entry_q.received, slot_granted_q[s]);
+      received_wins = commit_in ? (upd_hit[s] && received_beyond_end) : received_ahead;
+      if (!end_ahead && !received_ahead) next_granted[s] = slot_granted_q[s];
+      else if (!received_wins) next_granted[s] = grant_end_i;
+      else next_granted[s] = s3_entry_q.received;
+    end
+  end
+
+  assign kill_match = upd_match[upd_slot];
 
   always_comb begin
     kill_next = '0;
@@ -950,9 +928,9 @@ module rcc_grant_sched
         if (expire_set[s]) slot_expire_q[s] <= 1'b1;
       end
 
-      if (grant_valid_i && slot_valid_q[grant_slot_i]) slot_expire_q[grant_slot_i] <= 1'b0;
-
-      if (s3_slot_upd_q && upd_match && upd_advance) slot_expire_q[upd_slot] <= 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (commit_hit[s] || (upd_hit[s] && upd_advance[s])) slot_expire_q[s] <= 1'b0;
+      end
 
       if (s4_demote && slot_valid_q[s4_demote_slot]) slot_demoted_q[s4_demote_slot] <= 1'b1;
 
@@ -985,16 +963,13 @@ module rcc_grant_sched
   end
 
   always_ff @(posedge clk) begin
-    if (grant_valid_i && slot_valid_q[grant_slot_i]) begin
-      slot_granted_q[grant_slot_i]  <= commit_granted;
-      slot_activity_q[grant_slot_i] <= now_stamp;
-    end
-
-    if (s3_slot_upd_q && upd_match) begin
-      slot_demand_q[upd_slot]   <= s3_entry_q.demand;
-      slot_received_q[upd_slot] <= s3_entry_q.received;
-      slot_granted_q[upd_slot]  <= upd_granted;
-      if (upd_advance) slot_activity_q[upd_slot] <= now_stamp;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (commit_hit[s] || upd_hit[s]) slot_granted_q[s] <= next_granted[s];
+      if (commit_hit[s] || (upd_hit[s] && upd_advance[s])) slot_activity_q[s] <= now_stamp;
+      if (upd_hit[s]) begin
+        slot_demand_q[s]   <= s3_entry_q.demand;
+        slot_received_q[s] <= s3_entry_q.received;
+      end
     end
 
     if (s3_slot_load_q) begin
@@ -1008,6 +983,16 @@ module rcc_grant_sched
   end
 
   // Derived values
+  // One subtract gives both the remaining and its sign. A difference of 2^31
+  // or more is demand behind granted_end and leaves nothing remaining.
+  logic [NumSlots-1:0][OffsetW-1:0] slot_ahead;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_ahead[s] = slot_demand_q[s] - slot_granted_q[s];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_rem_nz_q   <= '0;
@@ -1016,7 +1001,7 @@ module rcc_grant_sched
       slot_free_req_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
-        slot_rem_nz_q[s] <= seq_gt(slot_demand_q[s], slot_granted_q[s]);
+        slot_rem_nz_q[s] <= (slot_ahead[s] != '0) && !slot_ahead[s][OffsetW-1];
         slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]);
         slot_limit_ok_q[s] <= slot_out_q[s] < rx_cls_cfg_i[s/PerClass].grant_limit;
         slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) &&
@@ -1027,9 +1012,7 @@ module rcc_grant_sched
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
-      slot_rem_q[s] <= seq_gt(
-          slot_demand_q[s], slot_granted_q[s]
-      ) ? slot_demand_q[s] - slot_granted_q[s] : '0;
+      slot_rem_q[s] <= slot_ahead[s][OffsetW-1] ? '0 : slot_ahead[s];
       slot_out_q[s] <= slot_granted_q[s] - slot_received_q[s];
       slot_gnt_snap_q[s] <= slot_granted_q[s];
       slot_bucket_q[s] <= floor_log2(slot_rem_q[s]);
@@ -1038,11 +1021,13 @@ module rcc_grant_sched
 
   // GRANT TIMEOUT SCAN
   // One slot per cycle. A timeout found for an activity time that has moved
-  // on since the scan read it is discarded.
+  // on since the scan read it is discarded. The elapsed time is taken a
+  // cycle early, for the cycle of the compare.
   logic [SlotW-1:0] scan_index_q;
   logic t1_valid_q;
   logic [SlotW-1:0] t1_index_q;
   logic [StampW-1:0] t1_activity_q;
+  logic [StampW-1:0] t1_elapsed_q;
   logic [StampW-1:0] t1_timeout_q;
   logic t2_expire_q;
   logic [SlotW-1:0] t2_index_q;
@@ -1057,13 +1042,14 @@ module rcc_grant_sched
       scan_index_q <= scan_index_q + 1'b1;
       t1_valid_q <= slot_valid_q[scan_index_q] && slot_out_nz_q[scan_index_q] &&
           (slot_fresh_q[scan_index_q] == '0);
-      t2_expire_q <= t1_valid_q && (((now_stamp - t1_activity_q) & StampMask) >= t1_timeout_q);
+      t2_expire_q <= t1_valid_q && (t1_elapsed_q >= t1_timeout_q);
     end
   end
 
   always_ff @(posedge clk) begin
     t1_index_q <= scan_index_q;
     t1_activity_q <= slot_activity_q[scan_index_q];
+    t1_elapsed_q <= (now_stamp + StampW'(1) - slot_activity_q[scan_index_q]) & StampMask;
     t1_timeout_q <= rx_cls_cfg_i[scan_index_q>>SlotIdxW].grant_timeout;
     t2_index_q <= t1_index_q;
     t2_activity_q <= t1_activity_q;
@@ -1163,12 +1149,6 @@ module rcc_grant_sched
   assert property (@(posedge clk) disable iff (!rst_n) s3_slot_load_q |->
                    slot_reserved_q[load_slot] && !slot_valid_q[load_slot])
   else $error("rcc_grant_sched: promotion into a slot not reserved");
-
-  a_pop_is_head :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_pop |->
-                   nonempty_q[s4_op_q.cls][s4_op_q.bucket] &&
-                   head_q[s4_op_q.cls][s4_op_q.bucket] == s4_op_q.flow)
-  else $error("rcc_grant_sched: popped node is not the bucket head");
 `endif
 
 endmodule
