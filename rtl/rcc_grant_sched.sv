@@ -121,12 +121,15 @@ module rcc_grant_sched
   // Every stored time and every timeout test use the registered time, so
   // the offset of one cycle cancels.
   logic [StampW-1:0] now_stamp;
+  logic [StampW-1:0] now_after;  // now_stamp + 1
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_stamp <= '0;
+      now_after <= '0;
     end else begin
       now_stamp <= now_i[StampW-1:0] & StampMask;
+      now_after <= (now_i[StampW-1:0] + StampW'(1)) & StampMask;
     end
   end
 
@@ -1001,7 +1004,7 @@ module rcc_grant_sched
       slot_free_req_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
-        slot_rem_nz_q[s] <= (slot_ahead[s] != '0) && !slot_ahead[s][OffsetW-1];
+        slot_rem_nz_q[s] <= (slot_demand_q[s] != slot_granted_q[s]) && !slot_ahead[s][OffsetW-1];
         slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]);
         slot_limit_ok_q[s] <= slot_out_q[s] < rx_cls_cfg_i[s/PerClass].grant_limit;
         slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) &&
@@ -1020,46 +1023,56 @@ module rcc_grant_sched
   end
 
   // GRANT TIMEOUT SCAN
-  // One slot per cycle. A timeout found for an activity time that has moved
-  // on since the scan read it is discarded. The elapsed time is taken a
-  // cycle early, for the cycle of the compare.
+  // One slot per cycle. The elapsed time is formed a cycle ahead of its test,
+  // for the time of the test, so the extra stage moves only the scan's phase.
+  // A timeout found for an activity time that has moved on since the scan
+  // read it is discarded.
   logic [SlotW-1:0] scan_index_q;
   logic t1_valid_q;
   logic [SlotW-1:0] t1_index_q;
   logic [StampW-1:0] t1_activity_q;
-  logic [StampW-1:0] t1_elapsed_q;
   logic [StampW-1:0] t1_timeout_q;
-  logic t2_expire_q;
+  logic t2_valid_q;
   logic [SlotW-1:0] t2_index_q;
   logic [StampW-1:0] t2_activity_q;
+  logic [StampW-1:0] t2_elapsed_q;
+  logic [StampW-1:0] t2_timeout_q;
+  logic t3_expire_q;
+  logic [SlotW-1:0] t3_index_q;
+  logic [StampW-1:0] t3_activity_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_index_q <= '0;
       t1_valid_q   <= 1'b0;
-      t2_expire_q  <= 1'b0;
+      t2_valid_q   <= 1'b0;
+      t3_expire_q  <= 1'b0;
     end else begin
       scan_index_q <= scan_index_q + 1'b1;
       t1_valid_q <= slot_valid_q[scan_index_q] && slot_out_nz_q[scan_index_q] &&
           (slot_fresh_q[scan_index_q] == '0);
-      t2_expire_q <= t1_valid_q && (t1_elapsed_q >= t1_timeout_q);
+      t2_valid_q <= t1_valid_q;
+      t3_expire_q <= t2_valid_q && (t2_elapsed_q >= t2_timeout_q);
     end
   end
 
   always_ff @(posedge clk) begin
     t1_index_q <= scan_index_q;
     t1_activity_q <= slot_activity_q[scan_index_q];
-    t1_elapsed_q <= (now_stamp + StampW'(1) - slot_activity_q[scan_index_q]) & StampMask;
     t1_timeout_q <= rx_cls_cfg_i[scan_index_q>>SlotIdxW].grant_timeout;
     t2_index_q <= t1_index_q;
     t2_activity_q <= t1_activity_q;
+    t2_elapsed_q <= (now_after - t1_activity_q) & StampMask;
+    t2_timeout_q <= t1_timeout_q;
+    t3_index_q <= t2_index_q;
+    t3_activity_q <= t2_activity_q;
   end
 
   always_comb begin
     expire_set = '0;
-    if (t2_expire_q && slot_valid_q[t2_index_q] &&
-        slot_activity_q[t2_index_q] == t2_activity_q) begin
-      expire_set[t2_index_q] = 1'b1;
+    if (t3_expire_q && slot_valid_q[t3_index_q] &&
+        slot_activity_q[t3_index_q] == t3_activity_q) begin
+      expire_set[t3_index_q] = 1'b1;
     end
   end
 
