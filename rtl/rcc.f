@@ -20,7 +20,9 @@ rtl/rcc_tx_pacer.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv
 rtl/rcc_tx_arbiter.sv
+rtl/rcc_grant_demand.sv
 rtl/rcc_grant_buckets.sv
+rtl/rcc_grant_slots.sv
 rtl/rcc_grant_sched.sv
 rtl/rcc_grant_pacer.sv
 rtl/rcc_path_probe.sv

@@ -2,26 +2,26 @@
 module rcc_grant_buckets
   import rcc_pkg::*;
 #(
-    parameter int unsigned NumFlows   = 16384,
+    parameter int unsigned NumFlows = 16384,
     parameter int unsigned NumBuckets = 32,
     localparam int unsigned FlowW = $clog2(NumFlows),
     localparam int unsigned BucketW = $clog2(NumBuckets)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // Push of a flow at the tail, or pop of the head, never both
-    input  logic                                      push_i,
-    input  logic                                      pop_i,
-    input  logic [ ClassW-1:0]                        cls_i,
-    input  logic [BucketW-1:0]                        bucket_i,
-    input  logic [  FlowW-1:0]                        flow_i,
+    input  logic                                  push_i,
+    input  logic                                  pop_i,
+    input  logic [       ClassW-1:0]              cls_i,
+    input  logic [      BucketW-1:0]              bucket_i,
+    input  logic [        FlowW-1:0]              flow_i,
     // Best bucket of each class and its head
-    output logic [NumClassesMax-1:0]                  class_any_o,
-    output logic [NumClassesMax-1:0][    BucketW-1:0] class_best_o,
-    output logic [NumClassesMax-1:0][      FlowW-1:0] class_head_o,
+    output logic [NumClassesMax-1:0]              class_any_o,
+    output logic [NumClassesMax-1:0][BucketW-1:0] class_best_o,
+    output logic [NumClassesMax-1:0][  FlowW-1:0] class_head_o,
     // The head of a popped list is current from this cycle
-    output logic                                      pop_done_o,
-    output logic [       ClassW-1:0]                  pop_done_cls_o
+    output logic                                  pop_done_o,
+    output logic [       ClassW-1:0]              pop_done_cls_o
 );
 
   // STATE
@@ -32,22 +32,22 @@ module rcc_grant_buckets
   // LINK RAM
   // An append writes the old tail's next pointer. A pop reads the head's,
   // which becomes the new head two cycles later.
-  logic               append;
-  logic               pop_last;
-  logic               link_req;
-  logic               link_we;
-  logic [  FlowW-1:0] link_addr;
-  logic [  FlowW-1:0] link_rdata;
-  logic               p1_pop_q;
-  logic               p2_pop_q;
-  logic               p3_pop_q;
-  logic               p1_next_q;
-  logic               p2_next_q;
-  logic [ ClassW-1:0] p1_cls_q;
-  logic [ ClassW-1:0] p2_cls_q;
-  logic [ ClassW-1:0] p3_cls_q;
-  logic [BucketW-1:0] p1_bucket_q;
-  logic [BucketW-1:0] p2_bucket_q;
+  logic                                                append;
+  logic                                                pop_last;
+  logic                                                link_req;
+  logic                                                link_we;
+  logic [        FlowW-1:0]                            link_addr;
+  logic [        FlowW-1:0]                            link_rdata;
+  logic                                                p1_pop_q;
+  logic                                                p2_pop_q;
+  logic                                                p3_pop_q;
+  logic                                                p1_next_q;
+  logic                                                p2_next_q;
+  logic [       ClassW-1:0]                            p1_cls_q;
+  logic [       ClassW-1:0]                            p2_cls_q;
+  logic [       ClassW-1:0]                            p3_cls_q;
+  logic [      BucketW-1:0]                            p1_bucket_q;
+  logic [      BucketW-1:0]                            p2_bucket_q;
 
   assign append   = push_i && nonempty_q[cls_i][bucket_i];
   assign pop_last = tail_q[cls_i][bucket_i] == flow_i;

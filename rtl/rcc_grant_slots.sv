@@ -1,0 +1,487 @@
+// Active set of the grant scheduler: slot state and updates, demotion, release and grant timeout.
+module rcc_grant_slots
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter type entry_t = logic,
+    parameter type release_t = logic,
+    parameter int unsigned BucketW = 5,
+    localparam int unsigned NumSlots = NumClassesMax * Cfg.overcommit,
+    localparam int unsigned SlotW = $clog2(NumSlots),
+    localparam int unsigned FlowW = $clog2(Cfg.num_flows),
+    localparam int unsigned SlotIdxW = $clog2(Cfg.overcommit)
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic            [        TimeW-1:0]               now_i,
+    input  rcc_rx_cls_cfg_t [NumClassesMax-1:0]               rx_cls_cfg_i,
+    // S3 result of the demand table
+    input  logic                                              upd_i,
+    input  logic                                              load_i,
+    input  logic                                              kill_i,
+    input  logic                                              unreserve_i,
+    input  logic            [        FlowW-1:0]               flow_i,
+    input  logic            [       ClassW-1:0]               op_cls_i,
+    input  logic            [     SlotIdxW-1:0]               op_slot_i,
+    input  entry_t                                            entry_i,
+    // Demotion check of a waiting sender's RTS
+    input  logic                                              demote_i,
+    input  logic            [       ClassW-1:0]               demote_cls_i,
+    input  logic            [      BucketW-1:0]               demote_bucket_i,
+    // Promotion
+    input  logic                                              reserve_i,
+    input  logic            [        SlotW-1:0]               reserve_slot_i,
+    output logic            [NumClassesMax-1:0]               class_free_any_o,
+    output logic            [NumClassesMax-1:0][SlotIdxW-1:0] class_free_index_o,
+    // Freed slots
+    output logic                                              release_push_o,
+    output release_t                                          release_o,
+    input  logic                                              release_full_i,
+    // Slot view and grant commits
+    output logic            [     NumSlots-1:0]               slot_live_o,
+    output logic            [     NumSlots-1:0]               slot_grantable_o,
+    output logic            [     NumSlots-1:0][ OffsetW-1:0] slot_remaining_o,
+    output logic            [     NumSlots-1:0][ OffsetW-1:0] slot_granted_o,
+    output logic            [     NumSlots-1:0][ FlowIdW-1:0] slot_flow_o,
+    output logic            [     NumSlots-1:0][    GenW-1:0] slot_gen_o,
+    output logic            [     NumSlots-1:0]               slot_kill_o,
+    input  logic                                              grant_valid_i,
+    input  logic            [        SlotW-1:0]               grant_slot_i,
+    input  logic            [      OffsetW-1:0]               grant_end_i,
+    output logic                                              writeoff_valid_o,
+    output logic            [      OffsetW-1:0]               writeoff_bytes_o
+);
+
+  // PARAMETERS
+  localparam int unsigned PerClass = Cfg.overcommit;
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+
+  // HELPERS
+  function automatic logic [BucketW-1:0] floor_log2(logic [OffsetW-1:0] value);
+    logic [BucketW-1:0] index;
+    index = '0;
+    for (int i = 0; i < OffsetW; i++) begin
+      if (value[i]) index = BucketW'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [SlotW-1:0] slot_num(logic [ClassW-1:0] cls, logic [SlotIdxW-1:0] index);
+    return SlotW'({cls, index});
+  endfunction
+
+  // Every stored time and every timeout test use the registered time, so
+  // the offset of one cycle cancels.
+  logic [StampW-1:0] now_stamp;
+  logic [StampW-1:0] now_after;  // now_stamp + 1
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_stamp <= '0;
+      now_after <= '0;
+    end else begin
+      now_stamp <= now_i[StampW-1:0] & StampMask;
+      now_after <= (now_i[StampW-1:0] + StampW'(1)) & StampMask;
+    end
+  end
+
+  // SLOT STATE
+  logic [NumSlots-1:0] slot_valid_q;
+  logic [NumSlots-1:0] slot_reserved_q;
+  logic [NumSlots-1:0] slot_demoted_q;
+  logic [NumSlots-1:0] slot_expire_q;
+  logic [NumSlots-1:0][1:0] slot_fresh_q;  // derived values not yet caught up
+  logic [NumSlots-1:0][FlowW-1:0] slot_flow_q;
+  logic [NumSlots-1:0][GenW-1:0] slot_gen_q;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_demand_q;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_granted_q;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_received_q;
+  logic [NumSlots-1:0][StampW-1:0] slot_activity_q;
+
+  // Derived, one cycle behind the state
+  logic [NumSlots-1:0][OffsetW-1:0] slot_rem_q;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_out_q;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_gnt_snap_q;
+  logic [NumSlots-1:0] slot_rem_nz_q;
+  logic [NumSlots-1:0] slot_out_nz_q;
+  // Two cycles behind
+  logic [NumSlots-1:0] slot_limit_ok_q;
+  logic [NumSlots-1:0][BucketW-1:0] slot_bucket_q;
+  logic [NumSlots-1:0] slot_free_req_q;
+
+  // Worst live sender per class, highest slot index on a tie
+  logic [NumClassesMax-1:0] worst_valid_q;
+  logic [NumClassesMax-1:0][SlotIdxW-1:0] worst_index_q;
+  logic [NumClassesMax-1:0][BucketW-1:0] worst_bucket_q;
+  logic [NumSlots-1:0] demote_cand;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      demote_cand[s] = slot_valid_q[s] && !slot_demoted_q[s] && slot_rem_nz_q[s] &&
+          (slot_fresh_q[s] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      worst_valid_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClassesMax; c++) begin
+        worst_valid_q[c] <= (demote_cand[c*PerClass+:PerClass] != '0);
+      end
+    end
+  end
+
+  logic [NumSlots-1:0] worst_wins;
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) begin
+      for (int i = 0; i < PerClass; i++) begin
+        worst_wins[c*PerClass+i] = demote_cand[c*PerClass+i];
+        for (int j = 0; j < PerClass; j++) begin
+          if (j < i && demote_cand[c*PerClass+j] &&
+              slot_bucket_q[c*PerClass+i] < slot_bucket_q[c*PerClass+j]) begin
+            worst_wins[c*PerClass+i] = 1'b0;
+          end
+          if (j > i && demote_cand[c*PerClass+j] &&
+              slot_bucket_q[c*PerClass+i] <= slot_bucket_q[c*PerClass+j]) begin
+            worst_wins[c*PerClass+i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumClassesMax; c++) begin
+      for (int i = 0; i < PerClass; i++) begin
+        if (worst_wins[c*PerClass+i]) begin
+          worst_index_q[c]  <= SlotIdxW'(i);
+          worst_bucket_q[c] <= slot_bucket_q[c*PerClass+i];
+        end
+      end
+    end
+  end
+
+  logic class_full;
+  logic demote;
+  logic [SlotW-1:0] demote_slot;
+
+  assign class_full = ((slot_valid_q[demote_cls_i*PerClass+:PerClass] |
+                           slot_reserved_q[demote_cls_i*PerClass+:PerClass]) == '1);
+  assign demote_slot = slot_num(demote_cls_i, worst_index_q[demote_cls_i]);
+  assign demote = demote_i && class_full && worst_valid_q[demote_cls_i] &&
+      (demote_bucket_i < worst_bucket_q[demote_cls_i]);
+
+  // FREE SLOTS
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) begin
+      class_free_any_o[c]   = 1'b0;
+      class_free_index_o[c] = '0;
+      for (int i = PerClass - 1; i >= 0; i--) begin
+        if (!slot_valid_q[c*PerClass+i] && !slot_reserved_q[c*PerClass+i]) begin
+          class_free_any_o[c]   = 1'b1;
+          class_free_index_o[c] = SlotIdxW'(i);
+        end
+      end
+    end
+  end
+
+  // SLOT RELEASE
+  logic [NumSlots-1:0] release_cand;
+  logic release_any;
+  logic [SlotW-1:0] release_slot;
+
+  always_comb begin
+    release_cand = slot_free_req_q & slot_valid_q;
+    release_any  = (release_cand != '0) && !release_full_i;
+    release_slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (release_cand[s]) release_slot = SlotW'(s);
+    end
+    release_push_o = release_any;
+    release_o.flow = slot_flow_q[release_slot];
+    release_o.gen = slot_gen_q[release_slot];
+    release_o.cls = ClassW'(release_slot >> SlotIdxW);
+    release_o.slot = SlotIdxW'(release_slot);
+    release_o.writeoff = slot_expire_q[release_slot];
+  end
+
+  // SLOT UPDATES
+  // Every slot tests the commit and the pipeline's update against its own
+  // state, so no update path reads through the 64-way slot multiplexer.
+  logic [SlotW-1:0] upd_slot;
+  logic [SlotW-1:0] load_slot;
+  logic [NumSlots-1:0] upd_match;
+  logic [NumSlots-1:0] upd_hit;
+  logic [NumSlots-1:0] upd_advance;
+  logic [NumSlots-1:0] commit_hit;
+  logic [NumSlots-1:0][OffsetW-1:0] next_granted;
+  logic kill_match;
+  logic received_beyond_end;
+  logic [NumSlots-1:0] kill_next;
+  logic [NumSlots-1:0] expire_set;
+
+  assign upd_slot = slot_num(entry_i.cls, entry_i.slot);
+  assign load_slot = slot_num(op_cls_i, op_slot_i);
+  assign received_beyond_end = seq_gt(entry_i.received, grant_end_i);
+
+  // granted_end rises to the largest of its value, the commit and the
+  // update's received_end, tested pairwise in parallel.
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic end_ahead;
+      logic received_ahead;
+      logic commit_in;
+      logic received_wins;
+      upd_match[s] = (upd_slot == SlotW'(s)) && slot_valid_q[s] &&
+          (slot_flow_q[s] == flow_i) && (slot_gen_q[s] == entry_i.gen);
+      upd_hit[s] = upd_i && upd_match[s];
+      upd_advance[s] = (entry_i.received != slot_received_q[s]);
+      commit_hit[s] = grant_valid_i && (grant_slot_i == SlotW'(s)) && slot_valid_q[s];
+      commit_in = grant_valid_i && (grant_slot_i == SlotW'(s));
+      end_ahead = commit_in && seq_gt(grant_end_i, slot_granted_q[s]);
+      received_ahead = upd_hit[s] && seq_gt(entry_i.received, slot_granted_q[s]);
+      received_wins = commit_in ? (upd_hit[s] && received_beyond_end) : received_ahead;
+      if (!end_ahead && !received_ahead) next_granted[s] = slot_granted_q[s];
+      else if (!received_wins) next_granted[s] = grant_end_i;
+      else next_granted[s] = entry_i.received;
+    end
+  end
+
+  assign kill_match = upd_match[upd_slot];
+
+  always_comb begin
+    kill_next = '0;
+    if (kill_i && kill_match) kill_next[upd_slot] = 1'b1;
+    if (release_any) kill_next[release_slot] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      slot_reserved_q <= '0;
+      slot_demoted_q <= '0;
+      slot_expire_q <= '0;
+      slot_fresh_q <= '0;
+      slot_kill_o <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        slot_fresh_q[s] <= {slot_fresh_q[s][0], 1'b0};
+        if (expire_set[s]) slot_expire_q[s] <= 1'b1;
+      end
+
+      for (int s = 0; s < NumSlots; s++) begin
+        if (commit_hit[s] || (upd_hit[s] && upd_advance[s])) slot_expire_q[s] <= 1'b0;
+      end
+
+      if (demote && slot_valid_q[demote_slot]) slot_demoted_q[demote_slot] <= 1'b1;
+
+      if (reserve_i) slot_reserved_q[reserve_slot_i] <= 1'b1;
+
+      if (unreserve_i) slot_reserved_q[load_slot] <= 1'b0;
+
+      if (load_i) begin
+        slot_reserved_q[load_slot] <= 1'b0;
+        slot_valid_q[load_slot] <= 1'b1;
+        slot_demoted_q[load_slot] <= 1'b0;
+        slot_expire_q[load_slot] <= 1'b0;
+        slot_fresh_q[load_slot] <= 2'b11;
+      end
+
+      if (kill_i && kill_match) begin
+        slot_valid_q[upd_slot]  <= 1'b0;
+        slot_expire_q[upd_slot] <= 1'b0;
+      end
+
+      if (release_any) begin
+        slot_valid_q[release_slot]  <= 1'b0;
+        slot_expire_q[release_slot] <= 1'b0;
+      end
+
+      slot_kill_o <= kill_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (commit_hit[s] || upd_hit[s]) slot_granted_q[s] <= next_granted[s];
+      if (commit_hit[s] || (upd_hit[s] && upd_advance[s])) slot_activity_q[s] <= now_stamp;
+      if (upd_hit[s]) begin
+        slot_demand_q[s]   <= entry_i.demand;
+        slot_received_q[s] <= entry_i.received;
+      end
+    end
+
+    if (load_i) begin
+      slot_flow_q[load_slot] <= flow_i;
+      slot_gen_q[load_slot] <= entry_i.gen;
+      slot_demand_q[load_slot] <= entry_i.demand;
+      slot_received_q[load_slot] <= entry_i.received;
+      slot_granted_q[load_slot] <= entry_i.received;
+      slot_activity_q[load_slot] <= now_stamp;
+    end
+  end
+
+  // Derived values
+  // One subtract gives both the remaining and its sign. A difference of 2^31
+  // or more is demand behind granted_end and leaves nothing remaining.
+  logic [NumSlots-1:0][OffsetW-1:0] slot_ahead;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_ahead[s] = slot_demand_q[s] - slot_granted_q[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_rem_nz_q   <= '0;
+      slot_out_nz_q   <= '0;
+      slot_limit_ok_q <= '0;
+      slot_free_req_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        slot_rem_nz_q[s] <= (slot_demand_q[s] != slot_granted_q[s]) && !slot_ahead[s][OffsetW-1];
+        slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]);
+        slot_limit_ok_q[s] <= slot_out_q[s] < rx_cls_cfg_i[s/PerClass].grant_limit;
+        slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) &&
+            (slot_expire_q[s] || (!slot_out_nz_q[s] && (slot_demoted_q[s] || !slot_rem_nz_q[s])));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_rem_q[s] <= slot_ahead[s][OffsetW-1] ? '0 : slot_ahead[s];
+      slot_out_q[s] <= slot_granted_q[s] - slot_received_q[s];
+      slot_gnt_snap_q[s] <= slot_granted_q[s];
+      slot_bucket_q[s] <= floor_log2(slot_rem_q[s]);
+    end
+  end
+
+  // GRANT TIMEOUT SCAN
+  // One slot per cycle. The elapsed time is formed a cycle ahead of its test,
+  // for the time of the test, so the extra stage moves only the scan's phase.
+  // A timeout found for an activity time that has moved on since the scan
+  // read it is discarded.
+  logic [SlotW-1:0] scan_index_q;
+  logic t1_valid_q;
+  logic [SlotW-1:0] t1_index_q;
+  logic [StampW-1:0] t1_activity_q;
+  logic [StampW-1:0] t1_timeout_q;
+  logic t2_valid_q;
+  logic [SlotW-1:0] t2_index_q;
+  logic [StampW-1:0] t2_activity_q;
+  logic [StampW-1:0] t2_elapsed_q;
+  logic [StampW-1:0] t2_timeout_q;
+  logic t3_expire_q;
+  logic [SlotW-1:0] t3_index_q;
+  logic [StampW-1:0] t3_activity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_index_q <= '0;
+      t1_valid_q   <= 1'b0;
+      t2_valid_q   <= 1'b0;
+      t3_expire_q  <= 1'b0;
+    end else begin
+      scan_index_q <= scan_index_q + 1'b1;
+      t1_valid_q <= slot_valid_q[scan_index_q] && slot_out_nz_q[scan_index_q] &&
+          (slot_fresh_q[scan_index_q] == '0);
+      t2_valid_q <= t1_valid_q;
+      t3_expire_q <= t2_valid_q && (t2_elapsed_q >= t2_timeout_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    t1_index_q <= scan_index_q;
+    t1_activity_q <= slot_activity_q[scan_index_q];
+    t1_timeout_q <= rx_cls_cfg_i[scan_index_q>>SlotIdxW].grant_timeout;
+    t2_index_q <= t1_index_q;
+    t2_activity_q <= t1_activity_q;
+    t2_elapsed_q <= (now_after - t1_activity_q) & StampMask;
+    t2_timeout_q <= t1_timeout_q;
+    t3_index_q <= t2_index_q;
+    t3_activity_q <= t2_activity_q;
+  end
+
+  always_comb begin
+    expire_set = '0;
+    if (t3_expire_q && slot_valid_q[t3_index_q] &&
+        slot_activity_q[t3_index_q] == t3_activity_q) begin
+      expire_set[t3_index_q] = 1'b1;
+    end
+  end
+
+  // STATISTICS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeoff_valid_o <= 1'b0;
+    end else begin
+      writeoff_valid_o <= release_any && slot_expire_q[release_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    writeoff_bytes_o <= slot_out_q[release_slot];
+  end
+
+  // SLOT VIEW
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_live_o[s] = slot_valid_q[s] && !slot_demoted_q[s];
+      slot_grantable_o[s] = slot_valid_q[s] && !slot_demoted_q[s] && (slot_fresh_q[s] == '0) &&
+          slot_rem_nz_q[s] && slot_limit_ok_q[s];
+      slot_remaining_o[s] = slot_rem_q[s];
+      slot_granted_o[s] = slot_gnt_snap_q[s];
+      slot_flow_o[s] = FlowIdW'(slot_flow_q[s]);
+      slot_gen_o[s] = slot_gen_q[s];
+    end
+  end
+
+  logic unused_slots;
+  assign unused_slots = ^{now_i[TimeW-1:StampW], entry_i.valid, entry_i.gen_known, entry_i.waiting,
+                          entry_i.linked, entry_i.active};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Every class keeps at most PerClass senders with unreceived grants: only
+  // slots receive grants, and a slot leaves only with nothing outstanding or
+  // written off.
+  for (genvar c = 0; c < NumClassesMax; c++) begin : g_class_checks
+    a_slots_per_class :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        slot_valid_q[c*PerClass+:PerClass]
+    ) <= PerClass)
+    else $error("rcc_grant_slots: class %0d above its slots", c);
+  end
+
+  logic [NumSlots-1:0] load_duplicate;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      load_duplicate[s] = load_i && slot_valid_q[s] && (slot_flow_q[s] == flow_i);
+    end
+  end
+
+  a_slot_flow_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) load_duplicate == '0)
+  else $error("rcc_grant_slots: flow loaded into a second slot");
+
+  a_grant_within_demand :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i &&
+                   slot_valid_q[grant_slot_i] |-> !seq_gt(
+      grant_end_i, slot_demand_q[grant_slot_i]
+  ))
+  else $error("rcc_grant_slots: grant beyond demand");
+
+  a_load_into_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) load_i |->
+                   slot_reserved_q[load_slot] && !slot_valid_q[load_slot])
+  else $error("rcc_grant_slots: promotion into a slot not reserved");
+`endif
+
+endmodule
