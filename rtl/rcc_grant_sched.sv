@@ -63,6 +63,7 @@ module rcc_grant_sched
     logic                   writeoff;
   } release_t;
 
+  // HELPERS
   function automatic logic [BankW-1:0] bank_of_flow(logic [FlowW-1:0] flow);
     logic [BankW-1:0] fold;
     fold = '0;
