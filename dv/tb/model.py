@@ -28,6 +28,36 @@ EVENT_SLACK = FB_LATENCY
 EVENT_EARLY = 4
 
 
+class History:
+    """Values of one FB field with the transfer times of the events that set them."""
+
+    KEEP = 64
+
+    def __init__(self, initial=0):
+        self.base = initial
+        self.entries = []
+
+    def add(self, time, value):
+        self.entries.append((time, value))
+        if len(self.entries) > self.KEEP:
+            self.base = self.entries.pop(0)[1]
+
+    def candidates(self, ts):
+        """Values that a pass at ts may have read.
+
+        An event transferred FB_LATENCY cycles or more before the pass is
+        always seen, and one transferred after the pass never is.
+        """
+        settled = self.base
+        maybe = set()
+        for time, value in self.entries:
+            if time <= ts - FB_LATENCY:
+                settled = value
+            elif time <= ts:
+                maybe.add(value)
+        return {settled} | maybe
+
+
 @dataclass
 class ClassConfig:
     mode: int = Mode.PULL
@@ -172,6 +202,15 @@ class FlowState:
     decisions: int = 0
     bytes: int = 0
     record: list = None  # (ts, len) of every data decision when recording
+    # TX word as the decisions leave it; sets hold the values a pass may have read
+    una_hist: History = field(default_factory=History)
+    rewind_hist: History = field(default_factory=History)
+    tx_written: bool = False
+    tx_init_ts: int = None
+    tx_last_send: int = None
+    tx_idle_since: set = field(default_factory=set)
+    tx_rewind_cnt: set = field(default_factory=set)
+    tx_idle_log: list = field(default_factory=list)  # (ts, snd_max, snd_una read) of data passes
 
 
 @dataclass
@@ -337,6 +376,7 @@ class Model:
                 state.arith_known = False
             srtt_before = (state.srtt, state.srtt_lo, state.srtt_hi)
             self._raise_una(state, offset)
+            state.una_hist.add(now, state.snd_una)
             self._set_prog(state, now)
             if sample is not None:
                 # an echo within the early slack of t still gives a sample at t
@@ -356,8 +396,10 @@ class Model:
             if seq_gt(offset, state.snd_una):
                 self._set_prog(state, now)
             self._raise_una(state, offset)
+            state.una_hist.add(now, state.snd_una)
             state.rewind_off = offset
             state.rewind_cnt = (state.rewind_cnt + 1) % REWIND_MOD
+            state.rewind_hist.add(now, state.rewind_cnt)
             state.rewind_pending = True
             if sender:
                 self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))

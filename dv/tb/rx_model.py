@@ -68,9 +68,12 @@ class RxModel:
     spacing and token-bucket rules hold on output cycles too.
     """
 
-    def __init__(self, env, mtu=4096):
+    def __init__(self, env, mtu=4096, port_timing=True):
         self.env = env
         self.mtu = mtu
+        # Spacing and the token bucket are checked on output cycles only while
+        # the grant sink never stalls, since a stalled grant leaves late.
+        self.port_timing = port_timing
         self.grant_interval = GRANT_INTERVAL_RESET
         self.downlink_rate = DOWNLINK_RATE_RESET
         self.downlink_burst = DOWNLINK_BURST_RESET
@@ -227,7 +230,7 @@ class RxModel:
         if outstanding >= self.grant_limit[state.cls]:
             self.error(f"grant for flow {flow} with {outstanding} bytes outstanding, limit "
                        f"{self.grant_limit[state.cls]}")
-        if state.last_grant_cycle is not None:
+        if self.port_timing and state.last_grant_cycle is not None:
             spacing = ceil_div(state.last_grant_len * self.grant_interval, FRAC)
             gap = cycle - state.last_grant_cycle
             if gap < spacing:
@@ -236,7 +239,8 @@ class RxModel:
         if length == 0 or length > self.mtu or seq_gt(state.granted_end, desc.grant_end):
             # Unusable length: keep the model's offsets so later checks stay meaningful.
             return
-        self._bucket_check(cycle, length)
+        if self.port_timing:
+            self._bucket_check(cycle, length)
         state.granted_end = desc.grant_end
         state.last_grant_cycle = cycle
         state.last_grant_len = length

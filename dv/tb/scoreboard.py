@@ -103,6 +103,7 @@ class Scoreboard:
             self.error(f"flow {dec.flow}: demand {dec.demand:#x} was never posted "
                        f"(post_end {state.post_end:#x})")
 
+        self._tx_shadow(state, dec, ts)
         if dec.kind == DecKind.RTS:
             self.rts_decisions += 1
             if dec.len != 0:
@@ -185,6 +186,30 @@ class Scoreboard:
             state.sendable_since = None
         for listener in self.listeners:
             listener(dec, ts, state)
+
+    # TX WORD SHADOW
+    def _tx_shadow(self, state, dec, ts):
+        """TX fields that READ can show, written by this decision."""
+        first = not state.tx_written
+        state.tx_written = True
+        state.tx_rewind_cnt = state.rewind_hist.candidates(ts)
+        if first:
+            state.tx_init_ts = ts
+            state.tx_last_send = ts
+            state.tx_idle_since = {ts}
+        if dec.kind != DecKind.DATA:
+            return
+        state.tx_last_send = ts
+        if first:
+            return
+        unas = state.una_hist.candidates(ts)
+        idle = {not seq_gt(state.snd_max, una) for una in unas}
+        if True in idle:
+            state.tx_idle_log = (state.tx_idle_log + [(ts, state.snd_max, sorted(unas))])[-4:]
+        if idle == {True}:
+            state.tx_idle_since = {ts}
+        elif idle == {True, False}:
+            state.tx_idle_since = set(state.tx_idle_since) | {ts}
 
     # CLASS SERVICE BOUND
     def enable_drr(self, classes):
