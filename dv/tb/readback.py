@@ -95,6 +95,9 @@ async def check_readback(env, flow, stats=None, adopt=True):
             compare_time("last_dec", fb.last_dec, state.last_dec_lo, state.last_dec_hi)
         else:
             stats.skip("rate, window, last_dec")
+            env.log.info("READ flow %d: decrease gate undecided over the event-time window, "
+                         "rate %#x window %#x last_dec %#x not compared", flow, fb.rate,
+                         fb.window, fb.last_dec)
         if model.exact_event_time:
             compare("srtt", fb.srtt, state.srtt)
             compare("rttvar", fb.rttvar, state.rttvar)
