@@ -202,6 +202,8 @@ class Env:
                 reason = model.apply_req(desc, now)
                 for listener in self.req_listeners:
                     listener(desc, reason, cycle)
+            if _bit(tx_valid) and not _bit(tx_ready):
+                model.stall_times.append(now)
             if _bit(tx_valid) and _bit(tx_ready):
                 self.tx_beats += 1
                 slots = unpack_beat(int(tx_data.value))
@@ -239,6 +241,9 @@ class Env:
         # The monitor may not have run yet on this edge, so the caller would
         # see the cycle at which the idle stretch began.
         self.cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
+        # Decisions made while the monitor slept were not seen
+        if self.model.time.known():
+            self.model.blind_until = self.model.time.now(self.cycle)
 
     # END OF TEST
     async def drain(self, limit, quiet_cycles=400):

@@ -243,6 +243,8 @@ class Model:
         self.irq_enable = 0
         self.unsupported_fb = {FbType.RTS, FbType.RX_PROG, FbType.PROBE_ACK}
         self.time = TimeBase()
+        self.valid_count = [0] * 8
+        self.forget_service()
         self.events = 0
         self.discarded = 0
 
@@ -486,6 +488,7 @@ class Model:
         state.last_dec_lo, state.last_dec_hi = now - self.early(), now + self.slack()
         state.last_dec = now
         state.decreases += 1
+        self.silent_pass_times.append(now)
         self._new_rate(state, rate, now)
 
     def _increase(self, state, now):
@@ -537,8 +540,26 @@ class Model:
         return Drop.NONE
 
     def _touch(self, state, now):
-        if state.sendable_since is None and self.sendable(state):
-            state.sendable_since = now
+        """Track when the flow is due: sendable, seen by a pass and past its eligible time."""
+        if not self.sendable(state):
+            if state.valid:
+                self.silent_pass_times.append(now)
+            state.sendable_since = None
+            return
+        _, eligible = self.next_elig_bounds(state)
+        if state.sendable_since is None:
+            state.sendable_since = max(now + FB_LATENCY, eligible or 0)
+        elif eligible is not None:
+            # a lower rate pushes the eligible time back
+            state.sendable_since = max(state.sendable_since, eligible)
+
+    # SERVICE BOUND INPUTS
+    def forget_service(self):
+        """Drop the time-stamped inputs of the service bound (reset or a new time base)."""
+        self.silent_pass_times = []  # events that can cost a pass with no decision
+        self.rts_times = []
+        self.stall_times = []  # cycles with m_axis_tx offered and not taken
+        self.blind_until = None  # the monitor slept until this time
 
     # FLOW COMMANDS
     def command(self, op, flow, args, now):
@@ -600,6 +621,8 @@ class Model:
             fresh.last_dec_hi = fresh.last_prog_hi = now + 256
             fresh.record = [] if record is not None else None
             self.flows[flow] = fresh
+            self.valid_count[cls] += 1
+            self.silent_pass_times.append(now)
             return False, gen
         if op == CmdOp.TEARDOWN:
             if not state.valid:
@@ -608,6 +631,8 @@ class Model:
             state.valid = False
             state.teardown_time = None
             state.sendable_since = None
+            self.valid_count[state.cls] -= 1
+            self.silent_pass_times.append(now)
             return False, state.gen
         if op == CmdOp.MODIFY:
             if not state.valid:
@@ -650,6 +675,7 @@ class Model:
         for state in self.flows.values():
             if state.valid:
                 raise AssertionError("TIME written while a flow is set up")
+        self.forget_service()
 
     # TRANSMIT SIDE
     # Eligible times are kept in 2^-24 cycle units as a bracket [lo, hi]

@@ -1,11 +1,34 @@
+from bisect import bisect_left, bisect_right
 from fractions import Fraction
 
 from .desc import DecKind, Mode, seq_add, seq_ge, seq_gt, seq_max
-from .model import TX_PIPE_DEPTH, TimeBase
+from .model import FB_LATENCY, TX_PIPE_DEPTH, TimeBase
 
 # A decision leaves the port at most this many cycles after its stamp when
 # the sink is not stalled for long. Only a loose sanity bound.
 OUTPUT_LATENCY_MAX = 2000
+
+# SERVICE BOUND
+# Release, pop and pass of a due flow when its class is alone, plus the
+# level-1 cascade lateness and the 3-cycle spacing of one flow's events.
+SINGLE_CLASS_LATENCY = 64 + 16 + 3
+READY_STRIPES = 4
+TURN_PATIENCE = 8
+REFUND_DELAY = TX_PIPE_DEPTH - 2
+SLOT_RELEASE_CYCLES = 2
+DECISION_QUEUE = 32
+LEVEL0_SPAN = 1020
+LEVEL1_FIRST_PASS = 1 << 21
+# Events this long before the due time can still cost a pass inside the wait
+SILENT_PASS_LEAD = 64
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def count_between(times, low, high):
+    return bisect_right(times, high) - bisect_left(times, low)
 
 
 class Scoreboard:
@@ -23,12 +46,14 @@ class Scoreboard:
         self.drr_enabled = False
         self.drr_since = {}
         self.drr_worst = {}
-        self.starve_bound = None
         self.starve_worst = 0
         self.class_bytes = [0] * 8
         self.class_decisions = [0] * 8
         self.early = 0
         self.old_generation = 0
+        self.service_checks = 0
+        self.service_worst = None  # (wait, bound, flow)
+        self.len_min = [None] * 8
 
     def error(self, text):
         cycle = self.env.cycle
@@ -103,6 +128,7 @@ class Scoreboard:
             self.error(f"flow {dec.flow}: demand {dec.demand:#x} was never posted "
                        f"(post_end {state.post_end:#x})")
 
+        self._check_service(state, ts)
         self._tx_shadow(state, dec, ts)
         if dec.kind == DecKind.RTS:
             self.rts_decisions += 1
@@ -116,6 +142,9 @@ class Scoreboard:
             state.demand_sent = seq_max(state.demand_sent, dec.demand)
             state.snd_nxt = seq
             state.last_ts = ts
+            model.rts_times.append(ts)
+            # The pass found no credit. A grant that came after its read wakes it again.
+            state.sendable_since = now if now is not None and model.sendable(state) else None
             self.class_decisions[state.cls] += 1
             model.counters[state.cls].decisions += 1
             for listener in self.listeners:
@@ -178,6 +207,8 @@ class Scoreboard:
         self.last_ts = ts
 
         self._drr(state.cls, length)
+        if self.len_min[state.cls] is None or length < self.len_min[state.cls]:
+            self.len_min[state.cls] = length
         if model.sendable(state):
             _, hi = model.next_elig_bounds(state)
             now_value = now if now is not None else 0
@@ -186,6 +217,71 @@ class Scoreboard:
             state.sendable_since = None
         for listener in self.listeners:
             listener(dec, ts, state)
+
+    # SERVICE OF A DUE FLOW
+    def service_bound(self, state, start, end):
+        """Longest wait of a due flow from start to its decision at end.
+
+        The terms follow the class scheduling rules: pops of its own class
+        ahead of it over four FIFO stripes, the turns its class needs for
+        them, and in every round each other class with flows its quantum
+        (with refunds in flight) and a turn hold. Passes with no decision,
+        RTS decisions and stalled output cycles add one cycle each. Cycles in
+        which the flow's bank is held are not visible at the ports and count 0.
+        """
+        model = self.model
+        mtu = model.mtu
+        counts = model.valid_count
+        cls = state.cls
+        own = max(1, counts[cls])
+        ahead = READY_STRIPES * own - 1
+        quantum = model.classes[cls].quantum
+        if quantum == 0:
+            return None
+        per_turn = max(1, quantum // mtu)
+        turns = ceil_div(ahead, per_turn) * ceil_div(mtu, quantum)
+        round_cycles = 0
+        for other in range(8):
+            if other == cls or counts[other] <= 0:
+                continue
+            shortest = self.len_min[other] or mtu
+            pops = ceil_div(model.classes[other].quantum + REFUND_DELAY * (mtu - shortest),
+                            shortest)
+            round_cycles += pops + TURN_PATIENCE
+        silent = count_between(model.silent_pass_times, start - SILENT_PASS_LEAD, end)
+        silent += count_between(model.rts_times, start, end)
+        stalls = count_between(model.stall_times, start, end)
+        if stalls:
+            stalls += DECISION_QUEUE
+        bound = SINGLE_CLASS_LATENCY + SLOT_RELEASE_CYCLES * own + ahead
+        bound += turns * round_cycles + silent + stalls
+        period = 1 << model.build.stamp_w
+        if state.last_ts is None or end - state.last_ts > period // 2:
+            bound += LEVEL0_SPAN
+        if not state.tx_written and state.old_gen:
+            bound += LEVEL1_FIRST_PASS
+        return bound
+
+    def _check_service(self, state, ts):
+        start = state.sendable_since
+        if start is None or ts <= start + SINGLE_CLASS_LATENCY:
+            return
+        if self.model.blind_until is not None and start <= self.model.blind_until:
+            return
+        if state.settle_time is not None or \
+                (not state.arith_known and self.model.flow_mode(state) != Mode.PULL):
+            return
+        bound = self.service_bound(state, start, ts)
+        if bound is None:
+            return
+        wait = ts - start
+        self.service_checks += 1
+        if self.service_worst is None or wait / bound > self.service_worst[0] / \
+                self.service_worst[1]:
+            self.service_worst = (wait, bound, state.flow)
+        if wait > bound:
+            self.error(f"flow {state.flow} of class {state.cls}: due from {start}, decided at "
+                       f"{ts}, {wait} cycles, service bound {bound}")
 
     # TX WORD SHADOW
     def _tx_shadow(self, state, dec, ts):
@@ -234,20 +330,32 @@ class Scoreboard:
 
     # SERVICE OF ELIGIBLE FLOWS
     def check_starvation(self, cycle):
-        if self.starve_bound is None or not self.model.time.known():
+        """A due flow that has made no decision for longer than its service bound."""
+        model = self.model
+        if not model.time.known():
             return
-        now = self.model.time.now(cycle)
-        waiting = [s for s in self.model.flows.values() if s.sendable_since is not None]
-        bound = self.starve_bound(len(waiting))
-        for state in waiting:
-            if not self.model.sendable(state):
+        now = model.time.now(cycle)
+        for state in model.flows.values():
+            start = state.sendable_since
+            if start is None or now - start <= SINGLE_CLASS_LATENCY:
+                continue
+            if not model.sendable(state):
                 state.sendable_since = None
                 continue
-            wait = now - state.sendable_since
+            # the model cannot tell when these flows are due
+            if state.settle_time is not None or \
+                    (not state.arith_known and model.flow_mode(state) != Mode.PULL):
+                continue
+            if model.blind_until is not None and start <= model.blind_until:
+                continue
+            bound = self.service_bound(state, start, now)
+            if bound is None:
+                continue
+            wait = now - start
             self.starve_worst = max(self.starve_worst, wait)
             if wait > bound:
-                self.error(f"flow {state.flow}: eligible and credited for {wait} cycles "
-                           f"without a decision (bound {bound})")
+                self.error(f"flow {state.flow} of class {state.cls}: due and credited for "
+                           f"{wait} cycles without a decision (service bound {bound})")
                 state.sendable_since = now
 
     def check_quiet(self):

@@ -79,7 +79,6 @@ async def test_pull_transfers(dut):
         await env.regs.setup(flow, mode=rng.choice([Mode.PULL, Mode.CLASS]), cls=rng.randrange(4),
                              dest=rng.randrange(env.model.build.num_dests),
                              path=rng.randrange(16), rate=rate_raw(rng.uniform(16, 220)))
-    env.scoreboard.starve_bound = lambda waiting: 4096 + 300 * waiting
     for flow in flows:
         for _ in range(3):
             size = rng.randint(1, 40000)
@@ -444,7 +443,6 @@ async def test_mode_changes(dut):
     for index, flow in enumerate(flows):
         await env.regs.setup(flow, mode=Mode.PULL if index % 2 else Mode.CLASS,
                              cls=4 + index % 2, dest=index, path=index, rate=rate_raw(120))
-    env.scoreboard.starve_bound = lambda waiting: 6000 + 300 * waiting
     for flow in flows:
         host.post(flow, rng.randint(20000, 60000))
     modes = [Mode.HYBRID, Mode.PULL, Mode.SENDER, Mode.PULL, Mode.HYBRID, Mode.SENDER,
