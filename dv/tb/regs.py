@@ -103,6 +103,7 @@ class Regs:
     MTU = 0x0020
     UNREACH = 0x0024
     FLOWLET_GAP = 0x0028
+    FB_LAT_MAX = 0x0060
     CMD_FLOW = 0x0040
     CMD_ARGS = 0x0044
     CMD_DEST = 0x0048
@@ -381,6 +382,22 @@ class Regs:
             if seen != expected:
                 env.scoreboard.error(f"ingress drop counter {reason.name} = {seen}, "
                                      f"expected {expected}")
+
+    async def clear_fb_latency(self):
+        """Clear FB_LAT_MAX; returns the write response."""
+        resp = await self.write(self.FB_LAT_MAX, 0)
+        if resp != OKAY:
+            self.env.scoreboard.error(f"FB_LAT_MAX clear answered {resp}")
+        return resp
+
+    async def fb_latency(self):
+        """Worst transfer-to-write latency since the last clear, in cycles."""
+        value, resp = await self.read(self.FB_LAT_MAX)
+        if resp != OKAY:
+            self.env.scoreboard.error(f"FB_LAT_MAX read answered {resp}")
+        if value >> 8:
+            self.env.scoreboard.error(f"FB_LAT_MAX reads {value:#x}, bits [31:8] set")
+        return value & 0xFF
 
     async def wait_cycles(self, cycles):
         await ClockCycles(self.env.dut.clk, cycles)

@@ -232,6 +232,49 @@ async def test_mark_to_interval(dut):
     env.finish()
 
 
+@cocotb.test()
+async def test_feedback_latency(dut):
+    """Marks at light load: FB_LAT_MAX shows each written within 16 cycles of its transfer."""
+    env, datapath, rx, host = await sender_bench(dut, seed=606, budget=60000, ack=False,
+                                                 tx_stall=0.0)
+    regs = env.regs
+    flows = [0x0600 + 23 * k for k in range(4)]
+    for index, flow in enumerate(flows):
+        await regs.setup(flow, mode=Mode.HYBRID if index == 3 else Mode.SENDER, cls=2,
+                         dest=index, path=index, rate=rate_raw(60))
+        host.post(flow, 64 * MTU)
+    for flow in flows:
+        await wait_decisions(env, env.model.flow(flow), 8)
+    latencies = []
+    for step in range(24):
+        flow = flows[step % len(flows)]
+        state = env.model.flow(flow)
+        await regs.clear_fb_latency()
+        offset = seq_add(state.snd_una, 256)
+        if step % 3 == 0:
+            word = pack_fb(FbType.CNP, flow, gen=state.gen)
+        else:
+            word = pack_fb(FbType.ACK, flow, gen=state.gen, offset=offset,
+                           ts_echo=env.now() - 200, ecn=int(step % 3 == 1),
+                           cnp=int(step % 3 == 2))
+        env.send_fb(word)
+        await ClockCycles(dut.clk, 40)
+        latencies.append(await regs.fb_latency())
+    worst = max(latencies)
+    figure("feedback_latency_light_load_cycles", f"{min(latencies)} to {worst}",
+           f"<={FB_LATENCY}")
+    if worst > FB_LATENCY:
+        env.scoreboard.error(f"a mark took {worst} cycles from its transfer to its FB write "
+                             f"(FB_LAT_MAX), bound {FB_LATENCY}")
+    unmeasured = latencies.count(0)
+    if unmeasured:
+        env.scoreboard.error(f"FB_LAT_MAX read 0 after {unmeasured} of {len(latencies)} "
+                             f"marks, so no latency was measured")
+    for flow in flows:
+        await regs.check_flow(flow)
+    env.finish()
+
+
 def command_alternatives(snapshot, op, flow, args, issue_now, events):
     """FB of one flow for every place a command can take among back-to-back events.
 

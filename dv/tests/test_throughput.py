@@ -17,6 +17,12 @@ MEASURE_CYCLES = int(os.environ.get("RCC_TP_CYCLES", "100000"))
 ACTIVE_FLOWS = int(os.environ.get("RCC_TP_FLOWS", "16384"))
 REPEAT = 0.25
 STALL = 0.05
+# Sender-mode flows among the active ones, marked by CNPs and ECN echoes
+MARKED_FLOWS = 64
+MARKED_CLASS = 7
+CNP_SHARE = 0.05
+ECN_SHARE = 0.1
+FB_LATENCY_BOUND = 16
 
 
 class FeedbackLoad:
@@ -26,9 +32,11 @@ class FeedbackLoad:
     when nothing is unacknowledged.
     """
 
-    def __init__(self, env, flows, depth=3):
+    def __init__(self, env, flows, depth=3, marked=()):
         self.env = env
         self.flows = flows
+        self.marked = set(marked)
+        self.marks = 0
         self.depth = depth
         self.last = flows[0]
         self.rng = env.rng
@@ -42,8 +50,17 @@ class FeedbackLoad:
             if self.rng.random() >= REPEAT:
                 self.last = self.flows[self.rng.randrange(len(self.flows))]
             state = model.flow(self.last)
-            if seq_gt(state.snd_max, state.snd_una):
-                word = pack_fb(FbType.ACK, self.last, gen=state.gen, offset=state.snd_max)
+            marked = self.last in self.marked
+            if marked and self.rng.random() < CNP_SHARE:
+                word = pack_fb(FbType.CNP, self.last, gen=state.gen)
+                self.marks += 1
+            elif seq_gt(state.snd_max, state.snd_una):
+                ecn = int(marked and self.rng.random() < ECN_SHARE)
+                self.marks += ecn
+                # Marked flows echo their last decision, so that they take RTT samples
+                echo = state.last_ts or 0 if marked else 0
+                word = pack_fb(FbType.ACK, self.last, gen=state.gen, offset=state.snd_max,
+                               ecn=ecn, ts_echo=echo)
             else:
                 word = pack_fb(FbType.GRANT, self.last, gen=state.gen,
                                offset=seq_add(state.grant_end, MTU))
@@ -125,31 +142,52 @@ async def test_throughput(dut):
     figure("throughput_setup_cycles_per_flow", f"{setup_cycles / len(flows):.1f}")
     figure("throughput_setup_slowest_command_cycles", slowest, "<=256")
     figure("throughput_setup_wall_seconds", f"{time.time() - setup_wall:.0f}")
+    # Some flows of one class move to sender mode before anything is posted
+    marked = flows[MARKED_CLASS::8][:MARKED_FLOWS]
+    await env.regs.set_class(MARKED_CLASS, rate_min=rate_raw(16), md_shift=4)
+    for flow in marked:
+        await env.regs.modify(flow, mode=Mode.SENDER, cls=MARKED_CLASS, policy=Policy.FIXED,
+                              path=MARKED_CLASS, dest=MARKED_CLASS, rate=rate_raw(255))
     for flow in flows:
         host.post(flow, 1 << 20)
     while not env.req_source.empty() or env.req_source.active:
         await ClockCycles(dut.clk, 100)
-    env.scoreboard.starve_bound = lambda waiting: 8192 + 4 * waiting
 
-    load = FeedbackLoad(env, flows)
+    load = FeedbackLoad(env, flows, marked=marked)
     await ClockCycles(dut.clk, 500)
+    # The clear takes a few cycles, which the measured window does not include
+    await env.regs.clear_fb_latency()
     fb0, dec0, cycle0 = env.fb_accepted, env.scoreboard.decisions, env.cycle
     await ClockCycles(dut.clk, MEASURE_CYCLES)
     cycles = env.cycle - cycle0
     fb_rate = (env.fb_accepted - fb0) / cycles
     dec_rate = (env.scoreboard.decisions - dec0) / cycles
     load.stop()
+    fb_latency = await env.regs.fb_latency()
     figure("fb_events_per_cycle", f"{fb_rate:.4f}", f"{TARGET}")
     figure("decisions_per_cycle", f"{dec_rate:.4f}", f"{TARGET}")
     figure("throughput_active_flows", len(flows), "16384")
     figure("throughput_measured_cycles", cycles, "100000")
+    figure("throughput_marks", load.marks)
+    figure("throughput_fb_latency_max_cycles", fb_latency, f"<={FB_LATENCY_BOUND}")
     figure("throughput_early_decisions", env.scoreboard.early, "0")
     figure("throughput_worst_wait_cycles", env.scoreboard.starve_worst)
+    worst = env.scoreboard.service_worst
+    figure("throughput_service_checks", env.scoreboard.service_checks)
+    figure("throughput_service_worst_wait_and_bound",
+           f"{worst[0]}/{worst[1]}" if worst else "none", "wait<=bound")
     figure("throughput_wall_seconds", f"{time.time() - wall:.0f}")
     if fb_rate < TARGET:
         env.scoreboard.error(f"feedback throughput {fb_rate:.4f} below {TARGET}")
     if dec_rate < TARGET:
         env.scoreboard.error(f"decision throughput {dec_rate:.4f} below {TARGET}")
+    if fb_latency > FB_LATENCY_BOUND:
+        env.scoreboard.error(f"feedback latency up to {fb_latency} cycles (FB_LAT_MAX), "
+                             f"bound {FB_LATENCY_BOUND}")
+    if fb_latency == 0:
+        env.scoreboard.error("FB_LAT_MAX reads 0 after the load, so no latency was measured")
+    if load.marks == 0:
+        env.scoreboard.error("no mark reached a sender-mode flow")
     if cycles < 100000 and len(flows) == 16384:
         env.scoreboard.error(f"measured over {cycles} cycles, not 100,000")
     await ClockCycles(dut.clk, 100)
@@ -228,10 +266,12 @@ async def test_mark_latency(dut):
     result = await env.regs.read_flow(flow)
     expected = min(rate, max(rate - (rate >> 2), 0x10000))
     seen = result.fb.rate if result.fb is not None else None
+    # A READ whose CMD_OP write comes more than 16 cycles after the transfer follows the
+    # event. This checks that order, not the latency, which FB_LAT_MAX measures.
     if seen == expected and interval_in_bound(result.fb.interval, expected):
-        figure("mark_to_interval_latency", "<=17", "16")
+        figure("mark_applied_before_read_17_cycles_later", "yes", "yes")
     else:
-        figure("mark_to_interval_latency", "no-decrease", "16")
+        figure("mark_applied_before_read_17_cycles_later", "no", "yes")
         env.scoreboard.error(f"CNP on a sender flow: rate {seen}, expected {expected}, "
                              f"interval {result.fb.interval if result.fb else None:#x} "
                              f"(sender-mode arithmetic)")
