@@ -558,6 +558,7 @@ class Model:
         """Drop the time-stamped inputs of the service bound (reset or a new time base)."""
         self.silent_pass_times = []  # events that can cost a pass with no decision
         self.rts_times = []
+        self.decision_times = []
         self.stall_times = []  # cycles with m_axis_tx offered and not taken
         self.blind_until = None  # the monitor slept until this time
 

@@ -2,7 +2,7 @@ from bisect import bisect_left, bisect_right
 from fractions import Fraction
 
 from .desc import DecKind, Mode, seq_add, seq_ge, seq_gt, seq_max
-from .model import FB_LATENCY, TX_PIPE_DEPTH, TimeBase
+from .model import FB_LATENCY, FRAC, TX_PIPE_DEPTH, TimeBase
 
 # A decision leaves the port at most this many cycles after its stamp when
 # the sink is not stalled for long. Only a loose sanity bound.
@@ -73,6 +73,7 @@ class Scoreboard:
             return
         state = model.flow(dec.flow)
         ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
+        model.decision_times.append(ts)
         now = model.time.now(cycle) if model.time.known() else None
         if now is not None:
             if ts > now + TimeBase.TOLERANCE:
@@ -225,7 +226,8 @@ class Scoreboard:
         The terms follow the class scheduling rules: pops of its own class
         ahead of it over four FIFO stripes, the turns its class needs for
         them, and in every round each other class with flows its quantum
-        (with refunds in flight) and a turn hold. Passes with no decision,
+        (with refunds in flight) and a turn hold, which is never more than the
+        cycles of the wait without a decision. Passes with no decision,
         RTS decisions and stalled output cycles add one cycle each. Cycles in
         which the flow's bank is held are not visible at the ports and count 0.
         """
@@ -240,24 +242,29 @@ class Scoreboard:
             return None
         per_turn = max(1, quantum // mtu)
         turns = ceil_div(ahead, per_turn) * ceil_div(mtu, quantum)
-        round_cycles = 0
+        round_pops = 0
+        holders = 0
         for other in range(8):
             if other == cls or counts[other] <= 0:
                 continue
             shortest = self.len_min[other] or mtu
-            pops = ceil_div(model.classes[other].quantum + REFUND_DELAY * (mtu - shortest),
-                            shortest)
-            round_cycles += pops + TURN_PATIENCE
+            round_pops += ceil_div(model.classes[other].quantum +
+                                   REFUND_DELAY * (mtu - shortest), shortest)
+            holders += 1
+        # A turn held with no poppable head is a cycle with no pass, so no decision
+        quiet = (end - start + 1) - count_between(model.decision_times, start, end)
+        holds = min(turns * holders * TURN_PATIENCE, max(0, quiet))
         silent = count_between(model.silent_pass_times, start - SILENT_PASS_LEAD, end)
         silent += count_between(model.rts_times, start, end)
         stalls = count_between(model.stall_times, start, end)
         if stalls:
             stalls += DECISION_QUEUE
         bound = SINGLE_CLASS_LATENCY + SLOT_RELEASE_CYCLES * own + ahead
-        bound += turns * round_cycles + silent + stalls
+        bound += turns * round_pops + holds + silent + stalls
         period = 1 << model.build.stamp_w
         if state.last_ts is None or end - state.last_ts > period // 2:
-            bound += LEVEL0_SPAN
+            # An aliased eligible time can read as recent and hold the flow one spacing
+            bound += LEVEL0_SPAN + ceil_div(model.spacing_bounds(state)[1], FRAC)
         if not state.tx_written and state.old_gen:
             bound += LEVEL1_FIRST_PASS
         return bound
@@ -353,6 +360,9 @@ class Scoreboard:
                 continue
             wait = now - start
             self.starve_worst = max(self.starve_worst, wait)
+            if self.service_worst is None or wait / bound > self.service_worst[0] / \
+                    self.service_worst[1]:
+                self.service_worst = (wait, bound, state.flow)
             if wait > bound:
                 self.error(f"flow {state.flow} of class {state.cls}: due and credited for "
                            f"{wait} cycles without a decision (service bound {bound})")

@@ -18,10 +18,10 @@ ACTIVE_FLOWS = int(os.environ.get("RCC_TP_FLOWS", "16384"))
 REPEAT = 0.25
 STALL = 0.05
 # Sender-mode flows among the active ones, marked by CNPs and ECN echoes
-MARKED_FLOWS = 64
+MARKED_FLOWS = 512
 MARKED_CLASS = 7
-CNP_SHARE = 0.05
-ECN_SHARE = 0.1
+CNP_SHARE = 0.1
+ECN_SHARE = 0.2
 FB_LATENCY_BOUND = 16
 
 
