@@ -2,7 +2,7 @@ from bisect import bisect_left, bisect_right
 from fractions import Fraction
 
 from .desc import DecKind, Mode, seq_add, seq_ge, seq_gt, seq_max
-from .model import FB_LATENCY, FRAC, TX_PIPE_DEPTH, TimeBase
+from .model import FRAC, TX_PIPE_DEPTH, TimeBase
 
 # A decision leaves the port at most this many cycles after its stamp when
 # the sink is not stalled for long. Only a loose sanity bound.

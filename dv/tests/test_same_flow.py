@@ -191,7 +191,6 @@ RUNS = [
 async def test_same_flow_runs(dut):
     """Runs of 20 events of one flow offered on consecutive cycles, each type, then READ."""
     env, host = await same_flow_bench(dut, seed=801, budget=200000)
-    model = env.model
     log = RunLog(env)
     stats = ReadbackStats()
     spans = []
