@@ -28,6 +28,36 @@ EVENT_SLACK = FB_LATENCY
 EVENT_EARLY = 4
 
 
+class History:
+    """Values of one FB field with the transfer times of the events that set them."""
+
+    KEEP = 64
+
+    def __init__(self, initial=0):
+        self.base = initial
+        self.entries = []
+
+    def add(self, time, value):
+        self.entries.append((time, value))
+        if len(self.entries) > self.KEEP:
+            self.base = self.entries.pop(0)[1]
+
+    def candidates(self, ts):
+        """Values that a pass at ts may have read.
+
+        An event transferred FB_LATENCY cycles or more before the pass is
+        always seen, and one transferred after the pass never is.
+        """
+        settled = self.base
+        maybe = set()
+        for time, value in self.entries:
+            if time <= ts - FB_LATENCY:
+                settled = value
+            elif time <= ts:
+                maybe.add(value)
+        return {settled} | maybe
+
+
 @dataclass
 class ClassConfig:
     mode: int = Mode.PULL
@@ -172,6 +202,15 @@ class FlowState:
     decisions: int = 0
     bytes: int = 0
     record: list = None  # (ts, len) of every data decision when recording
+    # TX word as the decisions leave it; sets hold the values a pass may have read
+    una_hist: History = field(default_factory=History)
+    rewind_hist: History = field(default_factory=History)
+    tx_written: bool = False
+    tx_init_ts: int = None
+    tx_last_send: int = None
+    tx_idle_since: set = field(default_factory=set)
+    tx_rewind_cnt: set = field(default_factory=set)
+    tx_idle_log: list = field(default_factory=list)  # (ts, snd_max, snd_una read) of data passes
 
 
 @dataclass
@@ -204,6 +243,8 @@ class Model:
         self.irq_enable = 0
         self.unsupported_fb = {FbType.RTS, FbType.RX_PROG, FbType.PROBE_ACK}
         self.time = TimeBase()
+        self.valid_count = [0] * 8
+        self.forget_service()
         self.events = 0
         self.discarded = 0
 
@@ -337,6 +378,7 @@ class Model:
                 state.arith_known = False
             srtt_before = (state.srtt, state.srtt_lo, state.srtt_hi)
             self._raise_una(state, offset)
+            state.una_hist.add(now, state.snd_una)
             self._set_prog(state, now)
             if sample is not None:
                 # an echo within the early slack of t still gives a sample at t
@@ -356,8 +398,10 @@ class Model:
             if seq_gt(offset, state.snd_una):
                 self._set_prog(state, now)
             self._raise_una(state, offset)
+            state.una_hist.add(now, state.snd_una)
             state.rewind_off = offset
             state.rewind_cnt = (state.rewind_cnt + 1) % REWIND_MOD
+            state.rewind_hist.add(now, state.rewind_cnt)
             state.rewind_pending = True
             if sender:
                 self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
@@ -444,6 +488,7 @@ class Model:
         state.last_dec_lo, state.last_dec_hi = now - self.early(), now + self.slack()
         state.last_dec = now
         state.decreases += 1
+        self.silent_pass_times.append(now)
         self._new_rate(state, rate, now)
 
     def _increase(self, state, now):
@@ -495,8 +540,27 @@ class Model:
         return Drop.NONE
 
     def _touch(self, state, now):
-        if state.sendable_since is None and self.sendable(state):
-            state.sendable_since = now
+        """Track when the flow is due: sendable, seen by a pass and past its eligible time."""
+        if not self.sendable(state):
+            if state.valid:
+                self.silent_pass_times.append(now)
+            state.sendable_since = None
+            return
+        _, eligible = self.next_elig_bounds(state)
+        if state.sendable_since is None:
+            state.sendable_since = max(now + FB_LATENCY, eligible or 0)
+        elif eligible is not None:
+            # a lower rate pushes the eligible time back
+            state.sendable_since = max(state.sendable_since, eligible)
+
+    # SERVICE BOUND INPUTS
+    def forget_service(self):
+        """Drop the time-stamped inputs of the service bound (reset or a new time base)."""
+        self.silent_pass_times = []  # events that can cost a pass with no decision
+        self.rts_times = []
+        self.decision_times = []
+        self.stall_times = []  # cycles with m_axis_tx offered and not taken
+        self.blind_until = None  # the monitor slept until this time
 
     # FLOW COMMANDS
     def command(self, op, flow, args, now):
@@ -558,6 +622,8 @@ class Model:
             fresh.last_dec_hi = fresh.last_prog_hi = now + 256
             fresh.record = [] if record is not None else None
             self.flows[flow] = fresh
+            self.valid_count[cls] += 1
+            self.silent_pass_times.append(now)
             return False, gen
         if op == CmdOp.TEARDOWN:
             if not state.valid:
@@ -566,6 +632,8 @@ class Model:
             state.valid = False
             state.teardown_time = None
             state.sendable_since = None
+            self.valid_count[state.cls] -= 1
+            self.silent_pass_times.append(now)
             return False, state.gen
         if op == CmdOp.MODIFY:
             if not state.valid:
@@ -608,6 +676,7 @@ class Model:
         for state in self.flows.values():
             if state.valid:
                 raise AssertionError("TIME written while a flow is set up")
+        self.forget_service()
 
     # TRANSMIT SIDE
     # Eligible times are kept in 2^-24 cycle units as a bracket [lo, hi]
