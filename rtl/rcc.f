@@ -7,6 +7,8 @@ rtl/rcc_lfsr.sv
 rtl/rcc_csr_regs.sv
 rtl/rcc_csr_count.sv
 rtl/rcc_csr.sv
+rtl/rcc_ingress_decode.sv
+rtl/rcc_ingress_window.sv
 rtl/rcc_ingress.sv
 rtl/rcc_rate_unit.sv
 rtl/rcc_delay_est.sv

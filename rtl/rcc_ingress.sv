@@ -58,174 +58,91 @@ module rcc_ingress
 );
 
   // SIZES
-  localparam int unsigned Window = Cfg.issue_window;
+  localparam int unsigned IssueBound = 6;  // cycles from transfer to issue
   localparam int unsigned Depth = Cfg.fbq_depth + Cfg.issue_window;
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned SlotW = $clog2(Depth);
-  localparam int unsigned HistDepth = FbHazardCycles - 1;  // issues of the cycles before this one
+  localparam int unsigned OccupancyW = CountW + 2;
   localparam int unsigned ShareW = 6;  // internal share under load is one slot in 2^ShareW
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
 
-  if (Window < 1 || Cfg.fbq_depth < 1) begin : g_bad_window
-    $error("rcc_ingress: issue_window and fbq_depth must be at least 1");
+  // Most events held ahead of a new one. An event issues within this many
+  // cycles of its transfer when nothing blocks the oldest entry, which
+  // leaves three cycles of the issue bound for the internal share and for
+  // transmit reads of a bank not yet held.
+  localparam int unsigned FbAhead = 3;
+  localparam int unsigned ReqAhead = FbAhead - 1;  // a request taken with a feedback beat goes second
+  localparam int unsigned IntAhead = FbAhead;
+
+  if (Depth < FbAhead + 2) begin : g_bad_depth
+    $error("rcc_ingress: the queue must hold FbAhead + 2 events");
   end
-  if (FbHazardCycles < 3) begin : g_bad_hazard
-    $error("rcc_ingress: FbHazardCycles below 3 is not supported");
-  end
 
-  typedef enum logic [1:0] {
-    RouteQueue,
-    RouteRx,
-    RouteProbe,
-    RouteDrop
-  } route_e;
+  // STREAM PORTS
+  logic                     fb_accept_q;
+  logic                     req_accept_q;
+  logic                     fb_in_fire;
+  logic                     req_in_fire;
+  logic      [         1:0] fb_entries;
+  logic      [         1:0] req_entries;
+  logic                     fb_head_valid;
+  logic                     fb_head_ready;
+  logic      [CtxBanks-1:0] fb_head_bank;
+  logic                     fb_to_queue;
+  logic                     fb_to_rx;
+  logic                     fb_to_probe;
+  rcc_drop_e                fb_reason;
+  evt_t                     fb_evt;
+  rx_evt_t                  fb_rx_evt;
+  probe_t                   fb_probe;
+  logic                     req_head_valid;
+  logic                     req_head_ready;
+  logic      [CtxBanks-1:0] req_head_bank;
+  logic                     req_to_queue;
+  rcc_drop_e                req_reason;
+  evt_t                     req_evt;
 
-  // FEEDBACK PORT
-  logic      fb_in_valid;
-  logic      fb_skid_ready;
-  logic      fb_head_valid;
-  logic      fb_head_ready;
-  fb_desc_t  fb_head;
-  route_e    fb_route;
-  rcc_drop_e fb_reason;
-  evt_t      fb_evt;
-  rx_evt_t   fb_rx_evt;
-  probe_t    fb_probe;
-
-  assign fb_in_valid      = s_axis_fb_tvalid && port_enable_i;
-  assign s_axis_fb_tready = fb_skid_ready && port_enable_i;
-
-  rcc_axis_skid #(
-      .T(fb_desc_t)
-  ) u_fb_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid_i(fb_in_valid),
-      .s_ready_o(fb_skid_ready),
-      .s_data_i (s_axis_fb_tdata),
-      .m_valid_o(fb_head_valid),
-      .m_ready_i(fb_head_ready),
-      .m_data_o (fb_head)
+  rcc_ingress_decode #(
+      .Cfg       (Cfg),
+      .fb_desc_t (fb_desc_t),
+      .req_desc_t(req_desc_t),
+      .evt_t     (evt_t),
+      .rx_evt_t  (rx_evt_t),
+      .probe_t   (probe_t)
+  ) u_decode (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_enable_i    (port_enable_i),
+      .now_i            (now_i),
+      .fb_accept_i      (fb_accept_q),
+      .req_accept_i     (req_accept_q),
+      .s_axis_fb_tdata  (s_axis_fb_tdata),
+      .s_axis_fb_tvalid (s_axis_fb_tvalid),
+      .s_axis_fb_tready (s_axis_fb_tready),
+      .s_axis_req_tdata (s_axis_req_tdata),
+      .s_axis_req_tvalid(s_axis_req_tvalid),
+      .s_axis_req_tready(s_axis_req_tready),
+      .fb_in_fire_o     (fb_in_fire),
+      .req_in_fire_o    (req_in_fire),
+      .fb_entries_o     (fb_entries),
+      .req_entries_o    (req_entries),
+      .fb_head_valid_o  (fb_head_valid),
+      .fb_head_ready_i  (fb_head_ready),
+      .fb_head_bank_o   (fb_head_bank),
+      .fb_to_queue_o    (fb_to_queue),
+      .fb_to_rx_o       (fb_to_rx),
+      .fb_to_probe_o    (fb_to_probe),
+      .fb_reason_o      (fb_reason),
+      .fb_evt_o         (fb_evt),
+      .fb_rx_evt_o      (fb_rx_evt),
+      .fb_probe_o       (fb_probe),
+      .req_head_valid_o (req_head_valid),
+      .req_head_ready_i (req_head_ready),
+      .req_head_bank_o  (req_head_bank),
+      .req_to_queue_o   (req_to_queue),
+      .req_reason_o     (req_reason),
+      .req_evt_o        (req_evt)
   );
-
-  // Decode and checks
-  always_comb begin
-    fb_route         = RouteDrop;
-    fb_reason        = DropNone;
-
-    fb_evt           = '0;
-    fb_evt.t_in      = now_i;
-    fb_evt.qdepth    = fb_head.qdepth;
-    fb_evt.ts_echo   = fb_head.ts_echo;
-    fb_evt.offset    = fb_head.offset;
-    fb_evt.flow      = fb_head.flow;
-    fb_evt.gen       = fb_head.gen;
-    fb_evt.path      = fb_head.path;
-    fb_evt.ecn       = fb_head.ecn;
-    fb_evt.cnp       = fb_head.cnp;
-
-    fb_rx_evt        = '0;
-    fb_rx_evt.offset = fb_head.offset;
-    fb_rx_evt.flow   = fb_head.flow;
-    fb_rx_evt.gen    = fb_head.gen;
-
-    fb_probe         = '0;
-    fb_probe.dest    = fb_head.dest;
-    fb_probe.path    = fb_head.path;
-
-    case (fb_head.kind)
-      FbAck: begin
-        fb_route    = RouteQueue;
-        fb_evt.kind = EvAck;
-      end
-      FbNack: begin
-        fb_route    = RouteQueue;
-        fb_evt.kind = EvNack;
-      end
-      FbGrant: begin
-        fb_route    = RouteQueue;
-        fb_evt.kind = EvGrant;
-      end
-      FbCnp: begin
-        fb_route    = RouteQueue;
-        fb_evt.kind = EvCnp;
-      end
-      FbRts: begin
-        fb_route       = RouteRx;
-        fb_rx_evt.kind = RxRts;
-      end
-      FbRxProg: begin
-        fb_route       = RouteRx;
-        fb_rx_evt.kind = RxProg;
-      end
-      FbProbeAck: begin
-        fb_route = RouteProbe;
-      end
-      default: begin
-        fb_reason = DropBadType;
-      end
-    endcase
-
-    // A probe acknowledgment names a destination, not a flow
-    if (fb_reason == DropNone) begin
-      if (fb_head.rsvd != '0) begin
-        fb_reason = DropReserved;
-      end else if (fb_route != RouteProbe && 32'(fb_head.flow) >= Cfg.num_flows) begin
-        fb_reason = DropFlowRange;
-      end else if (fb_route == RouteProbe && 32'(fb_head.dest) >= Cfg.num_dests) begin
-        fb_reason = DropDestRange;
-      end
-    end
-    if (fb_reason != DropNone) begin
-      fb_route = RouteDrop;
-    end
-  end
-
-  // REQUEST PORT
-  logic      req_in_valid;
-  logic      req_skid_ready;
-  logic      req_head_valid;
-  logic      req_head_ready;
-  req_desc_t req_head;
-  route_e    req_route;
-  rcc_drop_e req_reason;
-  evt_t      req_evt;
-
-  assign req_in_valid      = s_axis_req_tvalid && port_enable_i;
-  assign s_axis_req_tready = req_skid_ready && port_enable_i;
-
-  rcc_axis_skid #(
-      .T(req_desc_t)
-  ) u_req_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid_i(req_in_valid),
-      .s_ready_o(req_skid_ready),
-      .s_data_i (s_axis_req_tdata),
-      .m_valid_o(req_head_valid),
-      .m_ready_i(req_head_ready),
-      .m_data_o (req_head)
-  );
-
-  always_comb begin
-    req_evt        = '0;
-    req_evt.t_in   = now_i;
-    req_evt.kind   = EvPost;
-    req_evt.offset = req_head.post_end;
-    req_evt.flow   = req_head.flow;
-    req_evt.gen    = req_head.gen;
-
-    req_reason     = DropNone;
-    if (req_head.kind != ReqPost) begin
-      req_reason = DropBadType;
-    end else if (req_head.rsvd != '0) begin
-      req_reason = DropReserved;
-    end else if (32'(req_head.flow) >= Cfg.num_flows) begin
-      req_reason = DropFlowRange;
-    end
-    req_route = (req_reason == DropNone) ? RouteQueue : RouteDrop;
-  end
 
   // ARRIVAL ORDER
   // One record per cycle with a handshake names the ports that took a beat.
@@ -235,8 +152,6 @@ module rcc_ingress
   // The skids hold at most four beats, so at most four records are open.
   localparam int unsigned OrderDepth = 4;
 
-  logic                            fb_in_fire;
-  logic                            req_in_fire;
   logic [                     1:0] order_head;
   logic                            order_empty;
   logic                            order_full;
@@ -249,9 +164,6 @@ module rcc_ingress
   logic                            fb_go;
   logic                            req_go;
   logic [$clog2(OrderDepth+1)-1:0] order_count_unused;
-
-  assign fb_in_fire  = fb_in_valid && fb_skid_ready;
-  assign req_in_fire = req_in_valid && req_skid_ready;
 
   rcc_fifo #(
       .T    (logic [1:0]),
@@ -287,6 +199,7 @@ module rcc_ingress
   end
 
   // INTERNAL SOURCES
+  // A command or an RTO check takes the cycle it joins the queue as its time.
   logic    cmd_to_queue;
   logic    cmd_to_rx;
   logic    cmd_discard;
@@ -349,29 +262,37 @@ module rcc_ingress
 
   // QUEUE MERGE
   // Internal events take any slot the ports leave free, and after
-  // 2^ShareW - 1 slots lost in a row they take one.
-  logic [CountW-1:0] count_q;
-  logic              slot_free;
-  logic              ext_fb_want;
-  logic              ext_req_want;
-  logic              ext_want;
-  logic              int_want;
-  logic              int_turn;
-  logic              grant_fb;
-  logic              grant_req;
-  logic              grant_cmd;
-  logic              grant_rto;
-  logic              push;
-  evt_t              push_evt;
-  logic [ShareW-1:0] int_wait_q;
-  logic              int_rto_first_q;
+  // 2^ShareW - 1 slots lost in a row they take one. They join only while
+  // at most IntAhead events are queued, to keep their own issue bound. A
+  // free slot is taken only while the ports can still be admitted, so that
+  // internal events cannot keep tready low on their own.
+  logic [    CountW-1:0] count;
+  logic                  slot_free;
+  logic [OccupancyW-1:0] held;
+  logic                  int_room;
+  logic                  int_spare;
+  logic                  ext_fb_want;
+  logic                  ext_req_want;
+  logic                  ext_want;
+  logic                  int_want;
+  logic                  int_turn;
+  logic                  grant_fb;
+  logic                  grant_req;
+  logic                  grant_cmd;
+  logic                  grant_rto;
+  logic                  push;
+  evt_t                  push_evt;
+  logic [    ShareW-1:0] int_wait_q;
+  logic                  int_rto_first_q;
 
-  assign slot_free = count_q < CountW'(Depth);
-  assign ext_fb_want = fb_go && fb_route == RouteQueue;
-  assign ext_req_want = req_go && req_route == RouteQueue;
+  assign held = OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries);
+  assign int_room = count <= CountW'(IntAhead);
+  assign int_spare = held < OccupancyW'(FbAhead - 1);
+  assign ext_fb_want = fb_go && fb_to_queue;
+  assign ext_req_want = req_go && req_to_queue;
   assign ext_want = ext_fb_want || ext_req_want;
-  assign int_want = cmd_to_queue || rto_valid_i;
-  assign int_turn = int_want && (!ext_want || int_wait_q == ShareLimit);
+  assign int_want = (cmd_to_queue || rto_valid_i) && int_room;
+  assign int_turn = int_want && (ext_want ? int_wait_q == ShareLimit : int_spare);
 
   assign grant_fb = slot_free && !int_turn && ext_fb_want;
   assign grant_req = slot_free && !int_turn && ext_req_want && !ext_fb_want;
@@ -410,21 +331,21 @@ module rcc_ingress
   end
 
   // RECEIVE-SIDE AND PROBE OUTPUTS
-  logic    rx_full;
-  logic    rx_empty;
-  logic    rx_push;
-  logic    cmd_rx_push;
-  logic    fb_rx_push;
-  rx_evt_t rx_push_evt;
-  logic    probe_full;
-  logic    probe_empty;
-  logic    probe_push;
-  logic [$clog2(SideDepth+1)-1:0] rx_count_unused;
-  logic [$clog2(SideDepth+1)-1:0] probe_count_unused;
+  logic                              rx_full;
+  logic                              rx_empty;
+  logic                              rx_push;
+  logic                              cmd_rx_push;
+  logic                              fb_rx_push;
+  rx_evt_t                           rx_push_evt;
+  logic                              probe_full;
+  logic                              probe_empty;
+  logic                              probe_push;
+  logic    [$clog2(SideDepth+1)-1:0] rx_count_unused;
+  logic    [$clog2(SideDepth+1)-1:0] probe_count_unused;
 
   // Commands are rare and wait for their response, so they go first
   assign cmd_rx_push = cmd_to_rx && !rx_full;
-  assign fb_rx_push  = fb_go && fb_route == RouteRx && !rx_full && !cmd_to_rx;
+  assign fb_rx_push  = fb_go && fb_to_rx && !rx_full && !cmd_to_rx;
   assign rx_push     = cmd_rx_push || fb_rx_push;
   assign rx_push_evt = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
   assign rx_valid_o  = !rx_empty;
@@ -444,7 +365,7 @@ module rcc_ingress
       .count_o(rx_count_unused)
   );
 
-  assign probe_push    = fb_go && fb_route == RouteProbe && !probe_full;
+  assign probe_push    = fb_go && fb_to_probe && !probe_full;
   assign probe_valid_o = !probe_empty;
 
   rcc_fifo #(
@@ -472,8 +393,8 @@ module rcc_ingress
   logic      drop_valid_q;
   rcc_drop_e drop_reason_q;
 
-  assign fb_drop_want  = fb_go && fb_route == RouteDrop;
-  assign req_drop_want = req_go && req_route == RouteDrop;
+  assign fb_drop_want  = fb_go && fb_reason != DropNone;
+  assign req_drop_want = req_go && req_reason != DropNone;
   assign take_fb_drop  = fb_drop_want;
   assign take_req_drop = req_drop_want && !fb_drop_want;
 
@@ -496,220 +417,68 @@ module rcc_ingress
   assign cmd_ready_o    = grant_cmd || cmd_rx_push || cmd_discard;
   assign rto_ready_o    = grant_rto;
 
-  // FEEDBACK QUEUE AND ISSUE WINDOW
-  // One age-ordered array. Slot 0 is the oldest event, and only the first
-  // Window slots may issue. The rest is the short queue in front of them.
-  // Each entry keeps its bank one-hot and its flow matches in flops, so
-  // only the bank blocks from the context store feed the issue choice.
-  evt_t                 queue_evt    [    Depth];
-  logic [ CtxBanks-1:0] queue_bank   [    Depth];  // one-hot
-  logic [    Depth-1:0] same_q       [    Depth];  // same flow as the older entry in each slot
-  logic [HistDepth-1:0] recent_q     [    Depth];  // same flow as each recent issue
-  logic [  FlowIdW-1:0] hist_flow_q  [HistDepth];
-  logic [HistDepth-1:0] hist_valid_q;
-  logic [   Window-1:0] entry_valid;
-  logic [   Window-1:0] order_hold;
-  logic [   Window-1:0] hazard_hold;
-  logic [   Window-1:0] waiting;
-  logic [   Window-1:0] blocked;
-  logic [   Window-1:0] eligible;
-  logic [    SlotW-1:0] issue_slot;
-  logic [    Depth-1:0] issue_hot;
-  logic [   CountW-1:0] write_slot;
-  logic                 hold_any;
-  logic [ CtxBanks-1:0] hold_bank;
-  logic [ CtxBanks-1:0] hold_q;
+  // QUEUE AND ISSUE WINDOW
+  logic [CtxBanks-1:0] window_hold;
 
-  // Eligibility
-  always_comb begin
-    for (int p = 0; p < Window; p++) begin
-      entry_valid[p] = CountW'(p) < count_q;
-      order_hold[p]  = 1'b0;
-      for (int o = 0; o < p; o++) begin
-        if (same_q[p][o]) begin
-          order_hold[p] = 1'b1;
-        end
-      end
-      hazard_hold[p] = |recent_q[p];
-      waiting[p]     = entry_valid[p] && !order_hold[p] && !hazard_hold[p];
-      blocked[p]     = |(queue_bank[p] & bank_block_i);
-      eligible[p]    = waiting[p] && !blocked[p];
+  rcc_ingress_window #(
+      .Cfg  (Cfg),
+      .evt_t(evt_t)
+  ) u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_i       (push),
+      .push_evt_i   (push_evt),
+      .room_o       (slot_free),
+      .count_o      (count),
+      .bank_block_i (bank_block_i),
+      .issue_valid_o(issue_valid_o),
+      .issue_evt_o  (issue_evt_o),
+      .hold_next_o  (window_hold)
+  );
+
+  // PORT ADMISSION
+  // tready is registered from the number of events held next cycle, queued
+  // or in the skid buffers, so no event is taken behind more than FbAhead.
+  logic [OccupancyW-1:0] held_next;
+
+  assign held_next = OccupancyW'(count) - OccupancyW'(issue_valid_o) + OccupancyW'(push) +
+      OccupancyW'(fb_entries) + OccupancyW'(fb_in_fire) - OccupancyW'(fb_head_valid && fb_head_ready) +
+      OccupancyW'(req_entries) + OccupancyW'(req_in_fire) -
+      OccupancyW'(req_head_valid && req_head_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_accept_q  <= 1'b0;
+      req_accept_q <= 1'b0;
+    end else begin
+      fb_accept_q  <= held_next <= OccupancyW'(FbAhead);
+      req_accept_q <= held_next <= OccupancyW'(ReqAhead);
     end
   end
 
-  // Oldest eligible event, and oldest one kept back by its bank alone
-  always_comb begin
-    issue_valid_o = 1'b0;
-    issue_slot    = '0;
-    issue_hot     = '0;
-    issue_evt_o   = queue_evt[0];
-    hold_any      = 1'b0;
-    hold_bank     = '0;
-    for (int p = Window - 1; p >= 0; p--) begin
-      if (eligible[p]) begin
-        issue_valid_o = 1'b1;
-        issue_slot    = SlotW'(p);
-        issue_hot     = Depth'(1) << p;
-        issue_evt_o   = queue_evt[p];
-      end
-      if (waiting[p] && blocked[p]) begin
-        hold_any  = 1'b1;
-        hold_bank = queue_bank[p];
-      end
-    end
-  end
+  // BANK HOLD
+  // The transmit side avoids these banks in its next pop, so that the read
+  // it makes a cycle later meets none of the events that wait: the oldest
+  // entries, and heads and internal requests that stay. Events that flow on are not held, because every held bank can
+  // cost a class its turn in the arbiter.
+  logic [CtxBanks-1:0] hold_q;
 
-  assign write_slot = count_q - CountW'(issue_valid_o);
-
-  // Bank hold for the transmit side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= '0;
     end else begin
-      hold_q <= hold_any ? hold_bank : '0;
+      hold_q <= window_hold | (ext_fb_want && !grant_fb ? fb_head_bank : '0) |
+          (ext_req_want && !grant_req ? req_head_bank : '0) |
+          (cmd_to_queue && !grant_cmd ? CtxBanks'(1) << bank_of(cmd_i.flow) : '0) |
+          (rto_valid_i && !grant_rto ? CtxBanks'(1) << bank_of(rto_flow_i) : '0);
     end
   end
 
   assign fb_bank_hold_o = hold_q;
 
-  // Occupancy and issue history
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q      <= '0;
-      hist_valid_q <= '0;
-    end else begin
-      count_q      <= write_slot + CountW'(push);
-      hist_valid_q <= {hist_valid_q[HistDepth-2:0], issue_valid_o};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    hist_flow_q[0] <= issue_evt_o.flow;
-    for (int k = 1; k < HistDepth; k++) begin
-      hist_flow_q[k] <= hist_flow_q[k-1];
-    end
-  end
-
-  // Flow matches of the new event against every entry and recent issue
-  logic [    Depth-1:0] push_same;
-  logic [HistDepth-1:0] push_recent;
-  logic                 push_issued;
-
-  always_comb begin
-    for (int j = 0; j < Depth; j++) begin
-      push_same[j] = queue_evt[j].flow == push_evt.flow;
-    end
-    push_issued = |(push_same & issue_hot);
-    push_recent = '0;
-    push_recent[0] = issue_valid_o && push_issued;
-    for (int k = 1; k < HistDepth; k++) begin
-      push_recent[k] = hist_valid_q[k-1] && (hist_flow_q[k-1] == push_evt.flow);
-    end
-  end
-
-  // Entries behind the issued one move up a slot, and a new one lands
-  // after the last valid slot. The match columns move with the entries.
-  function automatic int source(int index, logic shift, int from);
-    return (shift && index >= from && index + 1 < Depth) ? index + 1 : index;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < Depth; p++) begin
-      if (push && CountW'(p) == write_slot) begin
-        queue_evt[p]  <= push_evt;
-        queue_bank[p] <= CtxBanks'(1) << bank_of(push_evt.flow);
-      end else if (issue_valid_o && SlotW'(p) >= issue_slot) begin
-        queue_evt[p]  <= queue_evt[(p+1<Depth)?p+1 : p];
-        queue_bank[p] <= queue_bank[(p+1<Depth)?p+1 : p];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < Depth; p++) begin
-        same_q[p]   <= '0;
-        recent_q[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < Depth; p++) begin
-        if (push && CountW'(p) == write_slot) begin
-          for (int o = 0; o < Depth; o++) begin
-            same_q[p][o] <= (o < p) && push_same[source(o, issue_valid_o, int'(issue_slot))];
-          end
-          recent_q[p] <= push_recent;
-        end else begin
-          for (int o = 0; o < Depth; o++) begin
-            same_q[p][o] <= (o < p) &&
-                same_q[source(p, issue_valid_o, int'(issue_slot))]
-                      [source(o, issue_valid_o, int'(issue_slot))];
-          end
-          recent_q[p] <= {recent_q[source(p, issue_valid_o, int'(issue_slot))][HistDepth-2:0],
-                          issue_valid_o && (|(same_q[source(p, issue_valid_o, int'(issue_slot))] &
-                                              issue_hot))};
-        end
-      end
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Push number of every entry, moved with the entry, and per flow the
-  // number and cycle of its last issue (number zero: none since reset)
-  localparam int unsigned FlowSpace = 2 ** FlowIdW;
-  longint unsigned push_number_q;
-  longint unsigned cycle_q;
-  longint unsigned queue_tag     [    Depth];
-  longint unsigned last_tag      [FlowSpace];
-  longint unsigned last_cycle    [FlowSpace];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_number_q <= 0;
-      cycle_q       <= 0;
-      for (int p = 0; p < Depth; p++) begin
-        queue_tag[p] <= 0;
-      end
-      for (int f = 0; f < FlowSpace; f++) begin
-        last_tag[f]   <= 0;
-        last_cycle[f] <= 0;
-      end
-    end else begin
-      cycle_q <= cycle_q + 1;
-      if (push) begin
-        push_number_q <= push_number_q + 1;
-      end
-      for (int p = 0; p < Depth; p++) begin
-        if (push && CountW'(p) == write_slot) begin
-          queue_tag[p] <= push_number_q + 1;
-        end else if (issue_valid_o && SlotW'(p) >= issue_slot) begin
-          queue_tag[p] <= queue_tag[(p+1<Depth)?p+1 : p];
-        end
-      end
-
-      // Issue order and spacing per flow
-      if (issue_valid_o) begin
-        if (last_tag[issue_evt_o.flow] != 0) begin
-          assert (queue_tag[issue_slot] > last_tag[issue_evt_o.flow])
-          else $error("rcc_ingress: flow %0d issued out of order", issue_evt_o.flow);
-          assert (cycle_q - last_cycle[issue_evt_o.flow] >= 64'(FbHazardCycles))
-          else $error("rcc_ingress: flow %0d issued inside the hazard hold", issue_evt_o.flow);
-        end
-        last_tag[issue_evt_o.flow]   <= queue_tag[issue_slot];
-        last_cycle[issue_evt_o.flow] <= cycle_q;
-      end
-    end
-  end
-
-  // Stream and request handshakes
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_fb_tvalid && !s_axis_fb_tready |=> s_axis_fb_tvalid && $stable(
-      s_axis_fb_tdata
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_req_tvalid && !s_axis_req_tready |=> s_axis_req_tvalid && $stable(
-      s_axis_req_tdata
-  ));
+  // Request handshakes
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
       cmd_i
@@ -728,8 +497,6 @@ module rcc_ingress
       probe_valid_o && !probe_ready_i |=> probe_valid_o && $stable(
       probe_o
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !port_enable_i |-> !s_axis_fb_tready && !s_axis_req_tready);
 
   // Arrival order records
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -739,53 +506,56 @@ module rcc_ingress
   // Commands the registers never send
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid_i |-> !cmd_discard);
 
-  // Issue rules
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_o |-> !bank_block_i[bank_of(
-      issue_evt_o.flow
-  )]);
-  for (genvar p = 1; p < Window; p++) begin : g_order_check
-    for (genvar o = 0; o < p; o++) begin : g_older
-      assert property (@(posedge clk) disable iff (!rst_n)
-          issue_valid_o && issue_slot == SlotW'(p) |-> queue_evt[o].flow != queue_evt[p].flow);
-    end
-  end
-  for (genvar k = 0; k < HistDepth; k++) begin : g_hazard_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        issue_valid_o && hist_valid_q[k] |-> hist_flow_q[k] != issue_evt_o.flow);
-  end
-
-  // The kept matches against the flows themselves
-  for (genvar p = 0; p < Window; p++) begin : g_match_check
-    logic order_want;
-    logic hazard_want;
-
-    always_comb begin
-      order_want = 1'b0;
-      for (int o = 0; o < p; o++) begin
-        if (queue_evt[o].flow == queue_evt[p].flow) begin
-          order_want = 1'b1;
-        end
-      end
-      hazard_want = 1'b0;
-      for (int k = 0; k < HistDepth; k++) begin
-        if (hist_valid_q[k] && hist_flow_q[k] == queue_evt[p].flow) begin
-          hazard_want = 1'b1;
-        end
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        entry_valid[p] |-> order_hold[p] == order_want && hazard_hold[p] == hazard_want &&
-        queue_bank[p] == CtxBanks'(1) << bank_of(queue_evt[p].flow));
-  end
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fb_bank_hold_o));
-
-  // Queue bounds
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountW'(Depth));
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_q < CountW'(Depth));
+  // Merge
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {grant_fb, grant_req, grant_cmd, grant_rto}
   ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_cmd || grant_rto) && ext_want |-> int_wait_q == ShareLimit);
+
+  // Issue bound. It is checked while the time base steps by one and nothing
+  // outside ingress has held an event back in the last 2 x IssueBound
+  // cycles: no bank that ingress held was refused by the context store, and
+  // no receive or probe event waited for its output.
+  localparam int unsigned HistoryW = 2 * IssueBound;
+  logic [   TimeW-1:0] now_last_q;
+  logic [CtxBanks-1:0] hold_last_q;
+  logic [HistoryW-1:0] outside_q;
+  logic                outside_stall;
+
+  assign outside_stall = |(bank_block_i & hold_last_q) ||
+      (fb_go && fb_to_rx && (rx_full || cmd_to_rx)) || (fb_go && fb_to_probe && probe_full);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_last_q  <= '0;
+      hold_last_q <= '0;
+      outside_q   <= '1;
+    end else begin
+      now_last_q  <= now_i;
+      hold_last_q <= hold_q;
+      outside_q   <= {outside_q[HistoryW-2:0], outside_stall || now_i != now_last_q + TimeW'(1)};
+    end
+  end
+
+  a_issue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid_o && outside_q == '0 && !outside_stall |->
+      now_i - issue_evt_o.t_in <= TimeW'(IssueBound))
+  else
+    $error(
+        "rcc_ingress: flow %0d issued %0d cycles after its transfer",
+        $sampled(
+            issue_evt_o.flow
+        ),
+        $sampled(
+            now_i - issue_evt_o.t_in
+        )
+    );
+
+  // Admission against the queue depth
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_next <= OccupancyW'(Depth + SideDepth + SideDepth));
 `endif
 
 endmodule

@@ -32,10 +32,6 @@ package rcc_pkg;
   localparam int unsigned RamLatency = 2;
   // Reciprocal latency, rate in to interval out
   localparam int unsigned RecipLatency = 6;
-  // Ingress spacing of two feedback events of one flow. The feedback pipeline
-  // forwards results, so it needs none; ingress holds a second event for
-  // this many cycles because its issue history has a minimum depth.
-  localparam int unsigned FbHazardCycles = 3;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
   // Path choice, request to answer
