@@ -76,7 +76,7 @@ package rcc_pkg;
       stamp_w: 32,
       fbq_depth: 2,
       issue_window: 4,
-      wbuf_depth: 4,
+      wbuf_depth: 6,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
@@ -96,7 +96,7 @@ package rcc_pkg;
       stamp_w: 32,
       fbq_depth: 2,
       issue_window: 4,
-      wbuf_depth: 4,
+      wbuf_depth: 6,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
@@ -118,7 +118,7 @@ package rcc_pkg;
       stamp_w: 20,
       fbq_depth: 2,
       issue_window: 4,
-      wbuf_depth: 4,
+      wbuf_depth: 6,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
