@@ -1,0 +1,362 @@
+"""Unit tests of event ingress: issue order, event time, issue bound and the internal share."""
+
+import random
+from collections import defaultdict, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from tb.desc import FbType, Struct, pack_fb, pack_req
+
+CLOCK_NS = 10
+NUM_FLOWS = 16384
+EXT_FLOWS = NUM_FLOWS // 2  # feedback and requests name flows below, internal events above
+ISSUE_BOUND = 6  # cycles from transfer (or acceptance) to issue
+SHARE = 64  # internal events keep one issue slot in this many under load
+REPEAT = 0.25
+BANKS = 16
+
+EV_ACK, EV_POST, EV_RTO = 1, 5, 10
+INTERNAL_OPS = {1: 6, 3: 8, 4: 9}  # command op to event kind
+RX_RTS = 0
+
+CMD_ARGS = [("rate", 32), ("dest", 16), ("path", 4), ("policy", 2), ("cls", 3), ("mode", 2)]
+CMD = Struct("rcc_cmd_t", CMD_ARGS + [("flow", 16), ("op", 3)])
+EVT = Struct("rcc_fb_evt_t", [("t_in", 64)] + CMD_ARGS + [
+    ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16), ("gen", 8),
+    ("path_evt", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
+RX_EVT = Struct("rcc_rx_evt_t", [("cls", 3), ("offset", 32), ("flow", 16), ("gen", 8), ("kind", 2)])
+
+
+def bank_of(flow):
+    return (flow ^ (flow >> 4) ^ (flow >> 8) ^ (flow >> 12)) & 0xF
+
+
+class IngressModel:
+    """Expected issue order: per flow, external events in transfer order (the
+    feedback port first within a cycle) and internal events in acceptance
+    order. Each event carries the cycle it was taken."""
+
+    def __init__(self):
+        self.pending = defaultdict(deque)  # (flow, internal) -> deque of (key, t_in)
+        self.rx = deque()
+        self.errors = []
+        self.issued = 0
+        self.worst = 0
+        self.bound = True
+
+    def take(self, flow, internal, key, t_in):
+        self.pending[(flow, internal)].append((key, t_in))
+
+    def issue(self, evt, now):
+        internal = evt.kind not in (EV_ACK, EV_POST)
+        if evt.kind == EV_RTO:
+            key = ("rto", evt.ts_echo & 0xFFFFFFFF)
+        elif internal:
+            key = ("cmd", evt.rate)
+        else:
+            key = ("ext", evt.offset)
+        queue = self.pending[(evt.flow, internal)]
+        if not queue:
+            self.errors.append(f"cycle {now}: flow {evt.flow} issued {key} that was never taken")
+            return internal
+        want, t_in = queue[0]
+        if want != key:
+            self.errors.append(f"cycle {now}: flow {evt.flow} issued {key}, expected {want}")
+            return internal
+        queue.popleft()
+        if evt.t_in != t_in:
+            self.errors.append(f"cycle {now}: {key} of flow {evt.flow} has t_in {evt.t_in}, "
+                               f"taken at {t_in}")
+        latency = now - t_in
+        self.worst = max(self.worst, latency)
+        if latency > ISSUE_BOUND and self.bound:
+            self.errors.append(f"cycle {now}: {key} of flow {evt.flow} issued {latency} cycles "
+                               "after it was taken")
+        self.issued += 1
+        return internal
+
+    def left(self):
+        return sum(len(queue) for queue in self.pending.values())
+
+
+class Bench:
+    """Drives every source of ingress and a transmit side that reads one bank a cycle."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = IngressModel()
+        self.seq = 0
+        self.last_flow = 0
+        self.fb_on = False
+        self.req_on = False
+        self.cmd_on = False
+        self.rto_on = False
+        self.rts_share = 0.0
+        self.rx_ready = 1.0
+        self.fb_beat = None
+        self.req_beat = None
+        self.cmd = None
+        self.rto = None
+        self.tx_read = None
+        self.issues = []  # (cycle, internal, flow)
+        self.fb_taken = 0
+        self.cycles = 0
+
+    def next_seq(self):
+        self.seq = (self.seq + 1) & 0xFFFFFFFF
+        return self.seq
+
+    def ext_flow(self):
+        if self.rng.random() >= REPEAT:
+            self.last_flow = self.rng.randrange(EXT_FLOWS)
+        return self.last_flow
+
+    def new_fb(self):
+        flow = self.ext_flow()
+        key = self.next_seq()
+        if self.rng.random() < self.rts_share:
+            return (flow, None, key, pack_fb(FbType.RTS, flow, offset=key))
+        return (flow, ("ext", key), key, pack_fb(FbType.ACK, flow, offset=key))
+
+    def new_req(self):
+        flow = self.ext_flow()
+        key = self.next_seq()
+        return (flow, ("ext", key), key, pack_req(flow, 0, key))
+
+    def new_cmd(self):
+        flow = self.rng.randrange(EXT_FLOWS, NUM_FLOWS)
+        op = self.rng.choice(sorted(INTERNAL_OPS))
+        key = self.next_seq()
+        return (flow, ("cmd", key), CMD.pack(rate=key, flow=flow, op=op))
+
+    def new_rto(self):
+        flow = self.rng.randrange(EXT_FLOWS, NUM_FLOWS)
+        return (flow, ("rto", self.next_seq()))
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.port_enable_i.value = 1
+        for name in ("s_axis_fb_tvalid", "s_axis_req_tvalid", "cmd_valid_i", "rto_valid_i"):
+            getattr(dut, name).value = 0
+        dut.s_axis_fb_tdata.value = 0
+        dut.s_axis_req_tdata.value = 0
+        dut.cmd_i.value = 0
+        dut.rto_flow_i.value = 0
+        dut.rto_deadline_i.value = 0
+        dut.bank_block_i.value = 0
+        dut.rx_ready_i.value = 1
+        dut.probe_ready_i.value = 1
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            # Inputs for this cycle
+            dut.bank_block_i.value = 0 if self.tx_read is None else 1 << self.tx_read
+            if self.fb_beat is None and self.fb_on:
+                self.fb_beat = self.new_fb()
+            if self.req_beat is None and self.req_on:
+                self.req_beat = self.new_req()
+            if self.cmd is None and self.cmd_on:
+                self.cmd = self.new_cmd()
+            if self.rto is None and self.rto_on:
+                self.rto = self.new_rto()
+            dut.s_axis_fb_tvalid.value = int(self.fb_beat is not None)
+            if self.fb_beat is not None:
+                dut.s_axis_fb_tdata.value = self.fb_beat[3]
+            dut.s_axis_req_tvalid.value = int(self.req_beat is not None)
+            if self.req_beat is not None:
+                dut.s_axis_req_tdata.value = self.req_beat[3]
+            dut.cmd_valid_i.value = int(self.cmd is not None)
+            if self.cmd is not None:
+                dut.cmd_i.value = self.cmd[2]
+            dut.rto_valid_i.value = int(self.rto is not None)
+            if self.rto is not None:
+                dut.rto_flow_i.value = self.rto[0]
+                dut.rto_deadline_i.value = self.rto[1][1]
+            rx_ready = int(self.rng.random() < self.rx_ready)
+            dut.rx_ready_i.value = rx_ready
+            await Timer(1, unit="ns")
+
+            # What the next edge takes
+            now = int(dut.now_o.value)
+            self.cycles += 1
+            if self.fb_beat is not None and int(dut.s_axis_fb_tready.value):
+                flow, key, offset, _ = self.fb_beat
+                if key is None:
+                    self.model.rx.append((flow, offset))
+                else:
+                    self.model.take(flow, False, key, now)
+                self.fb_taken += 1
+                self.fb_beat = None
+            if self.req_beat is not None and int(dut.s_axis_req_tready.value):
+                flow, key, _, _ = self.req_beat
+                self.model.take(flow, False, key, now)
+                self.req_beat = None
+            if self.cmd is not None and int(dut.cmd_ready_o.value):
+                self.model.take(self.cmd[0], True, self.cmd[1], now)
+                self.cmd = None
+            if self.rto is not None and int(dut.rto_ready_o.value):
+                self.model.take(self.rto[0], True, self.rto[1], now)
+                self.rto = None
+            if int(dut.issue_valid_o.value):
+                evt = EVT.unpack(dut.issue_evt_o.value)
+                internal = self.model.issue(evt, now)
+                self.issues.append((now, internal, evt.flow))
+            if int(dut.rx_valid_o.value) and rx_ready:
+                rx = RX_EVT.unpack(dut.rx_evt_o.value)
+                if not self.model.rx:
+                    self.model.errors.append(f"cycle {now}: receive event of flow {rx.flow} "
+                                             "never sent")
+                else:
+                    flow, offset = self.model.rx.popleft()
+                    if (rx.kind, rx.flow, rx.offset) != (RX_RTS, flow, offset):
+                        self.model.errors.append(f"cycle {now}: receive event {rx}, expected "
+                                                 f"RTS of flow {flow} at {offset}")
+
+            # The transmit side pops outside the held banks and reads next cycle
+            hold = int(dut.fb_bank_hold_o.value)
+            free = [bank for bank in range(BANKS) if not (hold >> bank) & 1]
+            self.tx_read = self.rng.choice(free) if free else None
+
+    async def cycles_wait(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def drain(self):
+        self.fb_on = self.req_on = self.cmd_on = self.rto_on = False
+        await self.cycles_wait(100)
+
+    def check(self):
+        errors = self.model.errors
+        if self.model.left():
+            errors.append(f"{self.model.left()} events taken but never issued")
+        if self.model.rx:
+            errors.append(f"{len(self.model.rx)} receive events never delivered")
+        for line in errors[:20]:
+            self.dut._log.error(line)
+        assert not errors, f"{len(errors)} errors"
+
+
+def share_counts(issues, start, end):
+    """External and internal issues in cycles [start, end), and the number of
+    external issues between two internal ones."""
+    window = [internal for cycle, internal, _ in issues if start <= cycle < end]
+    internal = sum(window)
+    external = len(window) - internal
+    gaps = []
+    run = None
+    for is_internal in window:
+        if is_internal:
+            if run is not None:
+                gaps.append(run)
+            run = 0
+        elif run is not None:
+            run += 1
+    return external, internal, gaps
+
+
+@cocotb.test()
+async def test_internal_share(dut):
+    """Feedback every cycle while commands and RTO checks always wait: feedback keeps 63 of 64 slots."""
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    bench.fb_on = True
+    await bench.cycles_wait(200)
+    bench.cmd_on = bench.rto_on = True
+    await bench.cycles_wait(64)
+    start = int(dut.now_o.value)
+    measure = 64 * 100
+    await bench.cycles_wait(measure)
+    end = int(dut.now_o.value)
+    external, internal, gaps = share_counts(bench.issues, start, end)
+    issued = external + internal
+    dut._log.info(f"FIGURE ingress_share external {external} internal {internal} in {end - start} "
+                  f"cycles, external issues between internal ones {min(gaps, default=0)} to "
+                  f"{max(gaps, default=0)}")
+    # The window may let an event pass an older one blocked by its bank, so
+    # an internal event can move by a slot either way.
+    if any(gap < SHARE - 3 or gap > SHARE - 1 + 2 for gap in gaps):
+        bench.model.errors.append(f"{min(gaps)} to {max(gaps)} external issues between internal "
+                                  f"ones, expected {SHARE - 1}")
+    if internal < issued // SHARE - 1 or internal > issued // SHARE + 1:
+        bench.model.errors.append(f"internal events took {internal} of {issued} issues, "
+                                  f"expected one in {SHARE}")
+    if issued < 0.95 * (end - start):
+        bench.model.errors.append(f"{issued} issues in {end - start} cycles")
+
+    # With the ports idle, internal events take every slot
+    bench.fb_on = False
+    await bench.cycles_wait(20)
+    start = int(dut.now_o.value)
+    await bench.cycles_wait(500)
+    end = int(dut.now_o.value)
+    external, internal, _ = share_counts(bench.issues, start, end)
+    dut._log.info(f"FIGURE ingress_idle_ports internal {internal} in {end - start} cycles")
+    if external or internal < 0.9 * (end - start):
+        bench.model.errors.append(f"idle ports: internal events took {internal} of "
+                                  f"{end - start} slots, feedback {external}")
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_both_ports_and_commands(dut):
+    """Both ports and both internal sources busy, transmit reads every cycle: order, time and bound."""
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    bench.fb_on = bench.req_on = bench.cmd_on = bench.rto_on = True
+    bench.rts_share = 0.1
+    await bench.cycles_wait(20000)
+    await bench.drain()
+    dut._log.info(f"FIGURE ingress_both_ports issued {bench.model.issued}, "
+                  f"worst wait {bench.model.worst} cycles")
+    bench.check()
+
+
+@cocotb.test()
+async def test_feedback_rate(dut):
+    """Feedback alone every cycle, 25% repeats, transmit reads every cycle: rate and bound."""
+    bench = Bench(dut, seed=13)
+    await bench.start()
+    bench.fb_on = True
+    await bench.cycles_wait(100)
+    taken0, cycles0 = bench.fb_taken, bench.cycles
+    await bench.cycles_wait(20000)
+    rate = (bench.fb_taken - taken0) / (bench.cycles - cycles0)
+    back_to_back = sum(1 for (c0, _, f0), (c1, _, f1) in zip(bench.issues, bench.issues[1:])
+                       if c1 == c0 + 1 and f1 == f0)
+    dut._log.info(f"FIGURE ingress_fb_rate {rate:.4f}, worst wait {bench.model.worst} cycles, "
+                  f"{back_to_back} issues right after one of the same flow")
+    if not back_to_back:
+        bench.model.errors.append("no event issued in the cycle after one of its own flow")
+    if rate < 0.98:
+        bench.model.errors.append(f"feedback taken at {rate:.4f} per cycle, below 0.98")
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_receive_backpressure(dut):
+    """RTS beats wait for the receive side: order and event time hold, and the beats behind them wait."""
+    bench = Bench(dut, seed=14)
+    bench.model.bound = False
+    await bench.start()
+    bench.fb_on = bench.req_on = bench.cmd_on = True
+    bench.rts_share = 0.2
+    bench.rx_ready = 0.3
+    await bench.cycles_wait(5000)
+    await bench.drain()
+    dut._log.info(f"FIGURE ingress_receive_backpressure issued {bench.model.issued}, "
+                  f"worst wait {bench.model.worst} cycles")
+    bench.check()
