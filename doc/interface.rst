@@ -110,8 +110,7 @@ it.
    * - Level-1 wheel and overflow list
      - yes
    * - Forwarding between events of one flow
-     - yes, and ingress still issues events of one flow at least 3 cycles
-       apart
+     - yes
 
 
 Ports
@@ -740,16 +739,14 @@ The transmit pipeline samples now once per pass, and every time it stores or
 compares, and the ts of its decision, is that one value (the pass time). So
 the model knows elig, last_send and idle_since exactly from the decisions.
 
-The feedback pipeline stores the time of its own cycle. Where this note writes
-"the event time", it means a value of now no earlier than the event's
-transfer (or the CMD_OP write of a command) and no later than its completion.
-A model checks such stored times (last_prog, last_dec) within that window.
-In this build the event time is now in the cycle the event issues to the
-feedback pipeline, which for a stream event that is not held is one or two
-cycles after its transfer, and the feedback pipeline stores it with the bits
-above stamp_w cleared. From the build that adds sender mode on, the event time of an s_axis_fb or
-s_axis_req event is exactly now in the cycle of its transfer, so that the
-arithmetic below can be modelled bit for bit.
+Where this note writes "the event time", it means the value of now in the
+cycle of the event's transfer on s_axis_fb or s_axis_req, so that the
+arithmetic below can be modelled bit for bit. A command takes now in the
+cycle ingress accepts it from the registers, which is no earlier than the
+CMD_OP write and no later than its completion, and an RTO check the cycle
+ingress takes it from the timer unit. A model checks the stored times of a
+command (last_prog, last_dec) within that window. The feedback pipeline
+stores an event time with the bits above stamp_w cleared.
 
 
 Flow commands
@@ -947,20 +944,40 @@ Feedback latency
 ----------------
 
 An event changes FB (the interval included) within 16 cycles of its
-transfer on s_axis_fb, queueing included. Ingress issues an event one or two
-cycles after its transfer, and the feedback pipeline writes FB, wakes the
-flow and reports a drop at most 12 cycles after the issue. Ingress holds the events
-of both stream ports in one queue of six entries, of which only the oldest
-four may issue, and drops its tready while the queue is full. A transmit pass
-whose read comes after the write uses the new values, so a decision with ts
-at least 16 + TxPipeDepth cycles after the transfer of a mark reflects it.
+transfer on s_axis_fb or s_axis_req, queueing included. The budget is split
+between the two units:
 
-The 16-cycle bound is the requirement. In this build an event of a flow
-waits until 3 cycles after the previous event of that flow issued, and an
-event queued behind four waiting events waits with them, so an event that
-meets such a wait can exceed the bound. The README lists this under known
-issues with the measured figure.
+- Ingress issues the event to the feedback pipeline within 6 cycles of its
+  transfer. Without queueing this takes 2 cycles.
+- The feedback pipeline writes FB, wakes the flow and reports a drop within
+  10 cycles of the issue.
 
+A transmit pass whose read comes after the write uses the new values, so a
+decision with ts at least 16 + TxPipeDepth cycles after the transfer of a
+mark reflects it.
+
+Ingress holds the events of both stream ports, the flow commands and the RTO
+checks in one queue of six entries, of which the oldest four may issue. Each
+cycle it issues the oldest event whose flow has no older event queued and
+whose bank the context store can take, so events of one flow issue in
+arrival order and can issue on consecutive cycles. The tready of s_axis_fb
+is low in a cycle in which a beat taken there would have more than three
+events ahead of it in ingress, and that of s_axis_req when a beat would have
+more than two, because a request taken in the same cycle as a feedback beat
+goes behind it. The transmit pipeline does not pop a flow in the bank of an
+event that waits at the head of the queue, so a transmit read seldom keeps
+an event waiting for more than a cycle.
+
+Flow commands and RTO checks take every issue slot that the stream ports
+leave free. While the ports have events waiting, a waiting command or check
+takes one slot after every 63 slots that the ports take, so the ports keep
+at least 63 of every 64 slots. A command or check joins the queue only while
+at most three events are queued, and it issues within 6 cycles of joining.
+
+An event that ingress takes behind an RTS, RX_PROG or PROBE_ACK beat waits
+for that beat to leave, and such a beat waits for the receive side or the
+path selector to take it. The 6-cycle bound holds while those outputs take
+their events as they come.
 
 Transmit decisions
 ==================
@@ -1130,10 +1147,9 @@ Timing bounds
 - A flow listed at time T is never passed before T.
 - A flow that is valid, backlogged, credited and past its eligible time makes
   its decision within 64 cycles of the transfer of the event that made it so,
-  when its class is the only one with due flows and m_axis_tx is ready. In
-  this build add the 3-cycle spacing of events of one flow. A flow idle for
-  more than 2^(stamp_w - 1) cycles may wait up to one level-0 span (1,020
-  cycles) longer, because the pacer can misread its stored time.
+  when its class is the only one with due flows and m_axis_tx is ready. A
+  flow idle for more than 2^(stamp_w - 1) cycles may wait up to one level-0
+  span (1,020 cycles) longer, because the pacer can misread its stored time.
 - A class's level-0 wheel takes times up to 960 cycles ahead of its own
   position. Later times go to level 1 or the overflow list (see Pacer
   levels). A listed entry is never moved, so after a SETUP the flow's first
@@ -1780,9 +1796,6 @@ known-issues list says where this build falls short.
    * - Path balance (needs depth samples, not in this build)
      - with one of 16 paths echoing three times the depth of the others, its
        share of new packets below 5% within 2,000 feedback events
-
-In this build the 3-cycle spacing of events of one flow limits feedback
-throughput when events repeat.
 
 
 Congestion control, timers and pacer levels
