@@ -32,10 +32,6 @@ package rcc_pkg;
   localparam int unsigned RamLatency = 2;
   // Reciprocal latency, rate in to interval out
   localparam int unsigned RecipLatency = 6;
-  // Ingress spacing of two feedback events of one flow. The feedback pipeline
-  // forwards results, so it needs none; ingress holds a second event for
-  // this many cycles because its issue history has a minimum depth.
-  localparam int unsigned FbHazardCycles = 3;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
   // Path choice, request to answer
@@ -80,7 +76,7 @@ package rcc_pkg;
       stamp_w: 32,
       fbq_depth: 2,
       issue_window: 4,
-      wbuf_depth: 4,
+      wbuf_depth: 6,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
@@ -100,7 +96,7 @@ package rcc_pkg;
       stamp_w: 32,
       fbq_depth: 2,
       issue_window: 4,
-      wbuf_depth: 4,
+      wbuf_depth: 6,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
@@ -122,7 +118,7 @@ package rcc_pkg;
       stamp_w: 20,
       fbq_depth: 2,
       issue_window: 4,
-      wbuf_depth: 4,
+      wbuf_depth: 6,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
