@@ -43,7 +43,11 @@ module rcc_ctx_store
     output cmd_rsp_t               cmd_rsp_o,
     output logic                   drop_valid_o,
     output rcc_drop_e              drop_reason_o,
-    output logic      [ClassW-1:0] drop_cls_o
+    output logic      [ClassW-1:0] drop_cls_o,
+
+    // Feedback latency of each external event, transfer to write or drop
+    output logic              fb_lat_valid_o,
+    output logic [FbLatW-1:0] fb_lat_o
 );
 
   // SIZES
@@ -65,7 +69,8 @@ module rcc_ctx_store
   // stage. The reciprocal takes the rate from StageRecip, and the FB
   // write enters the write buffer in StageWrite. Two fields close later:
   // rttvar in StageVar and rto in StageRto. Each takes its input from the
-  // newest older event of the flow further down the pipeline, if any.
+  // newest older event of the flow further down the pipeline, if any. Both
+  // stages sit early enough that this event is still in the pipeline.
   // Transmit read data comes straight from the RAM data flops, so the RAM's
   // request-to-data time is the transmit read latency.
   localparam int unsigned RamReadCycles = TxReadLatency;
@@ -74,9 +79,10 @@ module rcc_ctx_store
   localparam int unsigned StageRate = StageApply + 1;
   localparam int unsigned StageRecip = StageRate + 1;
   localparam int unsigned StageWrite = StageRecip + RecipLatency;
-  localparam int unsigned StageDev = StageRecip;
+  localparam int unsigned StageDev = StageRate;
   localparam int unsigned StageVar = StageDev + 1;
   localparam int unsigned StageRto = StageVar + 1;
+  localparam int unsigned FbLatBound = 16;  // transfer to FB write, any load
   localparam int unsigned SampleStages = 3;  // issue to the sample in rcc_delay_est
   localparam int unsigned SampleW = 24;
 
@@ -91,8 +97,8 @@ module rcc_ctx_store
         2 * CtxBanks
     );
   end
-  if (StageApply != SampleStages || StageRto >= StageWrite ||
-      StageRto - StageData > StageWrite + 1 - StageRto) begin : g_stage_check
+  if (StageApply != SampleStages || StageVar != StageRecip || StageRto >= StageWrite ||
+      2 * StageRto - StageData > StageWrite) begin : g_stage_check
     $error("rcc_ctx_store: RTT sample or rto stage out of step with the pipeline");
   end
   if (WbufDepth < 2 || WbufDepth >= (1 << FreeW)) begin : g_wbuf_check
@@ -111,6 +117,8 @@ module rcc_ctx_store
     logic                     ecn;
     logic                     cnp;
     logic [StampW-1:0]        stamp;   // event time
+    logic                     report;  // external event, latency reported
+    logic [FbLatW-1:0]        lat;     // latency at the write stage, from stage 2
   } ev_rec_t;
 
   // Result of the event, carried to the write stage
@@ -132,6 +140,8 @@ module rcc_ctx_store
     logic [GenW-1:0]          rsp_gen;
     logic                     drop;
     rcc_drop_e                drop_reason;
+    logic                     report;
+    logic [FbLatW-1:0]        lat;
   } result_t;
 
   function automatic row_t row_of(logic [FlowIdW-1:0] flow);
@@ -468,7 +478,51 @@ module rcc_ctx_store
     issue_rec.ecn    = issue_evt_i.ecn;
     issue_rec.cnp    = issue_evt_i.cnp;
     issue_rec.stamp  = issue_evt_i.t_in[StampW-1:0] & StampMask;
+    issue_rec.report = issue_evt_i.kind inside {EvAck, EvNack, EvGrant, EvCnp, EvPost};
+    issue_rec.lat    = '0;
   end
+
+  // FEEDBACK LATENCY
+  // now - t_in is taken a cycle after issue, split at bit 32 so that the two
+  // halves are formed side by side, and joined a cycle later with the fixed
+  // depth of the rest of the pipeline added.
+  localparam int unsigned LatTopW = TimeW - OffsetW;
+  localparam logic [FbLatW:0] LatRest = (FbLatW + 1)'(StageWrite - 1);
+
+  logic [       TimeW-1:0] t_in_q;
+  logic [     OffsetW:0]   age_low;
+  logic [     LatTopW-1:0] age_high;
+  logic [      FbLatW-1:0] age_low_q;
+  logic                    age_borrow_q;
+  logic                    age_low_big_q;
+  logic                    age_high_zero_q;
+  logic                    age_high_one_q;
+  logic                    age_big;
+  logic [        FbLatW:0] age_sum;
+  logic [      FbLatW-1:0] lat_at_write;
+
+  always_ff @(posedge clk) begin
+    if (issue_fire) begin
+      t_in_q <= issue_evt_i.t_in;
+    end
+  end
+
+  assign age_low  = {1'b0, now_i[OffsetW-1:0]} - {1'b0, t_in_q[OffsetW-1:0]};
+  assign age_high = now_i[TimeW-1:OffsetW] - t_in_q[TimeW-1:OffsetW];
+
+  always_ff @(posedge clk) begin
+    if (ev_valid_q[1]) begin
+      age_low_q       <= age_low[FbLatW-1:0];
+      age_borrow_q    <= age_low[OffsetW];
+      age_low_big_q   <= age_low[OffsetW-1:FbLatW] != '0;
+      age_high_zero_q <= age_high == '0;
+      age_high_one_q  <= age_high == LatTopW'(1);
+    end
+  end
+
+  assign age_big = age_low_big_q || !(age_borrow_q ? age_high_one_q : age_high_zero_q);
+  assign age_sum = {1'b0, age_low_q} + LatRest;
+  assign lat_at_write = (age_big || age_sum[FbLatW]) ? '1 : age_sum[FbLatW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,6 +540,9 @@ module rcc_ctx_store
       if (ev_valid_q[stage-1]) begin
         ev_q[stage] <= ev_q[stage-1];
       end
+    end
+    if (ev_valid_q[2]) begin
+      ev_q[3].lat <= lat_at_write;
     end
   end
 
@@ -556,6 +613,7 @@ module rcc_ctx_store
   logic [       StampW-1:0] var_next;
   logic [       StampW-1:0] rto_in;
   logic [       StampW-1:0] rto_next;
+  logic [      SampleW-1:0] rtt_sample_q;
 
   rcc_delay_est u_delay_est (
       .clk           (clk),
@@ -569,8 +627,8 @@ module rcc_ctx_store
       .above_target_o(rtt_above),
       .srtt_i        (apply_fb_q.srtt),
       .srtt_o        (srtt_next),
-      .dev_sample_i  (result_q[StageDev].rtt),
-      .dev_srtt_i    (result_q[StageDev].fb.srtt),
+      .dev_sample_i  (rtt_sample_q),
+      .dev_srtt_i    (base_fb.srtt),
       .dev_o         (dev),
       .var_first_i   (result_q[StageVar].first),
       .var_sample_i  (result_q[StageVar].rtt),
@@ -585,30 +643,16 @@ module rcc_ctx_store
 
   // The newest older event of the flow past StageVar or StageRto holds the
   // current rttvar or rto, unless this event is a SETUP, which clears both
-  // (its restart flag marks it). An event forwarded to this one before its
-  // rto closed may have left the pipeline since, so the last write's rto
-  // is kept one cycle more.
-  logic                 last_valid_q;
-  logic [FlowIdW-1:0]   last_flow_q;
-  logic [ StampW-1:0]   last_rto_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= result_valid_q[StageWrite];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    last_flow_q <= result_q[StageWrite].flow;
-    last_rto_q  <= result_q[StageWrite].fb.rto;
-  end
+  // (its restart flag marks it). An event forwarded to this one before the
+  // field closed is at most as far behind it as StageData is behind the
+  // stage, so only that window is searched.
+  localparam int unsigned VarReach = 2 * StageVar - StageData;
+  localparam int unsigned RtoReach = 2 * StageRto - StageData;
 
   always_comb begin
     var_in = result_q[StageVar].fb.rttvar;
     if (!result_q[StageVar].restart) begin
-      for (int stage = StageWrite; stage > int'(StageVar); stage--) begin
+      for (int stage = VarReach; stage > int'(StageVar); stage--) begin
         if (result_valid_q[stage] && (result_q[stage].flow == result_q[StageVar].flow)) begin
           var_in = result_q[stage].fb.rttvar;
         end
@@ -616,10 +660,7 @@ module rcc_ctx_store
     end
     rto_in = result_q[StageRto].fb.rto;
     if (!result_q[StageRto].restart) begin
-      if (last_valid_q && (last_flow_q == result_q[StageRto].flow)) begin
-        rto_in = last_rto_q;
-      end
-      for (int stage = StageWrite; stage > int'(StageRto); stage--) begin
+      for (int stage = RtoReach; stage > int'(StageRto); stage--) begin
         if (result_valid_q[stage] && (result_q[stage].flow == result_q[StageRto].flow)) begin
           rto_in = result_q[stage].fb.rto;
         end
@@ -676,17 +717,17 @@ module rcc_ctx_store
   );
 
   // The sample waits a cycle for the rate stage
-  logic [SampleW-1:0] rtt_sample_q;
-
   always_ff @(posedge clk) begin
     if (ev_valid_q[StageApply]) begin
       rtt_sample_q <= rtt_sample;
     end
   end
 
-  assign result.flow = ev_q[StageRate].flow;
-  assign result.rtt  = rtt_sample_q;
-  assign result.dev  = '0;
+  assign result.flow   = ev_q[StageRate].flow;
+  assign result.rtt    = rtt_sample_q;
+  assign result.dev    = dev;
+  assign result.report = ev_q[StageRate].report;
+  assign result.lat    = ev_q[StageRate].lat;
 
   // A command response carries the TX word. Commands are one at a time, so
   // one register holds it until the response.
@@ -715,9 +756,6 @@ module rcc_ctx_store
     for (int unsigned stage = StageRecip + 1; stage <= StageWrite; stage++) begin
       if (result_valid_q[stage-1]) begin
         result_q[stage] <= result_q[stage-1];
-        if (stage == StageDev + 1) begin
-          result_q[stage].dev <= dev;
-        end
         if (stage == StageVar + 1) begin
           result_q[stage].fb.rttvar <= result_q[stage-1].sample ? var_next : var_in;
         end
@@ -745,10 +783,12 @@ module rcc_ctx_store
       wake_valid_o    <= 1'b0;
       cmd_rsp_valid_o <= 1'b0;
       drop_valid_o    <= 1'b0;
+      fb_lat_valid_o  <= 1'b0;
     end else begin
       wake_valid_o    <= write_valid && write_result.wake;
       cmd_rsp_valid_o <= write_valid && write_result.rsp;
       drop_valid_o    <= write_valid && write_result.drop;
+      fb_lat_valid_o  <= write_valid && write_result.report;
     end
   end
 
@@ -762,13 +802,14 @@ module rcc_ctx_store
     cmd_rsp_o.error <= write_result.rsp_error;
     drop_reason_o   <= write_result.drop_reason;
     drop_cls_o      <= write_result.cls;
+    fb_lat_o        <= write_result.lat;
   end
 
   // Global registers other than MTU, and event fields for the path
   // selector, are read by units that are not built.
   logic unused_inputs;
 
-  assign unused_inputs = ^{now_i, glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
+  assign unused_inputs = ^{glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
                            write_result.una_bdp, write_result.sample, write_result.first,
                            write_result.rtt, write_result.dev};
 
@@ -809,6 +850,43 @@ module rcc_ctx_store
       issue_valid_i |-> issue_evt_i.kind inside {EvAck, EvNack, EvGrant, EvCnp, EvPost, EvSetup,
                                                  EvTeardown, EvModify, EvRead, EvRtoCheck})
   else $error("rcc_ctx_store: unknown event kind");
+
+  // The specification's bound, from the transfer of an external event to
+  // its FB write or drop
+  a_fb_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_lat_valid_o |-> fb_lat_o <= FbLatW'(FbLatBound))
+  else $error("rcc_ctx_store: feedback event left the pipeline %0d cycles after its transfer",
+              fb_lat_o);
+
+  // Events move one stage a cycle, so a plain shift register follows t_in
+  logic [TimeW-1:0] shadow_t_in[StageWrite:1];
+  logic [TimeW-1:0] want_age;
+
+  always_ff @(posedge clk) begin
+    shadow_t_in[1] <= issue_evt_i.t_in;
+    for (int unsigned stage = 2; stage <= StageWrite; stage++) begin
+      shadow_t_in[stage] <= shadow_t_in[stage-1];
+    end
+  end
+
+  assign want_age = now_i - shadow_t_in[StageWrite];
+
+  a_latency_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_result.report |->
+      write_result.lat == ((want_age > TimeW'((1 << FbLatW) - 1)) ? '1 : want_age[FbLatW-1:0]))
+  else $error("rcc_ctx_store: latency %0d, want %0d", write_result.lat, want_age);
+
+  // Events of one flow on consecutive cycles, and one right behind a MODIFY
+  c_same_flow_next_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_fire && ev_valid_q[1] && (issue_evt_i.flow == ev_q[1].flow));
+
+  c_event_behind_modify :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_fire && ev_valid_q[1] && (issue_evt_i.flow == ev_q[1].flow) &&
+      (ev_q[1].kind == EvModify) && issue_rec.report);
 
   a_recip_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,7 +31,7 @@ package rcc_pkg;
   // Read latency of rcc_ram_sp: request at edge 0, data valid after edge 2.
   localparam int unsigned RamLatency = 2;
   // Reciprocal latency, rate in to interval out
-  localparam int unsigned RecipLatency = 6;
+  localparam int unsigned RecipLatency = 5;
   // Ingress spacing of two feedback events of one flow. The feedback pipeline
   // forwards results, so it needs none; ingress holds a second event for
   // this many cycles because its issue history has a minimum depth.
@@ -42,6 +42,7 @@ package rcc_pkg;
   localparam int unsigned PathChooseLatency = 6;
   // Most flows in the transmit pipeline at once, pop to done
   localparam int unsigned TxPipeDepth = 14;
+  localparam int unsigned FbLatW = 8;
   localparam int unsigned NumClassesMax = 8;
 
   // BUILD CONFIGURATION

@@ -96,6 +96,8 @@ module rcc_top
   logic            pipe_drop_valid;
   rcc_drop_e       pipe_drop_reason;
   logic [ClassW-1:0] pipe_drop_cls;
+  logic              fb_lat_valid;
+  logic [FbLatW-1:0] fb_lat;
 
   logic            wake_valid;
   rcc_wake_t       wake;
@@ -287,7 +289,9 @@ module rcc_top
       .cmd_rsp_o         (cmd_rsp),
       .drop_valid_o      (pipe_drop_valid),
       .drop_reason_o     (pipe_drop_reason),
-      .drop_cls_o        (pipe_drop_cls)
+      .drop_cls_o        (pipe_drop_cls),
+      .fb_lat_valid_o    (fb_lat_valid),
+      .fb_lat_o          (fb_lat)
   );
 
   // TRANSMIT PACER
@@ -476,6 +480,6 @@ module rcc_top
 
   logic unused_top;
   assign unused_top = ^{rto_ready, timer_arm_valid, timer_arm_flow, timer_arm_deadline, path_fail,
-                        path_fail_path};
+                        path_fail_path, fb_lat_valid, fb_lat};
 
 endmodule

@@ -26,7 +26,12 @@ module tb_ctx_store
     output rcc_cmd_rsp_t                          cmd_rsp_o,
     output logic                                  drop_valid_o,
     output rcc_drop_e                             drop_reason_o,
-    output logic         [       ClassW-1:0]      drop_cls_o
+    output logic         [       ClassW-1:0]      drop_cls_o,
+    output logic                                  fb_lat_valid_o,
+    output logic         [       FbLatW-1:0]      fb_lat_o,
+    output logic                                  fb_wr_valid_o,
+    output logic         [      FlowIdW-1:0]      fb_wr_flow_o,
+    output rcc_fb_ctx_t                           fb_wr_data_o
 );
 
   // The store is held in reset from time zero until the testbench has pulsed
@@ -80,7 +85,14 @@ module tb_ctx_store
       .cmd_rsp_o         (cmd_rsp_o),
       .drop_valid_o      (drop_valid_o),
       .drop_reason_o     (drop_reason_o),
-      .drop_cls_o        (drop_cls_o)
+      .drop_cls_o        (drop_cls_o),
+      .fb_lat_valid_o    (fb_lat_valid_o),
+      .fb_lat_o          (fb_lat_o)
   );
+
+  // Every FB write as it enters its write buffer, for the model to check
+  assign fb_wr_valid_o = u_dut.write_fire;
+  assign fb_wr_flow_o  = u_dut.write_result.flow;
+  assign fb_wr_data_o  = u_dut.write_fb;
 
 endmodule

@@ -13,8 +13,10 @@ ROWS = NUM_FLOWS // BANKS
 STAMP_W = 20
 HAZARD = 1  # cycles between two events of one flow: results are forwarded
 READ_LATENCY = 2  # transmit read request to data, and event issue to data
-WRITE_DELAY = READ_LATENCY + 9  # event issue to its FB write
-EFFECT_DELAY = WRITE_DELAY + 1  # event issue to wake, response and drop
+WRITE_DELAY = 10  # event issue to its FB write
+EFFECT_DELAY = WRITE_DELAY + 1  # event issue to wake, response, drop and latency
+INGRESS_WAIT = 6  # most cycles from transfer to issue
+LATENCY_BOUND = 16  # transfer to FB write
 RECIP_BOUND = Fraction(1, 1 << 16)
 STAMP_MASK = (1 << STAMP_W) - 1
 SAMPLE_MAX = (1 << 24) - 1
@@ -23,6 +25,7 @@ MODE_CLASS, MODE_PULL, MODE_SENDER, MODE_HYBRID = 0, 1, 2, 3
 EV_ACK, EV_NACK, EV_GRANT, EV_CNP, EV_POST = 1, 2, 3, 4, 5
 EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ, EV_RTO = 6, 7, 8, 9, 10
 COMMANDS = (EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ)
+EXTERNAL = (EV_ACK, EV_NACK, EV_GRANT, EV_CNP, EV_POST)
 DROP_INVALID, DROP_GEN, DROP_RANGE, DROP_DUP, DROP_UNSUP = 5, 6, 7, 8, 9
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
@@ -58,7 +61,7 @@ FB = Struct([("interval", 40), ("last_prog", 32), ("rto", 32), ("rttvar", 32), (
 TX = Struct([("idle_since", 32), ("rewind_cnt", 4), ("last_send", 32), ("path", 4),
              ("last_len", 14), ("elig_frac", 24), ("elig", 32), ("demand_sent", 32),
              ("snd_max", 32), ("snd_nxt", 32), ("busy", 1), ("gen", 8)])
-EVT = Struct([("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3), ("mode", 2),
+EVT = Struct([("t_in", 64), ("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3), ("mode", 2),
               ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16), ("gen", 8),
               ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
 RSP = Struct([("tx", TX.width), ("fb", FB.width), ("gen", 8), ("error", 1)])
@@ -68,7 +71,7 @@ CLS = Struct([("rto_max", 32), ("rto_min", 32), ("window_max", 32), ("rate_max",
               ("target_delay", 32), ("max_lag", 32), ("bdp", 32), ("quantum", 16), ("policy", 2),
               ("mode", 2)])
 assert CLS.width == 328
-assert FB.width == 464 and TX.width == 247 and EVT.width == 205
+assert FB.width == 464 and TX.width == 247 and EVT.width == 269
 
 
 def bank_of(flow):
@@ -346,7 +349,8 @@ class Bench:
         self.last_issue = {}
         self.cmd_busy = False
         self.counts = {"reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
-                       "blocked": 0, "back_to_back": 0}
+                       "blocked": 0, "back_to_back": 0, "fb_writes": 0, "worst_latency": 0}
+        self.last_t_in = {}
         self.drop_reasons = {}
 
     def drive_idle(self):
@@ -385,6 +389,7 @@ class Bench:
         self.pending_writes.clear()
         self.expect.clear()
         self.last_issue.clear()
+        self.last_t_in.clear()
         self.cmd_busy = False
         # One write per row, all banks at once
         edges = 0
@@ -415,13 +420,14 @@ class Bench:
         # issued up to the cycle before this one
         pending = self.pending_events.pop(now_cycle, None)
         if pending is not None:
-            event, stamp, time, issued = pending
+            event, stamp, time, issued, latency = pending
             new_fb, effects = self.model.apply(event, stamp, time)
             if new_fb is not None:
                 self.pending_writes[issued + WRITE_DELAY] = (event["flow"], new_fb)
+            effects["lat"] = latency if event["kind"] in EXTERNAL else None
             self.expect[issued + EFFECT_DELAY] = effects
 
-        effects = self.expect.pop(now_cycle, {"wake": None, "rsp": None, "drop": None})
+        effects = self.expect.pop(now_cycle, {"wake": None, "rsp": None, "drop": None, "lat": None})
         wake_valid = int(dut.wake_valid_o.value)
         assert wake_valid == (effects["wake"] is not None), \
             f"cycle {now_cycle}: wake {wake_valid}, model {effects['wake']}"
@@ -451,9 +457,25 @@ class Bench:
             self.counts["drops"] += 1
             self.drop_reasons[got[0]] = self.drop_reasons.get(got[0], 0) + 1
 
+        lat_valid = int(dut.fb_lat_valid_o.value)
+        assert lat_valid == (effects["lat"] is not None), \
+            f"cycle {now_cycle}: latency report {lat_valid}, model {effects['lat']}"
+        if lat_valid:
+            latency = int(dut.fb_lat_o.value)
+            assert latency == effects["lat"], f"latency {latency}, model {effects['lat']}"
+            self.counts["worst_latency"] = max(self.counts["worst_latency"], latency)
+
+        # Every FB write, field by field, in the cycle it enters the write buffer
         write = self.pending_writes.pop(now_cycle, None)
+        write_valid = int(dut.fb_wr_valid_o.value)
+        assert write_valid == (write is not None), \
+            f"cycle {now_cycle}: FB write {write_valid}, model {write and hex(write[0])}"
         if write is not None:
+            flow = int(dut.fb_wr_flow_o.value)
+            assert flow == write[0], f"cycle {now_cycle}: FB write of flow {flow:#x}, model {write[0]:#x}"
+            check_fb(int(dut.fb_wr_data_o.value), write[1], f"FB write of flow {flow:#x}")
             self.visible[write[0]] = write[1]
+            self.counts["fb_writes"] += 1
 
     # STIMULUS
     def random_tx(self, flow):
@@ -537,13 +559,20 @@ class Bench:
 
     def issue(self, ev):
         dut = self.dut
+        # The transfer cycle lies up to the ingress wait back, in arrival
+        # order for each flow
+        flow = ev["flow"]
+        t_in = max(self.now - self.rng.randrange(INGRESS_WAIT + 1), self.last_t_in.get(flow, 0))
+        self.last_t_in[flow] = t_in
+        ev["t_in"] = t_in & MASK64
         dut.issue_valid_i.value = 1
         dut.issue_evt_i.value = EVT.pack(ev)
-        if self.last_issue.get(ev["flow"]) == self.cycle - 1:
+        if self.last_issue.get(flow) == self.cycle - 1:
             self.counts["back_to_back"] += 1
-        self.last_issue[ev["flow"]] = self.cycle
-        stamp = self.now & STAMP_MASK
-        self.pending_events[self.cycle + READ_LATENCY] = (ev, stamp, self.now, self.cycle)
+        self.last_issue[flow] = self.cycle
+        latency = min(self.now + WRITE_DELAY - t_in, 255)
+        self.pending_events[self.cycle + READ_LATENCY] = (ev, t_in & STAMP_MASK, t_in, self.cycle,
+                                                          latency)
         if ev["kind"] in COMMANDS:
             self.cmd_busy = True
         self.counts["events"] += 1
@@ -609,14 +638,94 @@ class Bench:
         await self.idle(EFFECT_DELAY + READ_LATENCY + 2)
         assert not self.expect and not self.pending_reads and not self.pending_events
 
-    async def setup_flows(self, flows):
+    async def setup_flows(self, flows, mode=None):
         for flow in flows:
             await FallingEdge(self.dut.clk)
             self.check_outputs()
             self.drive_idle()
-            self.issue(self.command(EV_SETUP, flow))
+            ev = self.command(EV_SETUP, flow)
+            if mode is not None:
+                ev["mode"] = mode
+            self.issue(ev)
             self.tick()
             await self.idle(EFFECT_DELAY)
+
+    async def write_tx(self, flow, data):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.check_outputs()
+            self.drive_idle()
+            await Timer(1, unit="ns")
+            if (int(dut.tx_wbuf_free_o.value) >> (3 * bank_of(flow))) & 7:
+                break
+            self.tick()
+        dut.tx_wr_valid_i.value = 1
+        dut.tx_wr_flow_i.value = flow
+        dut.tx_wr_data_i.value = data
+        self.model.tx[flow] = data
+        self.counts["writes"] += 1
+        self.tick()
+
+    def run_event(self, kind, flow, gen, start, index):
+        """Event number index of a run on one flow, from the FB word before the run."""
+        rng = self.rng
+        if kind in COMMANDS:
+            ev = self.command(kind, flow)
+            if kind == EV_MODIFY:
+                ev["mode"] = rng.choice([mode for mode in (MODE_PULL, MODE_SENDER, MODE_HYBRID)
+                                         if mode != start["mode"]])
+            elif kind == EV_SETUP:
+                ev.update(mode=start["mode"], acls=start["cls"])
+            return ev
+        ev = {name: 0 for name in EVT.pos}
+        ev.update(kind=kind, flow=flow, gen=gen, ecn=int(rng.random() < 0.2),
+                  cnp=int(rng.random() < 0.1), qdepth=rng.getrandbits(16),
+                  ts_echo=(self.now - rng.randrange(1, 64)) & MASK64)
+        step = index + 1
+        if kind == EV_ACK:
+            offset = start["snd_una"] + step * 1000
+        elif kind == EV_NACK:
+            offset = start["snd_una"] + (step // 2) * 1000
+        elif kind == EV_GRANT:
+            offset = start["grant_end"] + step * 4096
+        elif kind == EV_POST:
+            offset = start["post_end"] + step * 4096
+        else:
+            offset = rng.getrandbits(32)
+        ev["offset"] = offset & MASK32
+        return ev
+
+    async def flow_run(self, flow, kinds):
+        """Events of one flow on every cycle that its bank takes one, nothing else.
+
+        Returns the cycles lost to a blocked bank.
+        """
+        dut = self.dut
+        await self.drain()
+        start = self.model.get_fb(flow)
+        gen = start["gen"]
+        # TX far ahead of snd_una, so the ACKs and NACKs of the run are in range
+        snd_max = (start["snd_una"] + (1 << 20)) & MASK32
+        await self.write_tx(flow, TX.pack({"snd_max": snd_max, "snd_nxt": snd_max, "gen": gen,
+                                           "busy": 1}))
+        lost = 0
+        for index, kind in enumerate(kinds):
+            while True:
+                await FallingEdge(dut.clk)
+                self.check_outputs()
+                self.drive_idle()
+                await Timer(1, unit="ns")
+                if not (int(dut.bank_block_o.value) >> bank_of(flow)) & 1:
+                    break
+                lost += 1
+                self.counts["blocked"] += 1
+                self.tick()
+            self.issue(self.run_event(kind, flow, gen, start, index))
+            if kind == EV_SETUP and not start["valid"]:
+                gen = (gen + 1) & 0xFF
+            self.tick()
+        return lost
 
 
 async def start(dut, seed, tune=None):
@@ -713,6 +822,54 @@ async def test_same_flow_back_to_back(dut):
     # event in two cycles once its write buffer is full.
     assert bench.counts["back_to_back"] > 600, bench.counts
     assert bench.counts["wakes"] > 150 and bench.counts["rsps"] > 20, bench.counts
+
+
+RUN_LENGTH = 16
+RUN_KINDS = (EV_ACK, EV_NACK, EV_GRANT, EV_CNP, EV_POST, EV_RTO)
+
+
+async def same_flow_runs(bench, flows, commands):
+    """Runs of RUN_LENGTH events of one kind on each flow, then mixed runs with a command in the middle."""
+    lost = 0
+    for flow in flows:
+        for kind in RUN_KINDS:
+            lost += await bench.flow_run(flow, [kind] * RUN_LENGTH)
+        for command in commands:
+            kinds = [bench.rng.choice(RUN_KINDS) for _ in range(RUN_LENGTH)]
+            kinds[RUN_LENGTH // 2] = command
+            lost += await bench.flow_run(flow, kinds)
+    await bench.drain()
+    return lost
+
+
+@cocotb.test()
+async def test_same_flow_runs(dut):
+    """Runs of 16 events of one flow of every kind, and runs with a MODIFY, READ, TEARDOWN or SETUP in
+    the middle, each event as soon as its bank takes it and every FB write checked field by field."""
+    bench = await start(dut, 9)
+    flows = [0x0A5, 0x1C3, 0x2F0]
+    for flow, mode in zip(flows, (MODE_SENDER, MODE_HYBRID, MODE_PULL)):
+        await bench.setup_flows([flow], mode)
+    lost = await same_flow_runs(bench, flows, (EV_MODIFY, EV_READ, EV_MODIFY, EV_TEARDOWN, EV_SETUP))
+    stats = bench.model.stats
+    dut._log.info("counts %s drops %s model %s, %d cycles lost to a blocked bank", bench.counts,
+                  bench.drop_reasons, stats, lost)
+    assert bench.counts["back_to_back"] > 3 * 11 * RUN_LENGTH // 4, bench.counts
+    assert bench.counts["fb_writes"] > 200 and stats["decrease"] > 0 and stats["increase"] > 0, \
+        (bench.counts, stats)
+    assert bench.counts["worst_latency"] <= LATENCY_BOUND, bench.counts
+
+
+@cocotb.test()
+async def test_same_flow_every_cycle(dut):
+    """Runs of 16 events of one flow issue on 16 consecutive cycles, which needs the bank to take
+    one event of the flow every cycle."""
+    bench = await start(dut, 10)
+    flow = 0x0A5
+    await bench.setup_flows([flow], MODE_SENDER)
+    lost = await same_flow_runs(bench, [flow], (EV_MODIFY,))
+    dut._log.info("counts %s, %d cycles lost to a blocked bank", bench.counts, lost)
+    assert lost == 0, f"{lost} cycles of the runs were lost to a blocked bank"
 
 
 @cocotb.test()

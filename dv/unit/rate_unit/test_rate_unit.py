@@ -7,10 +7,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-RECIP_LATENCY = 6
+RECIP_LATENCY = 5
 INTERVAL_ONES = (1 << 40) - 1
 BOUND = Fraction(1, 1 << 16)
-SEED_INDEX_W = 8  # mantissa bits that pick a seed
+SEED_INDEX_W = 10  # mantissa bits that pick a seed
 
 
 def rates():
