@@ -947,19 +947,68 @@ Feedback latency
 ----------------
 
 An event changes FB (the interval included) within 16 cycles of its
-transfer on s_axis_fb, queueing included. Ingress issues an event one or two
-cycles after its transfer, and the feedback pipeline writes FB, wakes the
-flow and reports a drop at most 12 cycles after the issue. Ingress holds the events
-of both stream ports in one queue of six entries, of which only the oldest
-four may issue, and drops its tready while the queue is full. A transmit pass
-whose read comes after the write uses the new values, so a decision with ts
-at least 16 + TxPipeDepth cycles after the transfer of a mark reflects it.
+transfer on s_axis_fb or s_axis_req, queueing included. The budget is split
+between the two units. Ingress must issue an event at most 6 cycles after its
+transfer, and the feedback pipeline writes FB exactly 10 cycles after the
+issue, whatever the event and the load. The write enters the bank's write
+buffer, where every later read finds it. The wake, command response and drop
+report follow one cycle after the write.
+
+.. list-table:: Feedback pipeline stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle after issue
+     - Work
+   * - 0
+     - Issue, FB and TX read of the bank
+   * - 1
+     - Write-buffer search
+   * - 2
+     - Read data, replaced by the result of the newest older event of the
+       flow still in the pipeline
+   * - 3
+     - Checks, offset fields and srtt
+   * - 4
+     - Rate, window and last_dec, and the deviation of the RTT sample
+   * - 5
+     - rttvar, and the reciprocal's normalisation and seed lookup
+   * - 6
+     - rto, and the product of rate and seed
+   * - 7
+     - Newton correction (a product)
+   * - 8
+     - Newton sum and rounding
+   * - 9
+     - Interval shift and saturation
+   * - 10
+     - FB write into the write buffer
+   * - 11
+     - Wake, command response, drop report and latency report
+
+An event of a flow may issue in the cycle after the previous event of that
+flow, or at any later cycle. It sees every field that all older events of the
+flow have written, with one exception. The interval is taken afresh from the
+rate of every write, so a flow whose rate is 0 (never set up) keeps the
+interval that it was read with.
+
+For every ACK, NACK, GRANT, CNP and POST, the pipeline measures now - t_in at
+its write stage, which is the latency from the transfer to the FB write or to
+the drop. The value saturates at 255. A flow command or RTO check is not
+measured.
+
+A transmit pass whose read comes after the write uses the new values, so a
+decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
+reflects it.
 
 The 16-cycle bound is the requirement. In this build an event of a flow
 waits until 3 cycles after the previous event of that flow issued, and an
 event queued behind four waiting events waits with them, so an event that
-meets such a wait can exceed the bound. The README lists this under known
-issues with the measured figure.
+meets such a wait can exceed the bound. A context bank also takes at most
+four events in flight, because each event holds room for its FB write in the
+bank's write buffer from issue until the write reaches the RAM. One flow
+therefore cannot be hit on more than four consecutive cycles. The README lists
+these under known issues with the measured figure.
 
 
 Transmit decisions
