@@ -1038,16 +1038,16 @@ module rcc_ctx_store
   logic window_set;
   logic last_dec_set;
 
-  assign rate_set     = u_modify.base_q.write && (ev_q[StageRate].kind inside {EvSetup, EvModify});
-  assign window_set   = u_modify.base_q.write && (ev_q[StageRate].kind == EvSetup);
+  assign rate_set     = u_modify.u_rate.base_q.write && (ev_q[StageRate].kind inside {EvSetup, EvModify});
+  assign window_set   = u_modify.u_rate.base_q.write && (ev_q[StageRate].kind == EvSetup);
   assign last_dec_set = window_set;
 
   a_rate_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid_q[StageRate] |->
-      (rate_set || u_modify.rate_q == rate_want) &&
-      (window_set || u_modify.window_q == window_want) &&
-      (last_dec_set || u_modify.last_dec_q == last_dec_want))
+      (rate_set || u_modify.u_rate.rate_q == rate_want) &&
+      (window_set || u_modify.u_rate.window_q == window_want) &&
+      (last_dec_set || u_modify.u_rate.last_dec_q == last_dec_want))
   else $error("rcc_ctx_store: event of flow %0h applied to a stale rate or window", rate_flow);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check

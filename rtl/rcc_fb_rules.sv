@@ -1,0 +1,385 @@
+// Event rules of the feedback pipeline: checks, offset fields and the congestion decision.
+module rcc_fb_rules
+  import rcc_pkg::*;
+#(
+    parameter type fb_ctx_t = rcc_fb_ctx_t,
+    parameter type tx_ctx_t = rcc_tx_ctx_t
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
+
+    // Event, and the flow's words as of every older event
+    input logic                        valid_i,
+    input rcc_ev_kind_e                kind_i,
+    input logic          [   GenW-1:0] gen_i,
+    input logic          [OffsetW-1:0] offset_i,
+    input rcc_cmd_args_t               args_i,
+    input logic          [ StampW-1:0] stamp_i,
+    input logic                        ecn_i,
+    input logic                        cnp_i,
+    input fb_ctx_t                     fb_i,
+    input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
+    input tx_ctx_t                     tx_i,
+
+    // RTT sample of the event, and srtt after it
+    input logic                     rtt_ok_i,
+    input logic [NumClassesMax-1:0] rtt_above_i,  // sample above each class target
+    input logic [       StampW-1:0] srtt_next_i,
+
+    // Result, every field but rate, window and last_dec
+    output fb_ctx_t               fb_o,
+    output logic    [OffsetW-1:0] una_bdp_o,
+    output logic                  write_o,
+    output logic                  wake_o,
+    output logic                  restart_o,
+    output logic    [ ClassW-1:0] cls_o,
+    output logic                  rsp_o,
+    output logic                  rsp_error_o,
+    output logic    [   GenW-1:0] rsp_gen_o,
+    output logic                  drop_o,
+    output rcc_drop_e             drop_reason_o,
+
+    // What the rate stage does with rate, window and last_dec
+    output logic congestion_o,
+    output logic increase_o,
+    output logic set_rate_o,      // SETUP or MODIFY sets the rate
+    output logic set_window_o,    // SETUP sets window and last_dec
+    output logic sample_o         // srtt took a sample
+);
+
+  localparam logic [OffsetW-1:0] GrantReach = OffsetW'(1) << 30;
+
+  // Result of the event
+  typedef struct packed {
+    fb_ctx_t            fb;
+    logic [OffsetW-1:0] una_bdp;
+    logic               write;
+    logic               wake;
+    logic               restart;
+    logic [ClassW-1:0]  cls;
+    logic               rsp;
+    logic               rsp_error;
+    logic [GenW-1:0]    rsp_gen;
+    logic               drop;
+    rcc_drop_e          drop_reason;
+  } result_t;
+
+  function automatic logic [ModeW-1:0] effective_mode(logic [ModeW-1:0] mode,
+                                                      logic [ModeW-1:0] class_mode);
+    if (mode != ModeClass) begin
+      return mode;
+    end
+    return (class_mode == ModeClass) ? ModePull : class_mode;
+  endfunction
+
+  function automatic logic credit_mode(logic [ModeW-1:0] mode);
+    return (mode == ModePull) || (mode == ModeHybrid);
+  endfunction
+
+  // Serial order of offsets as seq_gt, with the inequality taken beside the
+  // subtraction rather than from its result
+  function automatic logic later(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    logic [OffsetW-1:0] diff;
+    diff = a - b;
+    return (a != b) && !diff[OffsetW-1];
+  endfunction
+
+  // COMPARE
+  // Every test is one subtraction of the event offset, a TX offset or the
+  // window end summed a stage earlier against one forwarded field. A TX word of an
+  // older generation reads as initialised from snd_una.
+  logic                    checks_pass;
+  rcc_drop_e               check_reason;
+  logic                    tx_stale;
+  logic                    off_gt_una;
+  logic                    una_gt_off;
+  logic                    off_gt_max;
+  logic                    off_gt_reach;
+  logic                    off_gt_grant;
+  logic                    off_gt_unsched;
+  logic                    off_gt_post;
+  logic                    nxt_gt_una;
+  logic                    una_eq_post;
+  logic                    bdp_gt_grant;
+  logic      [  ModeW-1:0] mode_now;
+  logic      [  ModeW-1:0] mode_new;
+  logic      [OffsetW-1:0] off_bdp;
+  logic      [OffsetW-1:0] una_bdp;
+  logic      [OffsetW-1:0] window_grant;
+
+  assign checks_pass    = fb_i.valid && (gen_i == fb_i.gen);
+  assign check_reason   = fb_i.valid ? DropGen : DropInvalid;
+  assign tx_stale       = tx_i.gen != fb_i.gen;
+  assign off_gt_una     = later(offset_i, fb_i.snd_una);
+  assign una_gt_off     = later(fb_i.snd_una, offset_i);
+  assign off_gt_max     = tx_stale ? off_gt_una : later(offset_i, tx_i.snd_max);
+  assign off_gt_reach   = later(offset_i, fb_i.snd_una + GrantReach);
+  assign off_gt_grant   = later(offset_i, fb_i.grant_end);
+  assign off_gt_unsched = later(offset_i, fb_i.unsched_end);
+  assign off_gt_post    = later(offset_i, fb_i.post_end);
+  assign nxt_gt_una     = !tx_stale && later(tx_i.snd_nxt, fb_i.snd_una);
+  assign una_eq_post    = fb_i.snd_una == fb_i.post_end;
+  assign bdp_gt_grant   = later(una_bdp_i, fb_i.grant_end);
+  assign mode_now       = effective_mode(fb_i.mode, cls_cfg_i[fb_i.cls].mode);
+  assign mode_new       = effective_mode(args_i.mode, cls_cfg_i[fb_i.cls].mode);
+  assign off_bdp        = offset_i + cls_cfg_i[fb_i.cls].bdp;
+  assign una_bdp        = fb_i.snd_una + cls_cfg_i[fb_i.cls].bdp;
+  assign window_grant   = bdp_gt_grant ? una_bdp_i : fb_i.grant_end;
+
+  // CONGESTION
+  // The congestion and increase decisions need only the checks. The rate,
+  // window and last_dec change in the next stage, where their own
+  // recurrence closes.
+  logic cc_mode;
+  logic ack_advance;
+  logic nack_accept;
+  logic congestion;
+  logic increase;
+  logic sample;
+
+  assign cc_mode = (mode_now == ModeSender) || (mode_now == ModeHybrid);
+  assign ack_advance = (kind_i == EvAck) && checks_pass && !off_gt_max && off_gt_una;
+  assign nack_accept = (kind_i == EvNack) && checks_pass && !una_gt_off && !off_gt_max;
+  assign sample = ack_advance && rtt_ok_i;
+  assign congestion  = cc_mode && (((kind_i == EvCnp) && checks_pass) || nack_accept ||
+      (ack_advance && (ecn_i || cnp_i || (rtt_ok_i && rtt_above_i[fb_i.cls]))));
+  assign increase = cc_mode && ack_advance && !congestion;
+
+  // APPLY
+  result_t result;
+  logic    window_open;
+  logic    set_window;
+
+  always_comb begin
+    window_open        = 1'b0;
+    set_window         = 1'b0;
+    result             = '0;
+    result.fb          = fb_i;
+    // The window end is summed afresh for every event, so a changed BDP
+    // reaches the flow within the pipeline depth.
+    result.una_bdp     = una_bdp;
+    result.cls         = fb_i.cls;
+    result.rsp_gen     = fb_i.gen;
+    result.drop_reason = DropNone;
+
+    unique case (kind_i)
+      EvAck: begin
+        if (!checks_pass) begin
+          result.drop        = 1'b1;
+          result.drop_reason = check_reason;
+        end else if (off_gt_max) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropRange;
+        end else if (!off_gt_una) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropDuplicate;
+        end else begin
+          result.fb.snd_una   = offset_i;
+          result.fb.last_prog = stamp_i;
+          result.una_bdp      = off_bdp;
+          if (off_gt_grant) begin
+            result.fb.grant_end = offset_i;
+          end
+          if (off_gt_unsched) begin
+            result.fb.unsched_end = offset_i;
+          end
+          result.write = 1'b1;
+          result.wake  = 1'b1;
+        end
+      end
+
+      // A NACK in range is never behind snd_una, so snd_una moves to it.
+      EvNack: begin
+        if (!checks_pass) begin
+          result.drop        = 1'b1;
+          result.drop_reason = check_reason;
+        end else if (una_gt_off || off_gt_max) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropRange;
+        end else begin
+          result.fb.snd_una    = offset_i;
+          result.fb.rewind_off = offset_i;
+          result.fb.rewind_cnt = fb_i.rewind_cnt + RewindCntW'(1);
+          result.una_bdp       = off_bdp;
+          if (off_gt_una) begin
+            result.fb.last_prog = stamp_i;
+          end
+          if (off_gt_grant) begin
+            result.fb.grant_end = offset_i;
+          end
+          if (off_gt_unsched) begin
+            result.fb.unsched_end = offset_i;
+          end
+          result.write = 1'b1;
+          result.wake  = 1'b1;
+        end
+      end
+
+      EvGrant: begin
+        if (!checks_pass) begin
+          result.drop        = 1'b1;
+          result.drop_reason = check_reason;
+        end else if (off_gt_reach) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropRange;
+        end else if (!off_gt_grant) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropDuplicate;
+        end else begin
+          result.fb.grant_end = offset_i;
+          result.write        = 1'b1;
+          result.wake         = 1'b1;
+        end
+      end
+
+      EvPost: begin
+        if (!checks_pass) begin
+          result.drop        = 1'b1;
+          result.drop_reason = check_reason;
+        end else if (!off_gt_post) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropDuplicate;
+        end else begin
+          window_open = !nxt_gt_una && una_eq_post && credit_mode(mode_now);
+          result.fb.post_end = offset_i;
+          if (window_open) begin
+            result.fb.grant_end   = window_grant;
+            result.fb.unsched_end = una_bdp_i;
+          end
+          result.write = 1'b1;
+          result.wake  = 1'b1;
+        end
+      end
+
+      // In sender and hybrid mode a CNP only decreases, below. A CNP held
+      // off by the once-per-srtt rule changes nothing and is not a drop.
+      EvCnp: begin
+        if (!checks_pass) begin
+          result.drop        = 1'b1;
+          result.drop_reason = check_reason;
+        end else if (!cc_mode) begin
+          result.drop        = 1'b1;
+          result.drop_reason = DropUnsupported;
+        end
+      end
+
+      EvSetup: begin
+        result.rsp = 1'b1;
+        if (fb_i.valid) begin
+          result.rsp_error = 1'b1;
+        end else begin
+          result.fb           = '0;
+          result.fb.valid     = 1'b1;
+          result.fb.gen       = fb_i.gen + GenW'(1);
+          result.fb.mode      = args_i.mode;
+          result.fb.cls       = args_i.cls;
+          result.fb.dest      = args_i.dest;
+          result.fb.policy    = args_i.policy;
+          result.fb.path      = args_i.path;
+          result.fb.rate      = args_i.rate;
+          result.fb.window    = cls_cfg_i[args_i.cls].bdp;
+          set_window          = 1'b1;
+          result.fb.last_prog = stamp_i;
+          result.fb.last_dec  = stamp_i;
+          result.una_bdp      = cls_cfg_i[args_i.cls].bdp;
+          result.rsp_gen      = fb_i.gen + GenW'(1);
+          result.cls          = args_i.cls;
+          result.write        = 1'b1;
+          result.wake         = 1'b1;
+          result.restart      = 1'b1;
+        end
+      end
+
+      EvTeardown: begin
+        result.rsp = 1'b1;
+        if (!fb_i.valid) begin
+          result.rsp_error = 1'b1;
+        end else begin
+          result.fb.valid = 1'b0;
+          result.write    = 1'b1;
+        end
+      end
+
+      // Leaving sender mode for pull or hybrid opens an unscheduled window
+      EvModify: begin
+        result.rsp = 1'b1;
+        if (!fb_i.valid) begin
+          result.rsp_error = 1'b1;
+        end else begin
+          window_open = (mode_now == ModeSender) && credit_mode(mode_new);
+          result.fb.mode = args_i.mode;
+          result.fb.policy = args_i.policy;
+          result.fb.path = args_i.path;
+          result.fb.rate = args_i.rate;
+          if (window_open) begin
+            result.fb.grant_end   = window_grant;
+            result.fb.unsched_end = una_bdp_i;
+          end
+          result.write = 1'b1;
+          result.wake  = 1'b1;
+        end
+      end
+
+      EvRead: begin
+        result.rsp = 1'b1;
+      end
+
+      default: begin
+        result.drop        = 1'b1;
+        result.drop_reason = DropUnsupported;
+      end
+    endcase
+
+    if (sample) begin
+      result.fb.srtt = srtt_next_i;
+    end
+  end
+
+  assign fb_o          = result.fb;
+  assign una_bdp_o     = result.una_bdp;
+  assign write_o       = result.write;
+  assign wake_o        = result.wake;
+  assign restart_o     = result.restart;
+  assign cls_o         = result.cls;
+  assign rsp_o         = result.rsp;
+  assign rsp_error_o   = result.rsp_error;
+  assign rsp_gen_o     = result.rsp_gen;
+  assign drop_o        = result.drop;
+  assign drop_reason_o = result.drop_reason;
+  assign congestion_o  = congestion;
+  assign increase_o    = increase;
+  assign set_rate_o    = (kind_i == EvSetup || kind_i == EvModify) && result.write;
+  assign set_window_o  = set_window;
+  assign sample_o      = sample;
+
+  // The rules read only the offsets and generation of the TX word
+  logic unused_bits;
+
+  assign unused_bits = ^tx_i;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i |-> !(result.drop && (result.write || result.wake || result.rsp)))
+  else $error("rcc_fb_rules: dropped event with a write, wake or response");
+
+  a_congestion_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && (congestion || increase) |-> !result.drop && cc_mode)
+  else $error("rcc_fb_rules: rate change on a dropped event or outside sender mode");
+
+  a_known_result :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> !$isunknown(
+      {result.write, result.wake, result.rsp, result.drop}
+  ))
+  else $error("rcc_fb_rules: unknown outcome");
+
+  a_set_window_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && set_window |-> result.write && (kind_i == EvSetup))
+  else $error("rcc_fb_rules: window set by an event that does not write");
+`endif
+
+endmodule
