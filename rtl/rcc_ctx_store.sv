@@ -483,13 +483,16 @@ module rcc_ctx_store
   end
 
   // FEEDBACK LATENCY
-  // now - t_in is taken a cycle after issue, split at bit 32 so that the two
-  // halves are formed side by side, and joined a cycle later with the fixed
-  // depth of the rest of the pipeline added.
+  // The wait from transfer to issue is formed a cycle after issue from
+  // registered copies of both times, because the time base reaches this
+  // unit late. It is split at bit 32 so that the two halves are formed side
+  // by side, and joined a cycle later with the fixed depth of the pipeline
+  // added.
   localparam int unsigned LatTopW = TimeW - OffsetW;
-  localparam logic [FbLatW:0] LatRest = (FbLatW + 1)'(StageWrite - 1);
+  localparam logic [FbLatW:0] LatRest = (FbLatW + 1)'(StageWrite);
 
   logic [       TimeW-1:0] t_in_q;
+  logic [       TimeW-1:0] issue_time_q;
   logic [     OffsetW:0]   age_low;
   logic [     LatTopW-1:0] age_high;
   logic [      FbLatW-1:0] age_low_q;
@@ -503,12 +506,13 @@ module rcc_ctx_store
 
   always_ff @(posedge clk) begin
     if (issue_fire) begin
-      t_in_q <= issue_evt_i.t_in;
+      t_in_q       <= issue_evt_i.t_in;
+      issue_time_q <= now_i;
     end
   end
 
-  assign age_low  = {1'b0, now_i[OffsetW-1:0]} - {1'b0, t_in_q[OffsetW-1:0]};
-  assign age_high = now_i[TimeW-1:OffsetW] - t_in_q[TimeW-1:OffsetW];
+  assign age_low  = {1'b0, issue_time_q[OffsetW-1:0]} - {1'b0, t_in_q[OffsetW-1:0]};
+  assign age_high = issue_time_q[TimeW-1:OffsetW] - t_in_q[TimeW-1:OffsetW];
 
   always_ff @(posedge clk) begin
     if (ev_valid_q[1]) begin
