@@ -61,9 +61,9 @@ FB = Struct([("interval", 40), ("last_prog", 32), ("rto", 32), ("rttvar", 32), (
 TX = Struct([("idle_since", 32), ("rewind_cnt", 4), ("last_send", 32), ("path", 4),
              ("last_len", 14), ("elig_frac", 24), ("elig", 32), ("demand_sent", 32),
              ("snd_max", 32), ("snd_nxt", 32), ("busy", 1), ("gen", 8)])
-EVT = Struct([("t_in", 64), ("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3), ("mode", 2),
-              ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16), ("gen", 8),
-              ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
+EVT = Struct([("t_in", 64), ("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3),
+              ("mode", 2), ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16),
+              ("gen", 8), ("path", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
 RSP = Struct([("tx", TX.width), ("fb", FB.width), ("gen", 8), ("error", 1)])
 WAKE = Struct([("flow", 16), ("cls", 3), ("restart", 1)])
 CLS = Struct([("rto_max", 32), ("rto_min", 32), ("window_max", 32), ("rate_max", 32),
