@@ -212,6 +212,15 @@ module rcc_ctx_store
   assign write_fire  = write_valid && write_result.write;
   assign write_bank  = bank_of(write_result.flow);
 
+  // Write-buffer room is held per flow, not per event: see WRITE-BUFFER ROOM
+  localparam int unsigned PinW = $clog2(StageWrite + 1);
+
+  logic [CtxBanks-1:0] fb_follow;
+  logic [CtxBanks-1:0] fb_hold;
+  logic                write_younger;
+  logic [    PinW-1:0] write_pin;
+  logic [CtxBanks-1:0] fb_push_hit;
+
   // BANKS
   logic    [CtxBanks-1:0]             bank_tx_rd;
   logic    [CtxBanks-1:0]             bank_fb_rd;
@@ -231,10 +240,15 @@ module rcc_ctx_store
     row_t                 read_row;
     row_t                 search_row_q;
     logic                 fb_empty;
+    logic                 fb_head_pinned;
+    logic                 fb_drainable;
     row_t                 fb_head_row;
     fb_ctx_t              fb_head_data;
     logic    [CountW-1:0] fb_count;
     logic                 tx_empty;
+    logic                 tx_push_hit;     // TX writes do not coalesce
+    logic                 tx_head_pinned;
+    logic                 unused_tx_pins;
     row_t                 tx_head_row;
     tx_ctx_t              tx_head_data;
     logic    [CountW-1:0] tx_count;
@@ -263,28 +277,37 @@ module rcc_ctx_store
     assign bank_read[bank]  = bank_tx_rd[bank] || bank_fb_rd[bank];
     assign read_row         = bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : row_of(issue_evt_i.flow);
 
-    // Write buffers drain in cycles without a read
-    assign fb_drain[bank]   = init_done_o && !bank_read[bank] && !fb_empty;
+    // Write buffers drain in cycles without a read. A pinned FB entry, or
+    // one that an event in stage 1 is about to pin, waits.
+    assign fb_drainable     = !fb_empty && !fb_head_pinned && !fb_hold[bank];
+    assign fb_drain[bank]   = init_done_o && !bank_read[bank] && fb_drainable;
     assign tx_drain[bank]   = init_done_o && !bank_read[bank] && !tx_empty;
 
     rcc_ctx_wbuf #(
-        .Depth (WbufDepth),
-        .RowW  (RowW),
-        .data_t(fb_ctx_t)
+        .Depth   (WbufDepth),
+        .RowW    (RowW),
+        .data_t  (fb_ctx_t),
+        .Coalesce(1'b1),
+        .PinW    (PinW)
     ) u_fb_wbuf (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_i       (write_fire && (write_bank == CtxBankW'(bank))),
-        .push_row_i   (row_of(write_result.flow)),
-        .push_data_i  (write_fb),
-        .pop_i        (fb_drain[bank]),
-        .empty_o      (fb_empty),
-        .head_row_o   (fb_head_row),
-        .head_data_o  (fb_head_data),
-        .count_o      (fb_count),
-        .search_row_i (search_row_q),
-        .search_hit_o (fb_search_hit[bank]),
-        .search_data_o(fb_search_data[bank])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .push_i             (write_fire && (write_bank == CtxBankW'(bank))),
+        .push_row_i         (row_of(write_result.flow)),
+        .push_data_i        (write_fb),
+        .push_pin_i         (write_pin),
+        .push_hit_o         (fb_push_hit[bank]),
+        .pop_i              (fb_drain[bank]),
+        .empty_o            (fb_empty),
+        .head_pinned_o      (fb_head_pinned),
+        .head_row_o         (fb_head_row),
+        .head_data_o        (fb_head_data),
+        .count_o            (fb_count),
+        .search_row_i       (search_row_q),
+        .search_hit_o       (fb_search_hit[bank]),
+        .search_data_o      (fb_search_data[bank]),
+        .search_pin_i       (fb_hold[bank]),
+        .search_pin_cycles_i(PinW'(StageWrite - 1))
     );
 
     rcc_ctx_wbuf #(
@@ -292,19 +315,24 @@ module rcc_ctx_store
         .RowW  (RowW),
         .data_t(tx_ctx_t)
     ) u_tx_wbuf (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_i       (tx_wr_fire && (tx_wr_bank == CtxBankW'(bank))),
-        .push_row_i   (row_of(tx_wr_flow_i)),
-        .push_data_i  (tx_wr_data_i),
-        .pop_i        (tx_drain[bank]),
-        .empty_o      (tx_empty),
-        .head_row_o   (tx_head_row),
-        .head_data_o  (tx_head_data),
-        .count_o      (tx_count),
-        .search_row_i (search_row_q),
-        .search_hit_o (tx_search_hit[bank]),
-        .search_data_o(tx_search_data[bank])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .push_i             (tx_wr_fire && (tx_wr_bank == CtxBankW'(bank))),
+        .push_row_i         (row_of(tx_wr_flow_i)),
+        .push_data_i        (tx_wr_data_i),
+        .push_pin_i         ('0),
+        .push_hit_o         (tx_push_hit),
+        .pop_i              (tx_drain[bank]),
+        .empty_o            (tx_empty),
+        .head_pinned_o      (tx_head_pinned),
+        .head_row_o         (tx_head_row),
+        .head_data_o        (tx_head_data),
+        .count_o            (tx_count),
+        .search_row_i       (search_row_q),
+        .search_hit_o       (tx_search_hit[bank]),
+        .search_data_o      (tx_search_data[bank]),
+        .search_pin_i       (1'b0),
+        .search_pin_cycles_i('0)
     );
 
     // The buffers are searched the cycle after the read, when every write
@@ -316,16 +344,22 @@ module rcc_ctx_store
     end
 
     assign tx_wbuf_free_o[bank] = FreeW'(WbufDepth) - FreeW'(tx_count);
+    assign unused_tx_pins = ^{tx_push_hit, tx_head_pinned};
 
-    // Room for the FB writes of every event in flight to this bank
+    // Room for the FB write of every flow with events in flight or a
+    // buffered write in this bank. An event takes room at issue and gives it
+    // back in stage 1 when its flow already holds some.
     assign fb_issue = bank_fb_rd[bank];
-    assign fb_release = write_valid && !write_result.write && (write_bank == CtxBankW'(bank));
+    assign fb_release = write_valid && !write_result.write && !write_younger &&
+        !fb_push_hit[bank] && (write_bank == CtxBankW'(bank));
 
     // Both outcomes of the feedback read are summed ahead of it, because
     // the read is decided late in the cycle.
-    assign fb_idle_drain = init_done_o && !bank_tx_rd[bank] && !fb_empty;
-    assign fb_resv_read = fb_resv_q[bank] + CountW'(1) - CountW'(fb_release);
-    assign fb_resv_idle = fb_resv_q[bank] - CountW'(fb_release) - CountW'(fb_idle_drain);
+    assign fb_idle_drain = init_done_o && !bank_tx_rd[bank] && fb_drainable;
+    assign fb_resv_read = fb_resv_q[bank] + CountW'(1) - CountW'(fb_release) -
+        CountW'(fb_follow[bank]);
+    assign fb_resv_idle = fb_resv_q[bank] - CountW'(fb_release) - CountW'(fb_follow[bank]) -
+        CountW'(fb_idle_drain);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -342,7 +376,7 @@ module rcc_ctx_store
     // RAM access: init, then a read, else a drain. The pins are formed
     // without the feedback read first, which then takes one mux, because
     // it comes from the issue choice late in the cycle.
-    assign fb_base_req = init_active_q || bank_tx_rd[bank] || !fb_empty;
+    assign fb_base_req = init_active_q || bank_tx_rd[bank] || fb_drainable;
     assign fb_base_we = init_active_q || !bank_tx_rd[bank];
     assign fb_base_addr = init_active_q ? init_row_q :
         (bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : fb_head_row);
@@ -549,6 +583,59 @@ module rcc_ctx_store
       ev_q[3].lat <= lat_at_write;
     end
   end
+
+  // WRITE-BUFFER ROOM
+  // A flow holds room for one FB write in its bank from its first event in
+  // flight until its buffered write drains, and every later write of the
+  // flow replaces the buffered one in place. A buffered write stays pinned
+  // until the youngest event of its flow in flight has written, so it is
+  // there to be replaced. One flow can then be hit every cycle while
+  // holding room for one write.
+  logic    [ FlowIdW-1:0] follow_flow;
+  logic    [CtxBankW-1:0] follow_bank;
+  logic                   follow_older;
+
+  assign follow_flow = ev_q[1].flow;
+  assign follow_bank = bank_of(follow_flow);
+
+  always_comb begin
+    follow_older = 1'b0;
+    for (int unsigned stage = 2; stage <= StageRate; stage++) begin
+      if (ev_valid_q[stage] && (ev_q[stage].flow == follow_flow)) begin
+        follow_older = 1'b1;
+      end
+    end
+    for (int unsigned stage = StageRecip; stage <= StageWrite; stage++) begin
+      if (result_valid_q[stage] && (result_q[stage].flow == follow_flow)) begin
+        follow_older = 1'b1;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_follow
+    assign fb_hold[bank] = ev_valid_q[1] && (follow_bank == CtxBankW'(bank)) &&
+        fb_search_hit[bank];
+    assign fb_follow[bank] = ev_valid_q[1] && (follow_bank == CtxBankW'(bank)) &&
+        (follow_older || fb_search_hit[bank]);
+  end
+
+  // The youngest younger event of the write's flow, oldest stage first so
+  // that a later match overrides
+  always_comb begin
+    write_pin = '0;
+    for (int stage = StageWrite - 1; stage > int'(StageRate); stage--) begin
+      if (result_valid_q[stage] && (result_q[stage].flow == write_result.flow)) begin
+        write_pin = PinW'(StageWrite - stage);
+      end
+    end
+    for (int stage = StageRate; stage >= 1; stage--) begin
+      if (ev_valid_q[stage] && (ev_q[stage].flow == write_result.flow)) begin
+        write_pin = PinW'(StageWrite - stage);
+      end
+    end
+  end
+
+  assign write_younger = write_pin != '0;
 
   // FORWARDING
   // The newest older event of the flow wins: the one in the check stage,
@@ -880,7 +967,8 @@ module rcc_ctx_store
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid && write_result.report |->
       write_result.lat == ((want_age > TimeW'((1 << FbLatW) - 1)) ? '1 : want_age[FbLatW-1:0]))
-  else $error("rcc_ctx_store: latency %0d, want %0d", write_result.lat, want_age);
+  else $error("rcc_ctx_store: latency %0d of flow %0h, want %0d", $sampled(write_result.lat),
+              $sampled(write_result.flow), $sampled(want_age));
 
   // Events of one flow on consecutive cycles, and one right behind a MODIFY
   c_same_flow_next_cycle :

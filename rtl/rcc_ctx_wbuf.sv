@@ -1,28 +1,36 @@
 // Write buffer of one context bank, searched by every read of that bank.
 module rcc_ctx_wbuf #(
-    parameter int unsigned Depth  = 4,
-    parameter int unsigned RowW   = 10,
-    parameter type         data_t = logic
+    parameter int unsigned Depth    = 4,
+    parameter int unsigned RowW     = 10,
+    parameter type         data_t   = logic,
+    parameter bit          Coalesce = 1'b0,  // a write to a buffered row replaces it in place
+    parameter int unsigned PinW     = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Writes in
-    input logic             push_i,
-    input logic  [RowW-1:0] push_row_i,
-    input data_t            push_data_i,
+    // Writes in. With Coalesce, push_hit_o says whether the row is buffered,
+    // and the entry stays pinned for push_pin_i cycles.
+    input  logic            push_i,
+    input  logic [RowW-1:0] push_row_i,
+    input  data_t           push_data_i,
+    input  logic [PinW-1:0] push_pin_i,
+    output logic            push_hit_o,
 
-    // Oldest write out to the bank
+    // Oldest write out to the bank, unless it is pinned
     input  logic                        pop_i,
     output logic                        empty_o,
+    output logic                        head_pinned_o,
     output logic  [           RowW-1:0] head_row_o,
     output data_t                       head_data_o,
     output logic  [$clog2(Depth+1)-1:0] count_o,
 
-    // Search, newest write first
+    // Search, newest write first. A hit can pin its entry.
     input  logic  [RowW-1:0] search_row_i,
     output logic             search_hit_o,
-    output data_t            search_data_o
+    output data_t            search_data_o,
+    input  logic             search_pin_i,
+    input  logic  [PinW-1:0] search_pin_cycles_i
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
@@ -45,6 +53,30 @@ module rcc_ctx_wbuf #(
     return (ptr == LastPtr) ? '0 : ptr + PtrW'(1);
   endfunction
 
+  // A coalescing write takes the entry that the push search found
+  logic            push_hit;
+  logic [PtrW-1:0] push_index;
+  logic            append;
+  logic            replace;
+
+  always_comb begin
+    logic [PtrW-1:0] index;
+    push_hit   = 1'b0;
+    push_index = head_q;
+    index      = head_q;
+    for (int unsigned age = 0; age < Depth; age++) begin
+      if (valid_q[index] && row_q[index] == push_row_i) begin
+        push_hit   = 1'b1;
+        push_index = index;
+      end
+      index = next_ptr(index);
+    end
+  end
+
+  assign push_hit_o = Coalesce && push_hit;
+  assign replace    = push_i && push_hit_o;
+  assign append     = push_i && !push_hit_o;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -56,18 +88,21 @@ module rcc_ctx_wbuf #(
         valid_q[head_q] <= 1'b0;
         head_q          <= next_ptr(head_q);
       end
-      if (push_i) begin
+      if (append) begin
         valid_q[tail_q] <= 1'b1;
         tail_q          <= next_ptr(tail_q);
       end
-      count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
+      count_q <= count_q + CountW'(append) - CountW'(pop_i);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push_i) begin
+    if (append) begin
       row_q[tail_q]  <= push_row_i;
       data_q[tail_q] <= push_data_i;
+    end
+    if (replace) begin
+      data_q[push_index] <= push_data_i;
     end
   end
 
@@ -96,11 +131,46 @@ module rcc_ctx_wbuf #(
 
   assign search_data_o = data_q[search_index];
 
+  // PINS
+  // A pinned entry is not drained. Each count falls by one a cycle, and a
+  // new pin keeps the longer of the two.
+  logic [Depth-1:0][PinW-1:0] pin_q;
+
+  if (Coalesce) begin : g_pins
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pin_q <= '0;
+      end else begin
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          logic [PinW-1:0] count;
+          count = (pin_q[entry] != '0) ? pin_q[entry] - PinW'(1) : '0;
+          if (push_i && ((append && PtrW'(entry) == tail_q) ||
+                         (replace && PtrW'(entry) == push_index)) && push_pin_i > count) begin
+            count = push_pin_i;
+          end
+          if (search_pin_i && search_hit_o && PtrW'(entry) == search_index &&
+              search_pin_cycles_i > count) begin
+            count = search_pin_cycles_i;
+          end
+          pin_q[entry] <= count;
+        end
+      end
+    end
+  end else begin : g_no_pins
+    assign pin_q = '0;
+
+    logic unused_pins;
+
+    assign unused_pins = ^{push_pin_i, search_pin_i, search_pin_cycles_i, push_index, push_hit};
+  end
+
+  assign head_pinned_o = valid_q[head_q] && (pin_q[head_q] != '0);
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_i |-> (count_q < CountW'(Depth)) || pop_i)
+      append |-> (count_q < CountW'(Depth)) || pop_i)
   else $error("rcc_ctx_wbuf: write into a full buffer");
 
   a_no_underflow :
@@ -110,6 +180,27 @@ module rcc_ctx_wbuf #(
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) count_q == CountW'($countones(valid_q)))
   else $error("rcc_ctx_wbuf: count and valid bits disagree");
+
+  a_no_pinned_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> !head_pinned_o)
+  else $error("rcc_ctx_wbuf: drain of a pinned entry");
+
+  a_no_replace_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replace && pop_i |-> push_index != head_q)
+  else $error("rcc_ctx_wbuf: write replaced an entry as it drained");
+
+  // With Coalesce a row is buffered at most once
+  if (Coalesce) begin : g_row_check
+    for (genvar first = 0; first < Depth; first++) begin : g_first
+      for (genvar second = first + 1; second < Depth; second++) begin : g_second
+        a_one_entry_per_row :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            valid_q[first] && valid_q[second] |-> row_q[first] != row_q[second])
+        else $error("rcc_ctx_wbuf: row buffered twice");
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -376,11 +376,15 @@ class Bench:
             packed |= CLS.pack(cfg) << (CLS.width * index)
         dut.cls_cfg_i.value = packed
         dut.mtu_i.value = self.mtu
-        dut.now_i.value = self.now
+        # The time base keeps counting through reset and init, one step a
+        # cycle, as events in flight before the reset still see it
         await FallingEdge(dut.clk)
+        self.tick()
         dut.rst_n.value = 0
         await FallingEdge(dut.clk)
+        self.tick()
         await FallingEdge(dut.clk)
+        self.tick()
         dut.rst_n.value = 1
         self.model = Model(self.cls_cfg, self.mtu)
         self.visible = {}
@@ -398,6 +402,7 @@ class Bench:
             edges += 1
             if int(dut.init_done_o.value):
                 break
+            self.tick()
             assert edges <= ROWS + 2, "init did not end"
         assert edges == ROWS, f"init took {edges} cycles"
         self.cycle = 0
@@ -739,6 +744,7 @@ async def start(dut, seed, tune=None):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     bench = Bench(dut, seed)
+    dut.now_i.value = bench.now
     if tune is not None:
         tune(bench)
     await bench.reset()
