@@ -1021,14 +1021,19 @@ A transmit pass whose read comes after the write uses the new values, so a
 decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
 reflects it.
 
+Each bank's FB write buffer has four entries. A flow holds one entry from its
+first event in flight until its buffered write reaches the RAM, and every
+later write of the flow replaces the buffered one. The entry is not written
+to the RAM while an event of its flow is in flight. One flow can therefore be
+hit on every cycle, and an event of a fifth flow of one bank waits until an
+entry of that bank is free. The buffer is written to the RAM only in cycles
+without a read of its bank.
+
 The 16-cycle bound is the requirement. In this build an event of a flow
 waits until 3 cycles after the previous event of that flow issued, and an
 event queued behind four waiting events waits with them, so an event that
-meets such a wait can exceed the bound. A context bank also takes at most
-four events in flight, because each event holds room for its FB write in the
-bank's write buffer from issue until the write reaches the RAM. One flow
-therefore cannot be hit on more than four consecutive cycles. The README lists
-these under known issues with the measured figure.
+meets such a wait can exceed the bound. The README lists this under known
+issues with the measured figure.
 
 
 Transmit decisions
