@@ -11,6 +11,7 @@ rtl/rcc_ingress.sv
 rtl/rcc_rate_unit.sv
 rtl/rcc_delay_est.sv
 rtl/rcc_ctx_wbuf.sv
+rtl/rcc_ctx_banks.sv
 rtl/rcc_fb_rules.sv
 rtl/rcc_fb_rate.sv
 rtl/rcc_fb_modify.sv

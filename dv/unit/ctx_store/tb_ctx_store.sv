@@ -91,7 +91,7 @@ module tb_ctx_store
   );
 
   // Every FB write as it enters its write buffer, for the model to check
-  assign fb_wr_valid_o = u_dut.write_fire;
+  assign fb_wr_valid_o = u_dut.u_banks.fb_wr_fire;
   assign fb_wr_flow_o  = u_dut.write_result.flow;
   assign fb_wr_data_o  = u_dut.write_fb;
 
