@@ -351,6 +351,7 @@ class Bench:
         self.counts = {"reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
                        "blocked": 0, "back_to_back": 0, "fb_writes": 0, "worst_latency": 0}
         self.last_t_in = {}
+        self.last_flow = None
         self.drop_reasons = {}
 
     def drive_idle(self):
@@ -583,7 +584,7 @@ class Bench:
         self.counts["events"] += 1
 
     async def run(self, cycles, flows, p_read=0.5, p_write=0.4, p_event=0.8, p_cmd=0.1,
-                  read_flows=None):
+                  read_flows=None, p_repeat=0.0):
         dut = self.dut
         rng = self.rng
         read_flows = read_flows or flows
@@ -613,11 +614,15 @@ class Bench:
                               if self.cycle - self.last_issue.get(f, -HAZARD) >= HAZARD]
                 if candidates:
                     flow = rng.choice(candidates)
+                    last = self.last_flow
+                    if last in candidates and rng.random() < p_repeat:
+                        flow = last
                     if block >> bank_of(flow) & 1:
                         self.counts["blocked"] += 1
                     else:
                         allow_cmd = not self.cmd_busy and rng.random() < p_cmd
                         self.issue(self.random_event(flow, allow_cmd))
+                        self.last_flow = flow
 
             # Transmit write
             dut.tx_wr_valid_i.value = 0
@@ -876,6 +881,22 @@ async def test_same_flow_every_cycle(dut):
     lost = await same_flow_runs(bench, [flow], (EV_MODIFY,))
     dut._log.info("counts %s, %d cycles lost to a blocked bank", bench.counts, lost)
     assert lost == 0, f"{lost} cycles of the runs were lost to a blocked bank"
+
+
+@cocotb.test()
+async def test_runs_in_busy_bank(dut):
+    """Runs of one flow among other flows of the same bank, with transmit reads and writes, so
+    buffered writes are replaced, pinned and drained while the bank's room runs out."""
+    bench = await start(dut, 11)
+    flows = [f for f in range(NUM_FLOWS) if bank_of(f) == 7][:12]
+    others = bench.rng.sample(range(NUM_FLOWS), 16)
+    await bench.setup_flows(flows)
+    await bench.run(5000, flows, p_read=0.25, p_write=0.5, p_event=0.95, p_cmd=0.01,
+                    read_flows=flows + others, p_repeat=0.7)
+    await bench.drain()
+    dut._log.info("counts %s drops %s", bench.counts, bench.drop_reasons)
+    assert bench.counts["back_to_back"] > 800 and bench.counts["blocked"] > 0, bench.counts
+    assert bench.counts["fb_writes"] > 400, bench.counts
 
 
 @cocotb.test()
