@@ -6,19 +6,19 @@ module rcc_ctx_banks
     parameter type         fb_ctx_t   = rcc_fb_ctx_t,
     parameter type         tx_ctx_t   = rcc_tx_ctx_t,
     parameter int unsigned PinW       = 4,
-    parameter int unsigned HoldCycles = 9   // stage 1 to the FB write of an event
+    parameter int unsigned HoldCycles = 9              // stage 1 to the FB write of an event
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic init_done_o,
 
     // Feedback read, at issue
-    input  logic                               fb_rd_valid_i,
-    input  logic               [  FlowIdW-1:0] fb_rd_flow_i,
-    output logic               [ CtxBanks-1:0] bank_block_o,
-    output logic                               fb_rd_data_valid_o,
-    output fb_ctx_t                            fb_rd_fb_o,
-    output tx_ctx_t                            fb_rd_tx_o,
+    input  logic                   fb_rd_valid_i,
+    input  logic    [ FlowIdW-1:0] fb_rd_flow_i,
+    output logic    [CtxBanks-1:0] bank_block_o,
+    output logic                   fb_rd_data_valid_o,
+    output fb_ctx_t                fb_rd_fb_o,
+    output tx_ctx_t                fb_rd_tx_o,
 
     // Stage 1 of the feedback pipeline: whether the event's flow already
     // has an older event in flight
@@ -28,11 +28,11 @@ module rcc_ctx_banks
 
     // FB write stage: every event, with whether it writes, and the cycles
     // until the youngest younger event of its flow writes
-    input logic                fb_wr_valid_i,
-    input logic                fb_wr_write_i,
-    input logic [FlowIdW-1:0]  fb_wr_flow_i,
-    input fb_ctx_t             fb_wr_data_i,
-    input logic [   PinW-1:0]  fb_wr_pin_i,
+    input logic                  fb_wr_valid_i,
+    input logic                  fb_wr_write_i,
+    input logic    [FlowIdW-1:0] fb_wr_flow_i,
+    input fb_ctx_t               fb_wr_data_i,
+    input logic    [   PinW-1:0] fb_wr_pin_i,
 
     // Transmit read
     input  logic                  tx_rd_valid_i,
@@ -137,10 +137,10 @@ module rcc_ctx_banks
   // An event of a flow that already holds room, by an older event in flight
   // or a buffered write, gives back the room it took at issue. A buffered
   // write that it found stays pinned until it has written.
-  logic    [CtxBanks-1:0] fb_follow;
-  logic    [CtxBanks-1:0] fb_hold;
-  logic    [CtxBanks-1:0] fb_push_hit;
-  logic    [CtxBankW-1:0] room_bank;
+  logic [CtxBanks-1:0] fb_follow;
+  logic [CtxBanks-1:0] fb_hold;
+  logic [CtxBanks-1:0] fb_push_hit;
+  logic [CtxBankW-1:0] room_bank;
 
   assign room_bank = bank_of(room_flow_i);
 
@@ -169,7 +169,7 @@ module rcc_ctx_banks
     fb_ctx_t              fb_head_data;
     logic    [CountW-1:0] fb_count;
     logic                 tx_empty;
-    logic                 tx_push_hit;     // TX writes do not coalesce
+    logic                 tx_push_hit;  // TX writes do not coalesce
     logic                 tx_head_pinned;
     logic                 unused_tx_pins;
     row_t                 tx_head_row;
@@ -186,8 +186,8 @@ module rcc_ctx_banks
     logic                 fb_issue;
     logic                 fb_release;
     logic                 fb_idle_drain;
-    logic [CountW-1:0]    fb_resv_read;
-    logic [CountW-1:0]    fb_resv_idle;
+    logic    [CountW-1:0] fb_resv_read;
+    logic    [CountW-1:0] fb_resv_idle;
     logic                 fb_base_req;
     logic                 fb_base_we;
     row_t                 fb_base_addr;
@@ -301,12 +301,14 @@ module rcc_ctx_banks
     // it comes from the issue choice late in the cycle.
     assign fb_base_req = init_active_q || bank_tx_rd[bank] || fb_drainable;
     assign fb_base_we = init_active_q || !bank_tx_rd[bank];
-    assign fb_base_addr = init_active_q ? init_row_q :
-        (bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : fb_head_row);
+    assign fb_base_addr = init_active_q ? init_row_q : (bank_tx_rd[bank] ? row_of(
+        tx_rd_flow_i
+    ) : fb_head_row);
     assign tx_base_req = init_active_q || bank_tx_rd[bank] || !tx_empty;
     assign tx_base_we = init_active_q || !bank_tx_rd[bank];
-    assign tx_base_addr = init_active_q ? init_row_q :
-        (bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : tx_head_row);
+    assign tx_base_addr = init_active_q ? init_row_q : (bank_tx_rd[bank] ? row_of(
+        tx_rd_flow_i
+    ) : tx_head_row);
 
     assign fb_ram_req = fb_base_req || bank_fb_rd[bank];
     assign fb_ram_we = fb_base_we && !bank_fb_rd[bank];
@@ -343,8 +345,7 @@ module rcc_ctx_banks
   end
 
   for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_follow
-    assign fb_hold[bank] = room_valid_i && (room_bank == CtxBankW'(bank)) &&
-        fb_search_hit[bank];
+    assign fb_hold[bank] = room_valid_i && (room_bank == CtxBankW'(bank)) && fb_search_hit[bank];
     assign fb_follow[bank] = room_valid_i && (room_bank == CtxBankW'(bank)) &&
         (room_older_i || fb_search_hit[bank]);
   end

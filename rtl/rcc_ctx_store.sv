@@ -151,12 +151,12 @@ module rcc_ctx_store
   // Cycles until the youngest younger event of the written flow writes
   localparam int unsigned PinW = $clog2(StageWrite + 1);
 
-  logic [    PinW-1:0] write_pin;
+  logic    [   PinW-1:0] write_pin;
 
   // FEEDBACK PIPELINE: ISSUE AND READ
   logic    [StageRate:1] ev_valid_q;
   ev_rec_t [StageRate:1] ev_q;
-  ev_rec_t                issue_rec;
+  ev_rec_t               issue_rec;
 
   always_comb begin
     issue_rec.args   = issue_evt_i.args;
@@ -180,18 +180,18 @@ module rcc_ctx_store
   localparam int unsigned LatTopW = TimeW - OffsetW;
   localparam logic [FbLatW:0] LatRest = (FbLatW + 1)'(StageWrite);
 
-  logic [       TimeW-1:0] t_in_q;
-  logic [       TimeW-1:0] issue_time_q;
-  logic [     OffsetW:0]   age_low;
-  logic [     LatTopW-1:0] age_high;
-  logic [      FbLatW-1:0] age_low_q;
-  logic                    age_borrow_q;
-  logic                    age_low_big_q;
-  logic                    age_high_zero_q;
-  logic                    age_high_one_q;
-  logic                    age_big;
-  logic [        FbLatW:0] age_sum;
-  logic [      FbLatW-1:0] lat_at_write;
+  logic [  TimeW-1:0] t_in_q;
+  logic [  TimeW-1:0] issue_time_q;
+  logic [  OffsetW:0] age_low;
+  logic [LatTopW-1:0] age_high;
+  logic [ FbLatW-1:0] age_low_q;
+  logic               age_borrow_q;
+  logic               age_low_big_q;
+  logic               age_high_zero_q;
+  logic               age_high_one_q;
+  logic               age_big;
+  logic [   FbLatW:0] age_sum;
+  logic [ FbLatW-1:0] lat_at_write;
 
   always_ff @(posedge clk) begin
     if (issue_fire) begin
@@ -449,46 +449,46 @@ module rcc_ctx_store
       .fb_ctx_t(fb_ctx_t),
       .tx_ctx_t(tx_ctx_t)
   ) u_modify (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cls_cfg_i    (cls_cfg_i),
-      .mtu_i        (glb_cfg_i.mtu),
-      .valid_i      (ev_valid_q[StageApply]),
-      .kind_i       (ev_q[StageApply].kind),
-      .gen_i        (ev_q[StageApply].gen),
-      .offset_i     (ev_q[StageApply].offset),
-      .args_i       (ev_q[StageApply].args),
-      .stamp_i      (ev_q[StageApply].stamp),
-      .ecn_i        (ev_q[StageApply].ecn),
-      .cnp_i        (ev_q[StageApply].cnp),
-      .fb_i         (apply_fb_q),
-      .una_bdp_i    (apply_una_bdp_q),
-      .tx_i         (apply_tx_q),
-      .chain_i      (apply_chain_q),
-      .chain2_i     (apply_chain2_q),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cls_cfg_i         (cls_cfg_i),
+      .mtu_i             (glb_cfg_i.mtu),
+      .valid_i           (ev_valid_q[StageApply]),
+      .kind_i            (ev_q[StageApply].kind),
+      .gen_i             (ev_q[StageApply].gen),
+      .offset_i          (ev_q[StageApply].offset),
+      .args_i            (ev_q[StageApply].args),
+      .stamp_i           (ev_q[StageApply].stamp),
+      .ecn_i             (ev_q[StageApply].ecn),
+      .cnp_i             (ev_q[StageApply].cnp),
+      .fb_i              (apply_fb_q),
+      .una_bdp_i         (apply_una_bdp_q),
+      .tx_i              (apply_tx_q),
+      .chain_i           (apply_chain_q),
+      .chain2_i          (apply_chain2_q),
       .settled_rate_i    (result_q[StageRecip].fb.rate),
       .settled_window_i  (result_q[StageRecip].fb.window),
       .settled_last_dec_i(result_q[StageRecip].fb.last_dec),
-      .rtt_ok_i     (rtt_ok),
-      .rtt_above_i  (rtt_above),
-      .srtt_next_i    (srtt_next),
-      .early_fb_o     (early_fb),
-      .early_una_bdp_o(early_una_bdp),
-      .base_fb_o      (base_fb),
-      .fb_o         (result.fb),
-      .una_bdp_o    (result.una_bdp),
-      .write_o      (result.write),
-      .recip_o      (result.recip),
-      .wake_o       (result.wake),
-      .restart_o    (result.restart),
-      .cls_o        (result.cls),
-      .rsp_o        (result.rsp),
-      .rsp_error_o  (result.rsp_error),
-      .rsp_gen_o    (result.rsp_gen),
-      .drop_o       (result.drop),
-      .drop_reason_o(result.drop_reason),
-      .sample_o     (result.sample),
-      .first_o      (result.first)
+      .rtt_ok_i          (rtt_ok),
+      .rtt_above_i       (rtt_above),
+      .srtt_next_i       (srtt_next),
+      .early_fb_o        (early_fb),
+      .early_una_bdp_o   (early_una_bdp),
+      .base_fb_o         (base_fb),
+      .fb_o              (result.fb),
+      .una_bdp_o         (result.una_bdp),
+      .write_o           (result.write),
+      .recip_o           (result.recip),
+      .wake_o            (result.wake),
+      .restart_o         (result.restart),
+      .cls_o             (result.cls),
+      .rsp_o             (result.rsp),
+      .rsp_error_o       (result.rsp_error),
+      .rsp_gen_o         (result.rsp_gen),
+      .drop_o            (result.drop),
+      .drop_reason_o     (result.drop_reason),
+      .sample_o          (result.sample),
+      .first_o           (result.first)
   );
 
   // The sample waits a cycle for the rate stage
@@ -605,8 +605,10 @@ module rcc_ctx_store
   a_fb_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       fb_lat_valid_o |-> fb_lat_o <= FbLatW'(FbLatBound))
-  else $error("rcc_ctx_store: feedback event left the pipeline %0d cycles after its transfer",
-              fb_lat_o);
+  else
+    $error(
+        "rcc_ctx_store: feedback event left the pipeline %0d cycles after its transfer", fb_lat_o
+    );
 
   // Events move one stage a cycle, so a plain shift register follows t_in
   logic [TimeW-1:0] shadow_t_in[StageWrite:1];
@@ -625,8 +627,19 @@ module rcc_ctx_store
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid && write_result.report |->
       write_result.lat == ((want_age > TimeW'((1 << FbLatW) - 1)) ? '1 : want_age[FbLatW-1:0]))
-  else $error("rcc_ctx_store: latency %0d of flow %0h, want %0d", $sampled(write_result.lat),
-              $sampled(write_result.flow), $sampled(want_age));
+  else
+    $error(
+        "rcc_ctx_store: latency %0d of flow %0h, want %0d",
+        $sampled(
+            write_result.lat
+        ),
+        $sampled(
+            write_result.flow
+        ),
+        $sampled(
+            want_age
+        )
+    );
 
   // Events of one flow on consecutive cycles, and one right behind a MODIFY
   c_same_flow_next_cycle :
@@ -689,9 +702,9 @@ module rcc_ctx_store
   fb_ctx_t                  apply_want;
   fb_ctx_t                  apply_got;
   logic    [FlowIndexW-1:0] rate_flow;
-  logic    [   RateW-1:0]   rate_want;
-  logic    [ OffsetW-1:0]   window_want;
-  logic    [  StampW-1:0]   last_dec_want;
+  logic    [     RateW-1:0] rate_want;
+  logic    [   OffsetW-1:0] window_want;
+  logic    [    StampW-1:0] last_dec_want;
 
   // A flow with no applied event yet reads as after init
   logic                     shadow_early_seen  [Cfg.num_flows];
@@ -751,7 +764,7 @@ module rcc_ctx_store
   logic last_dec_set;
 
   assign rate_set     = u_modify.u_rate.base_q.write && (ev_q[StageRate].kind inside {EvSetup, EvModify});
-  assign window_set   = u_modify.u_rate.base_q.write && (ev_q[StageRate].kind == EvSetup);
+  assign window_set = u_modify.u_rate.base_q.write && (ev_q[StageRate].kind == EvSetup);
   assign last_dec_set = window_set;
 
   a_rate_current :

@@ -3,7 +3,7 @@ module rcc_ctx_wbuf #(
     parameter int unsigned Depth    = 4,
     parameter int unsigned RowW     = 10,
     parameter type         data_t   = logic,
-    parameter bit          Coalesce = 1'b0,  // a write to a buffered row replaces it in place
+    parameter bit          Coalesce = 1'b0,   // a write to a buffered row replaces it in place
     parameter int unsigned PinW     = 4
 ) (
     input logic clk,
@@ -11,11 +11,11 @@ module rcc_ctx_wbuf #(
 
     // Writes in. With Coalesce, push_hit_o says whether the row is buffered,
     // and the entry stays pinned for push_pin_i cycles.
-    input  logic            push_i,
-    input  logic [RowW-1:0] push_row_i,
-    input  data_t           push_data_i,
-    input  logic [PinW-1:0] push_pin_i,
-    output logic            push_hit_o,
+    input  logic             push_i,
+    input  logic  [RowW-1:0] push_row_i,
+    input  data_t            push_data_i,
+    input  logic  [PinW-1:0] push_pin_i,
+    output logic             push_hit_o,
 
     // Oldest write out to the bank, unless it is pinned
     input  logic                        pop_i,
@@ -186,8 +186,7 @@ module rcc_ctx_wbuf #(
   else $error("rcc_ctx_wbuf: drain of a pinned entry");
 
   a_no_replace_popped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replace && pop_i |-> push_index != head_q)
+  assert property (@(posedge clk) disable iff (!rst_n) replace && pop_i |-> push_index != head_q)
   else $error("rcc_ctx_wbuf: write replaced an entry as it drained");
 
   // With Coalesce a row is buffered at most once

@@ -60,22 +60,22 @@ module rcc_fb_modify
 );
 
   // RULES
-  fb_ctx_t               rules_fb;
-  logic    [OffsetW-1:0] rules_una_bdp;
-  logic                  rules_write;
-  logic                  rules_wake;
-  logic                  rules_restart;
-  logic    [ ClassW-1:0] rules_cls;
-  logic                  rules_rsp;
-  logic                  rules_rsp_error;
-  logic    [   GenW-1:0] rules_rsp_gen;
-  logic                  rules_drop;
-  rcc_drop_e             rules_drop_reason;
-  logic                  congestion;
-  logic                  increase;
-  logic                  set_rate;
-  logic                  set_window;
-  logic                  sample;
+  fb_ctx_t                 rules_fb;
+  logic      [OffsetW-1:0] rules_una_bdp;
+  logic                    rules_write;
+  logic                    rules_wake;
+  logic                    rules_restart;
+  logic      [ ClassW-1:0] rules_cls;
+  logic                    rules_rsp;
+  logic                    rules_rsp_error;
+  logic      [   GenW-1:0] rules_rsp_gen;
+  logic                    rules_drop;
+  rcc_drop_e               rules_drop_reason;
+  logic                    congestion;
+  logic                    increase;
+  logic                    set_rate;
+  logic                    set_window;
+  logic                    sample;
 
   rcc_fb_rules #(
       .fb_ctx_t(fb_ctx_t),
@@ -182,8 +182,11 @@ module rcc_fb_modify
   end
 
   a_base_follows_rules :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q |-> base_fb_o == $past(rules_fb) && drop_o == $past(rules_drop))
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> base_fb_o == $past(
+      rules_fb
+  ) && drop_o == $past(
+      rules_drop
+  ))
   else $error("rcc_fb_modify: rate stage lost the result of the rules");
 `endif
 

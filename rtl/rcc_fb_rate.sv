@@ -11,27 +11,27 @@ module rcc_fb_rate
     input logic         [         LenW-1:0] mtu_i,
 
     // Result of the rules, one cycle before this stage
-    input logic                        valid_i,
-    input fb_ctx_t                     fb_i,
-    input logic          [OffsetW-1:0] una_bdp_i,
-    input logic                        write_i,
-    input logic                        wake_i,
-    input logic                        restart_i,
-    input logic          [ ClassW-1:0] cls_i,
-    input logic                        rsp_i,
-    input logic                        rsp_error_i,
-    input logic          [   GenW-1:0] rsp_gen_i,
-    input logic                        drop_i,
-    input rcc_drop_e                   drop_reason_i,
-    input logic                        congestion_i,
-    input logic                        increase_i,
-    input logic                        set_rate_i,
-    input logic                        set_window_i,
-    input logic                        sample_i,
-    input logic          [ StampW-1:0] stamp_i,
-    input logic          [ StampW-1:0] srtt_i,       // srtt before the event
-    input logic                        chain_i,      // the event in this stage is of the flow
-    input logic                        chain2_i,     // the event a stage past it is
+    input logic                    valid_i,
+    input fb_ctx_t                 fb_i,
+    input logic      [OffsetW-1:0] una_bdp_i,
+    input logic                    write_i,
+    input logic                    wake_i,
+    input logic                    restart_i,
+    input logic      [ ClassW-1:0] cls_i,
+    input logic                    rsp_i,
+    input logic                    rsp_error_i,
+    input logic      [   GenW-1:0] rsp_gen_i,
+    input logic                    drop_i,
+    input rcc_drop_e               drop_reason_i,
+    input logic                    congestion_i,
+    input logic                    increase_i,
+    input logic                    set_rate_i,
+    input logic                    set_window_i,
+    input logic                    sample_i,
+    input logic      [ StampW-1:0] stamp_i,
+    input logic      [ StampW-1:0] srtt_i,         // srtt before the event
+    input logic                    chain_i,        // the event in this stage is of the flow
+    input logic                    chain2_i,       // the event a stage past it is
 
     // Rate, window and last_dec of the event a stage past this one
     input logic [  RateW-1:0] settled_rate_i,
@@ -99,15 +99,15 @@ module rcc_fb_rate
   logic                  increase_q;
   logic                  sample_q;
   logic                  first_q;
-  logic    [StampW-1:0]  stamp_q;
-  logic    [StampW-1:0]  srtt_q;
+  logic    [ StampW-1:0] stamp_q;
+  logic    [ StampW-1:0] srtt_q;
   logic    [OffsetW-1:0] mtu_q;
-  logic    [RateW-1:0]   rate_q;
+  logic    [  RateW-1:0] rate_q;
   logic    [OffsetW-1:0] window_q;
-  logic    [StampW-1:0]  last_dec_q;
-  logic    [RateW-1:0]   rate_new;
+  logic    [ StampW-1:0] last_dec_q;
+  logic    [  RateW-1:0] rate_new;
   logic    [OffsetW-1:0] window_new;
-  logic    [StampW-1:0]  last_dec_new;
+  logic    [ StampW-1:0] last_dec_new;
 
   always_comb begin
     base.fb           = fb_i;
@@ -167,9 +167,9 @@ module rcc_fb_rate
   end
 
   // RATE STAGE
-  logic                gate_open;
-  logic                decrease;
-  logic                stamp_borrow;
+  logic               gate_open;
+  logic               decrease;
+  logic               stamp_borrow;
   logic [  GateW-1:0] gate_near;
   logic [  GateW-1:0] gate_wrap;
   logic [ StampW-1:0] last_dec;
@@ -194,8 +194,7 @@ module rcc_fb_rate
   assign stamp_borrow = stamp_q < last_dec;
   assign gate_near = GateW'(stamp_q) - GateW'(last_dec) - GateW'(dec_bound);
   assign gate_wrap = GateW'(stamp_q) + StampWrap - GateW'(last_dec) - GateW'(dec_bound);
-  assign gate_open    = (srtt_q == '0) ||
-      (stamp_borrow ? !gate_wrap[GateW-1] : !gate_near[GateW-1]);
+  assign gate_open = (srtt_q == '0) || (stamp_borrow ? !gate_wrap[GateW-1] : !gate_near[GateW-1]);
   assign decrease = congestion_q && gate_open;
 
   // R = min(R, max(R - (R >> s), RATE_MIN)) and R = max(R, min(R + AI, RATE_MAX))

@@ -28,24 +28,24 @@ module rcc_fb_rules
     input logic [       StampW-1:0] srtt_next_i,
 
     // Result, every field but rate, window and last_dec
-    output fb_ctx_t               fb_o,
-    output logic    [OffsetW-1:0] una_bdp_o,
-    output logic                  write_o,
-    output logic                  wake_o,
-    output logic                  restart_o,
-    output logic    [ ClassW-1:0] cls_o,
-    output logic                  rsp_o,
-    output logic                  rsp_error_o,
-    output logic    [   GenW-1:0] rsp_gen_o,
-    output logic                  drop_o,
-    output rcc_drop_e             drop_reason_o,
+    output fb_ctx_t                 fb_o,
+    output logic      [OffsetW-1:0] una_bdp_o,
+    output logic                    write_o,
+    output logic                    wake_o,
+    output logic                    restart_o,
+    output logic      [ ClassW-1:0] cls_o,
+    output logic                    rsp_o,
+    output logic                    rsp_error_o,
+    output logic      [   GenW-1:0] rsp_gen_o,
+    output logic                    drop_o,
+    output rcc_drop_e               drop_reason_o,
 
     // What the rate stage does with rate, window and last_dec
     output logic congestion_o,
     output logic increase_o,
-    output logic set_rate_o,      // SETUP or MODIFY sets the rate
-    output logic set_window_o,    // SETUP sets window and last_dec
-    output logic sample_o         // srtt took a sample
+    output logic set_rate_o,    // SETUP or MODIFY sets the rate
+    output logic set_window_o,  // SETUP sets window and last_dec
+    output logic sample_o       // srtt took a sample
 );
 
   localparam logic [OffsetW-1:0] GrantReach = OffsetW'(1) << 30;

@@ -138,10 +138,15 @@ module rcc_rate_unit
   end
 
   // STAGE 4: x1 = x0 + x0 (1 - m x0), ROUNDED
+  logic signed [NewtonW:0] seed_term;
+  logic signed [NewtonW:0] corr_term;
+  logic signed [NewtonW:0] round_term;
   logic signed [NewtonW:0] newton;
 
-  assign newton = $signed({2'b00, seed3_q, (NewtonFracW - SeedW)'(0)}) +
-      (NewtonW + 1)'($signed(corr3_q[CorrW-1:CorrDropW])) + $signed({1'b0, round3_q});
+  assign seed_term  = {2'b00, seed3_q, (NewtonFracW - SeedW)'(0)};
+  assign corr_term  = (NewtonW + 1)'($signed(corr3_q[CorrW-1:CorrDropW]));
+  assign round_term = {1'b0, round3_q};
+  assign newton     = seed_term + corr_term + round_term;
 
   logic [NewtonW-1:0] x1_4_q;
   logic [ ShiftW-1:0] lead4_q;
