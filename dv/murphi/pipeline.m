@@ -15,14 +15,20 @@ const
   RewindMod: 4;
   SeqMod: 8;
   WaitBound: 3;
-  TimedFlows: 1;        -- flows whose deadlines expire
+  TimedFlows: 0;        -- flows whose deadlines expire, 1 for the timer rules
 
 -- RULE SET
 -- Forwarding selects the later build that issues a same-flow event on the
--- next cycle. Each Fix constant selects the specification's rule (true)
--- or the earlier rule that the review showed to fail (false).
+-- next cycle. FlowRoom selects the rule of this build for FB write-buffer
+-- room: a flow holds one entry from its first event in flight until its
+-- buffered write drains, a write replaces the buffered write of its flow,
+-- and an entry does not drain while an event of its flow is in flight.
+-- Cleared, every event takes an entry of its own. Each Fix constant selects
+-- the specification's rule (true) or the earlier rule that the review
+-- showed to fail (false).
 const
   Forwarding: false;
+  FlowRoom: true;
   FixWoken: true;         -- a wake in the pipeline sets the woken flag
   FixDisarmMatch: true;   -- disarm only if the deadline is unchanged
   FixPending: true;       -- scanner skips an entry with a check pending
@@ -222,6 +228,24 @@ begin
   n := 0;
   for i: WIdx do
     if tx_wbuf[i].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function FbBuffered(f: Flow): boolean;
+begin
+  return exists i: WIdx do fb_wbuf[i].valid & fb_wbuf[i].flow = f end;
+end;
+
+-- Flows that hold FB write-buffer room
+function RoomHolders(): 0..NumFlows;
+var n: 0..NumFlows;
+begin
+  n := 0;
+  for f: Flow do
+    if InFbPipe(f) | FbBuffered(f) then
       n := n + 1;
     end;
   end;
@@ -448,8 +472,11 @@ begin
   return c;
 end;
 
-function FbRoom(): boolean;
+function FbRoom(f: Flow): boolean;
 begin
+  if FlowRoom then
+    return InFbPipe(f) | FbBuffered(f) | RoomHolders() < WbufDepth;
+  end;
   if FixFbRoom then
     return WbufDepth - FbCount() > FbInFlight();
   end;
@@ -486,7 +513,12 @@ begin
   placed := false;
   for i: WIdx do
     if fb_wbuf[i].valid & fb_wbuf[i].flow = f then
-      undefine fb_wbuf[i].word;
+      if FlowRoom then
+        fb_wbuf[i].word := w;
+        placed := true;
+      else
+        undefine fb_wbuf[i].word;
+      end;
     end;
   end;
   for i: WIdx do
@@ -524,7 +556,7 @@ end;
 
 procedure Drain();
 begin
-  if fb_wbuf[0].valid then
+  if fb_wbuf[0].valid & !(FlowRoom & InFbPipe(fb_wbuf[0].flow)) then
     if !isundefined(fb_wbuf[0].word.una) then
       fb_ram[fb_wbuf[0].flow] := fb_wbuf[0].word;
     end;
@@ -714,7 +746,7 @@ ruleset e: EnvChoice; p: FlowChoice; s: FlowChoice do
     issued := false;
     blocked := false;
     if cand < QueueDepth then
-      if !tx_read.valid & FbRoom() then
+      if !tx_read.valid & FbRoom(queue[cand].flow) then
         next_stage := FbApply(queue[cand]);
         issued := true;
         for i: QIdx do
