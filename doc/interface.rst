@@ -965,16 +965,66 @@ Feedback latency
 
 An event changes FB (the interval included) within 16 cycles of its
 transfer on s_axis_fb or s_axis_req, queueing included. The budget is split
-between the two units:
+between the two units. Ingress issues an event at most 6 cycles after its
+transfer (2 cycles without queueing), and the feedback pipeline writes FB
+exactly 10 cycles after the issue, whatever the event and the load. The write enters the bank's write
+buffer, where every later read finds it. The wake, command response and drop
+report follow one cycle after the write.
 
-- Ingress issues the event to the feedback pipeline within 6 cycles of its
-  transfer. Without queueing this takes 2 cycles.
-- The feedback pipeline writes FB, wakes the flow and reports a drop within
-  10 cycles of the issue.
+.. list-table:: Feedback pipeline stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle after issue
+     - Work
+   * - 0
+     - Issue, FB and TX read of the bank
+   * - 1
+     - Write-buffer search
+   * - 2
+     - Read data, replaced by the result of the newest older event of the
+       flow still in the pipeline
+   * - 3
+     - Checks, offset fields and srtt
+   * - 4
+     - Rate, window and last_dec, and the deviation of the RTT sample
+   * - 5
+     - rttvar, and the reciprocal's normalisation and seed lookup
+   * - 6
+     - rto, and the product of rate and seed
+   * - 7
+     - Newton correction (a product)
+   * - 8
+     - Newton sum and rounding
+   * - 9
+     - Interval shift and saturation
+   * - 10
+     - FB write into the write buffer
+   * - 11
+     - Wake, command response, drop report and latency report
+
+An event of a flow may issue in the cycle after the previous event of that
+flow, or at any later cycle. It sees every field that all older events of the
+flow have written, with one exception. The interval is taken afresh from the
+rate of every write, so a flow whose rate is 0 (never set up) keeps the
+interval that it was read with.
+
+For every ACK, NACK, GRANT, CNP and POST, the pipeline measures now - t_in at
+its write stage, which is the latency from the transfer to the FB write or to
+the drop. The value saturates at 255. A flow command or RTO check is not
+measured.
 
 A transmit pass whose read comes after the write uses the new values, so a
-decision with ts at least 16 + TxPipeDepth cycles after the transfer of a
-mark reflects it.
+decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
+reflects it.
+
+Each bank's FB write buffer has six entries. A flow holds one entry from its
+first event in flight until its buffered write reaches the RAM, and every
+later write of the flow replaces the buffered one. The entry is not written
+to the RAM while an event of its flow is in flight. One flow can therefore be
+hit on every cycle, and an event of a fifth flow of one bank waits until an
+entry of that bank is free. The buffer is written to the RAM only in cycles
+without a read of its bank.
 
 Ingress holds the events of both stream ports, the flow commands and the RTO
 checks in one queue of six entries, of which the oldest four may issue. Each

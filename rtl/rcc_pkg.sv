@@ -31,13 +31,14 @@ package rcc_pkg;
   // Read latency of rcc_ram_sp: request at edge 0, data valid after edge 2.
   localparam int unsigned RamLatency = 2;
   // Reciprocal latency, rate in to interval out
-  localparam int unsigned RecipLatency = 6;
+  localparam int unsigned RecipLatency = 5;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
   // Path choice, request to answer
   localparam int unsigned PathChooseLatency = 6;
   // Most flows in the transmit pipeline at once, pop to done
   localparam int unsigned TxPipeDepth = 14;
+  localparam int unsigned FbLatW = 8;
   localparam int unsigned NumClassesMax = 8;
 
   // BUILD CONFIGURATION
