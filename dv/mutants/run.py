@@ -42,25 +42,59 @@ def read_table(path):
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
+RTL_SUFFIXES = {".sv", ".svh", ".v", ".vh"}
+
+
+def holding_lines(path, old):
+    """Numbers of the lines of path whose text is old."""
+    return [index + 1 for index, line in enumerate(path.read_text().splitlines())
+            if line.strip() == old]
+
+
+def locate(rtl, row):
+    """Find the row's old text in the copy rtl.
+
+    Returns the outcome ("in place", "moved" or "gone"), the file relative to
+    rtl and the line. A gone row returns instead the other files that hold the
+    text and the lines of its own file that do.
+    """
+    own = pathlib.Path(row["file"]).relative_to("rtl")
+    found = holding_lines(rtl / own, row["old"]) if (rtl / own).exists() else []
+    if int(row["line"]) in found:
+        return "in place", own, int(row["line"])
+    if len(found) == 1:
+        return "moved", own, found[0]
+    if found:
+        return "gone", [], found
+
+    # A split took the text to another file: follow it only to a single line of a single file
+    others = {}
+    for path in sorted(rtl.rglob("*")):
+        if path.is_file() and path.suffix in RTL_SUFFIXES and path.relative_to(rtl) != own:
+            hits = holding_lines(path, row["old"])
+            if hits:
+                others[path.relative_to(rtl)] = hits
+    if len(others) == 1:
+        (other, hits), = others.items()
+        if len(hits) == 1:
+            return "moved", other, hits[0]
+    return "gone", sorted(others), []
+
+
 def make_copy(folder, row=None):
     """Copy rtl/ into folder, apply the row, point the file lists at the copy."""
     shutil.rmtree(folder, ignore_errors=True)
     copy = folder / "rtl"
     shutil.copytree(ROOT / "rtl", copy)
-    place = ("in place", None)
+    place = ("in place", None, None)
     if row is not None:
-        target = copy / pathlib.Path(row["file"]).relative_to("rtl")
+        place = locate(copy, row)
+        if place[0] == "gone":
+            return place
+        target = copy / place[1]
         lines = target.read_text().splitlines(keepends=True)
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            # An edit moved the text: run it where it now stands if that is one line
-            found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-            if len(found) != 1:
-                return ("gone", found)
-            number = found[0]
-            place = ("moved", number)
-        line = lines[number - 1]
-        lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
+        line = lines[place[2] - 1]
+        lines[place[2] - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
         target.write_text("".join(lines))
     for file_list in copy.glob("*.f"):
         text = file_list.read_text().splitlines(keepends=True)
@@ -153,12 +187,20 @@ def run_tests(row, folder, timeout, baselines, tests):
     return "survived", "every test case that passes unmutated passes"
 
 
-def report(results, row, outcome, detail, seconds, tests, place=("in place", None)):
-    where = f"line {place[1]}" if place[0] == "moved" else place[0]
+def place_text(row, place):
+    """The place column: in place, the new line, or the new file and line."""
+    if place[0] != "moved":
+        return place[0]
+    where = f"rtl/{place[1].as_posix()}"
+    return f"line {place[2]}" if where == row["file"] else f"{where} line {place[2]}"
+
+
+def report(results, row, outcome, detail, seconds, tests, place=("in place", None, None)):
+    where = place_text(row, place)
     results.append({"id": row["id"], "unit": row["unit"], "kind": row["kind"],
                     "test": " ".join(tests), "line": row["line"], "place": where,
                     "outcome": outcome, "seconds": seconds, "detail": detail})
-    moved = f"(moved to line {place[1]}) " if place[0] == "moved" else ""
+    moved = f"(moved to {where}) " if place[0] == "moved" else ""
     print(f"{row['id']:>3} {row['unit']:<12} {row['kind']:<8} {outcome:<12} {seconds:>5} s  "
           f"{moved}{detail}", flush=True)
 
@@ -199,9 +241,14 @@ def main():
             live.append(row)
             places[row["id"]] = place
             continue
-        found = place[1]
-        where = (f", the old text is on lines {' '.join(map(str, found))}" if found
-                 else ", the old text is nowhere in the file")
+        others, found = place[1], place[2]
+        if found:
+            where = f", the old text is on lines {' '.join(map(str, found))}"
+        elif others:
+            where = (f", the old text is not in the file but in "
+                     f"{' '.join(f'rtl/{other.as_posix()}' for other in others)}")
+        else:
+            where = ", the old text is in no file under rtl/"
         report(results, row, "line-gone",
                f"line {row['line']} of {row['file']} no longer holds the old text{where}", 0,
                row_tests(row, added), place)
@@ -234,9 +281,10 @@ def main():
     for row in skipped:
         print(f"{row['id']:>3} {row['unit']:<12} not run ({' '.join(row_tests(row, added))} "
               f"not all selected)")
-    moved = [result["id"] for result in results if result["place"].startswith("line ")]
+    moved = [f"{result['id']} ({result['place']})" for result in results
+             if result["place"] not in ("in place", "gone")]
     if moved:
-        print(f"moved and run on their new line: rows {' '.join(moved)}")
+        print(f"moved and run where the old text now stands: rows {', '.join(moved)}")
     counts = {}
     for result in results:
         counts[result["outcome"]] = counts.get(result["outcome"], 0) + 1
