@@ -69,7 +69,32 @@ test_build = $(or $(call test_var,$(1),RCC_BUILD),full)
 test_top = $(if $(filter dv/unit/%,$(1)),$(call unit_top,$(1)),$(TOP_$(call test_build,$(1))))
 test_sources = $(SOURCES_$(call test_build,$(1))) $(if $(filter dv/unit/%,$(1)),$(wildcard $(dir $(1))*.sv))
 test_config = $(if $(filter dv/unit/%,$(1)),unit_$(call test_top,$(1)),$(call test_build,$(1)))
-run_dir = $(TEST_OUT)/$(patsubst dv/%.py,%,$(1))
+test_path = $(patsubst dv/%.py,%,$(1))
+run_dir = $(TEST_OUT)/$(call test_path,$(1))
+
+# PARTS
+# A long module runs in parts, each a simulator run of its own beside the
+# others. TEST_PARTS_module lists the parts, each a set of case names joined
+# by +, and the module's own run takes every case that no part names. A part's
+# results go to the module's run folder with a dot and the part appended, and
+# its cases keep their module.case names.
+TEST_PARTS_test_throughput := test_pacing+test_mark_latency
+
+empty :=
+space := $(empty) $(empty)
+module_name = $(basename $(notdir $(1)))
+module_parts = $(TEST_PARTS_$(call module_name,$(1)))
+case_pattern = ($(subst $(space),|,$(strip $(subst +, ,$(1)))))
+part_filter = \.$(call case_pattern,$(1))$$$$
+rest_filter = $(if $(1),^(?!.*\.$(call case_pattern,$(1))$$$$))
+# $(1) test file, $(2) output folder
+module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1)),$(2)/$(call test_path,$(1)).$(part))
+
+# Long runs start first, so that a parallel make ends sooner.
+TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer tests/test_alias
+long_first = $(filter $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1)) \
+	$(filter-out $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1))
+TEST_RUNS := $(call long_first,$(foreach file,$(TEST_FILES),$(call module_runs,$(file),$(TEST_OUT))),$(TEST_OUT))
 
 TOP_full := rcc_top
 TOP_layout := rcc_top_layout
@@ -82,31 +107,40 @@ COCOTB_ENV = PYGPI_PYTHON_BIN="$$(cocotb-config --python-bin)" \
 	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
 	COCOTB_RANDOM_SEED=$(SEED)
 
-define test_rule
-.PHONY: $(call run_dir,$(1))
-$(call run_dir,$(1)):
+# $(1) test file, $(2) run folder
+SIM_RUN_test = $(call SIM_CMD,$(call test_top,$(1)),$(call test_sources,$(1)),$(BUILD)/sim/$(call test_config,$(1)))
+
+# $(1) test file, $(2) run folder, $(3) case filter (empty for every case),
+# $(4) SIM_RUN_ variant, $(5) prerequisite
+define sim_rule
+.PHONY: $(2)
+$(2): $(5)
 	@rm -rf $$@ && mkdir -p $$@ $(BUILD)/sim/$(call test_config,$(1))
-	@echo "simulate $(1) on $(call test_top,$(1))"
+	@echo "simulate $(2) on $(call test_top,$(1))"
 	@if [ -z "$(call test_top,$(1))" ]; then echo "$(1) names no TOPLEVEL" > $$@/sim.log; echo 1 > $$@/sim.rc; exit 0; fi
 	@status=0; \
 	$$(COCOTB_ENV) \
-	COCOTB_TEST_MODULES=$(basename $(notdir $(1))) \
+	COCOTB_TEST_MODULES=$(call module_name,$(1)) \
+	COCOTB_TEST_FILTER='$(3)' \
 	COCOTB_TOPLEVEL=$(call test_top,$(1)) \
-	COCOTB_RESULTS_FILE=$(abspath $(call run_dir,$(1)))/results.xml \
+	COCOTB_RESULTS_FILE=$(abspath $(2))/results.xml \
 	PYTHONPATH=$(abspath dv):$(abspath $(dir $(1))) \
 	RCC_BUILD=$(call test_build,$(1)) \
 	timeout $(TEST_TIMEOUT) \
-	$$(call SIM_CMD,$(call test_top,$(1)),$(call test_sources,$(1)),$(BUILD)/sim/$(call test_config,$(1))) \
+	$$(call SIM_RUN_$(4),$(1),$(2)) \
 	> $$@/sim.log 2>&1 || status=$$$$?; \
 	echo $$$$status > $$@/sim.rc
 endef
-$(foreach file,$(TEST_FILES),$(eval $(call test_rule,$(file))))
+# $(1) test file, $(2) output folder, $(3) SIM_RUN_ variant, $(4) prerequisite
+module_rules = $(eval $(call sim_rule,$(1),$(2)/$(call test_path,$(1)),$(call rest_filter,$(call module_parts,$(1))),$(3),$(4)))\
+	$(foreach part,$(call module_parts,$(1)),\
+		$(eval $(call sim_rule,$(1),$(2)/$(call test_path,$(1)).$(part),$(call part_filter,$(part)),$(3),$(4))))
+$(foreach file,$(TEST_FILES),$(call module_rules,$(file),$(TEST_OUT),test))
 
-test-run: $(foreach file,$(TEST_FILES),$(call run_dir,$(file)))
+test-run: $(TEST_RUNS)
 
 test: test-run
-	$(PYTHON) dv/check_results.py --known dv/known_issues.txt \
-		$(foreach file,$(TEST_FILES),$(call run_dir,$(file)))
+	$(PYTHON) dv/check_results.py --known dv/known_issues.txt $(TEST_RUNS)
 
 # MUTANTS
 # The rows of dv/mutants/mutants.csv are deliberate test bugs, each run on its

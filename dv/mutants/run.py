@@ -112,9 +112,22 @@ def run_test(folder, test, timeout):
     with log.open("w") as handle:
         subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                        timeout=timeout + 600)
-    run = build / "test" / test
-    if not run.is_dir():
+    module_run = build / "test" / test
+    if not module_run.is_dir():
         return {}, f"error: no run folder for {test}, see {log}"
+    # A module that runs in parts has a folder for each part beside its own
+    runs = [module_run] + sorted(module_run.parent.glob(f"{module_run.name}.*"))
+    cases, outcome = {}, "ran"
+    for run in runs:
+        part_cases, status = read_run(run, timeout)
+        cases.update(part_cases)
+        if outcome == "ran":
+            outcome = status
+    return cases, outcome
+
+
+def read_run(run, timeout):
+    """Cases of one simulator run and its outcome."""
     sim_log = run / "sim.log"
     rc = (run / "sim.rc").read_text().strip() if (run / "sim.rc").exists() else "missing"
     if rc == "124":
@@ -178,12 +191,14 @@ def run_tests(row, folder, timeout, baselines, tests):
         base_cases, base_status = baselines[test].result()
         if base_status != "ran" or not any(base_cases.values()):
             return "no-baseline", f"{test} on the unmutated copy: {base_status}"
-        if status != "ran":
-            return status.split(":")[0].split(" ")[0], f"{test}: {status}"
+        # A part that ran to its end can kill the row although another part did not
+        ran = status == "ran"
         caught = sorted(name for name, passed in base_cases.items()
-                        if passed and not cases.get(name, False))
+                        if passed and (ran or name in cases) and not cases.get(name, False))
         if caught:
             return "killed", f"{test}: {' '.join(caught)}"
+        if status != "ran":
+            return status.split(":")[0].split(" ")[0], f"{test}: {status}"
     return "survived", "every test case that passes unmutated passes"
 
 
