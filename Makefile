@@ -24,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model synth clean
 all: lint elab test
 
 # LINT
@@ -141,6 +141,47 @@ test-run: $(TEST_RUNS)
 
 test: test-run
 	$(PYTHON) dv/check_results.py --known dv/known_issues.txt $(TEST_RUNS)
+
+# COVERAGE
+# The test modules run again under Verilator with line and branch coverage,
+# on one build per test configuration. dv/coverage_report.py merges the data
+# and fails a file under rtl/ below COVERAGE_MIN percent of its lines or
+# branches, the total below it, and a module that did not run. Exclusions
+# go in COVERAGE_WAIVERS, each with its reason.
+COV_OUT := $(BUILD)/coverage
+COVERAGE_MIN ?= 90
+COVERAGE_WAIVERS := dv/coverage_waivers.vlt
+VERILATOR_COV = verilator -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+	--coverage-line --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	-LDFLAGS "-Wl,-rpath,$$(cocotb-config --lib-dir) -L$$(cocotb-config --lib-dir) -lcocotbvpi_verilator" \
+	$(COVERAGE_WAIVERS)
+cov_build = $(COV_OUT)/build/$(call test_config,$(1))
+
+# $(1) test file, $(2) run folder
+SIM_RUN_coverage = $(call cov_build,$(1))/Vtop +verilator+coverage+file+$(abspath $(2))/coverage.dat
+
+# $(1) a test file of the configuration
+define cov_build_rule
+.PHONY: $(call cov_build,$(1))
+$(call cov_build,$(1)):
+	@mkdir -p $$@
+	@echo "build $(call test_top,$(1)) for coverage in $$@"
+	$$(VERILATOR_COV) --Mdir $$@ --top-module $(call test_top,$(1)) $(call test_sources,$(1)) \
+		$$$$(cocotb-config --share)/lib/verilator/verilator.cpp > $$@/verilate.log 2>&1 || \
+		{ tail -n 20 $$@/verilate.log; exit 1; }
+	$$(MAKE) -C $$@ -f Vtop.mk > $$@/compile.log 2>&1 || { tail -n 20 $$@/compile.log; exit 1; }
+endef
+COV_CONFIGS :=
+$(foreach file,$(TEST_FILES),$(if $(filter $(call test_config,$(file)),$(COV_CONFIGS)),,\
+	$(eval COV_CONFIGS += $(call test_config,$(file)))$(eval $(call cov_build_rule,$(file)))))
+$(foreach file,$(TEST_FILES),$(call module_rules,$(file),$(COV_OUT)/test,coverage,$(call cov_build,$(file))))
+COV_RUNS := $(call long_first,$(foreach file,$(TEST_FILES),$(call module_runs,$(file),$(COV_OUT)/test)),$(COV_OUT)/test)
+
+coverage-run: $(COV_RUNS)
+
+coverage: coverage-run
+	$(PYTHON) dv/coverage_report.py --min $(COVERAGE_MIN) --known dv/known_issues.txt \
+		--out $(COV_OUT) $(COV_RUNS)
 
 # MUTANTS
 # The rows of dv/mutants/mutants.csv are deliberate test bugs, each run on its
