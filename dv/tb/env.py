@@ -9,10 +9,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
-                           AxiStreamSink, AxiStreamSource)
+                           AxiStreamSource)
 
 from .desc import FB_DESC, GRANT_DESC, REQ_DESC, unpack_beat
 from .model import BuildConfig, Model
+from .ports import ReadySink
 from .regs import MasterAccess, RawAccess, Regs
 from .scoreboard import Scoreboard
 
@@ -65,10 +66,8 @@ class Env:
         # Idle input data is driven to 0 rather than left unknown
         dut.s_axis_fb_tdata.setimmediatevalue(0)
         dut.s_axis_req_tdata.setimmediatevalue(0)
-        self.tx_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_tx"), dut.clk,
-                                     dut.rst_n, reset_active_level=False)
-        self.grant_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_grant"), dut.clk,
-                                        dut.rst_n, reset_active_level=False)
+        self.tx_sink = ReadySink(dut.m_axis_tx_tready, dut.clk, dut.rst_n)
+        self.grant_sink = ReadySink(dut.m_axis_grant_tready, dut.clk, dut.rst_n)
         if raw_axil:
             self.axil = None
             self.regs = Regs(self, RawAccess(dut))
@@ -220,8 +219,6 @@ class Env:
                 hook(cycle)
             if cycle % self.check_period == 0:
                 scoreboard.check_starvation(cycle)
-                self.tx_sink.clear()
-                self.grant_sink.clear()
 
     async def idle(self, cycles):
         """Let the design run alone for a long quiet stretch, without per-cycle checks."""

@@ -2,13 +2,13 @@ import os
 import time
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 from cocotb.utils import get_sim_time
 
 from tb.bench import adopt_intervals, bench, rate_raw
-from tb.desc import CmdOp, DecKind, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
+from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add, seq_gt
 from tb.env import CLOCK_PERIOD_NS, figure
-from tb.regs import Regs
+from tb.flow_setup import setup_flows
 from tb.model import interval_in_bound
 
 MTU = 4096
@@ -58,56 +58,6 @@ def sim_cycle():
     return int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
 
 
-async def fast_setup(env, flows_by_class, rate):
-    """SETUP many flows one command at a time, with the port monitor paused.
-
-    Nothing is posted yet, so no decision can appear. Each command's status is
-    first read after the typical completion time, then polled.
-    """
-    regs, model = env.regs, env.model
-    env.sleeping = True
-    wait = 12
-    slowest = 0
-    try:
-        for cls, flows in flows_by_class.items():
-            await regs.wr(Regs.CMD_ARGS, cmd_args_word(Mode.PULL, cls, Policy.FIXED, cls))
-            await regs.wr(Regs.CMD_DEST, cls)
-            await regs.wr(Regs.CMD_RATE, rate)
-            regs.staged.clear()
-            await regs.wr(Regs.CMD_FLOW, flows[0])
-            for index, flow in enumerate(flows):
-                await regs.wr(Regs.CMD_OP, int(CmdOp.SETUP))
-                start = sim_cycle()
-                _, gen = model.command(CmdOp.SETUP, flow,
-                                       (Mode.PULL, cls, Policy.FIXED, cls, cls, rate),
-                                       model.time.now(start))
-                # The command has copied CMD_FLOW, so the next flow is staged at once
-                if index + 1 < len(flows):
-                    await regs.wr(Regs.CMD_FLOW, flows[index + 1])
-                remaining = wait - (sim_cycle() - start)
-                if remaining > 0:
-                    await ClockCycles(env.dut.clk, remaining)
-                for _ in range(Regs.POLL_LIMIT):
-                    status = await regs.rd(Regs.CMD_STATUS)
-                    if not status & 1:
-                        break
-                else:
-                    env.scoreboard.error(f"SETUP of flow {flow} still busy")
-                    return
-                if status & 2 or (status >> 8) & 0xFF != gen:
-                    env.scoreboard.error(f"SETUP of flow {flow}: status {status:#x}, "
-                                         f"expected gen {gen}")
-                model.command_done(CmdOp.SETUP, flow, model.time.now(sim_cycle()))
-                slowest = max(slowest, sim_cycle() - start)
-    finally:
-        env.sleeping = False
-        env.wake_event.set()
-        await RisingEdge(env.dut.clk)
-    if env.tx_sink.count() or env.tx_beats:
-        env.scoreboard.error("decisions appeared while flows were set up with nothing posted")
-    return slowest
-
-
 @cocotb.test()
 async def test_throughput(dut):
     """Feedback events and decisions per cycle over 100,000 cycles at full load."""
@@ -120,7 +70,7 @@ async def test_throughput(dut):
     setup_start = sim_cycle()
     setup_wall = time.time()
     # Class by class, so that only CMD_FLOW and CMD_OP are written per flow
-    slowest = await fast_setup(env, {cls: flows[cls::8] for cls in range(8)}, rate_raw(255))
+    slowest = await setup_flows(env, {cls: flows[cls::8] for cls in range(8)}, rate_raw(255))
     setup_cycles = sim_cycle() - setup_start
     figure("throughput_setup_cycles_per_flow", f"{setup_cycles / len(flows):.1f}")
     figure("throughput_setup_slowest_command_cycles", slowest, "<=256")
