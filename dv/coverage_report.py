@@ -33,32 +33,41 @@ def check_run(run, known, errors):
     return data
 
 
-def read_info(path):
-    """Lines and branches per source file of an lcov file, as [hit, total] pairs."""
-    figures = {}
+def read_lines(path):
+    """Lines of each source file of an lcov file, reached or not."""
+    lines = {}
     source = None
     for line in path.read_text().splitlines():
         key, _, value = line.partition(":")
         if key == "SF":
             source = value
-            figures[source] = {"lines": {}, "branches": [0, 0]}
+            lines.setdefault(source, {})
         elif key == "DA":
             number, count = value.split(",")[:2]
-            lines = figures[source]["lines"]
-            lines[number] = lines.get(number, 0) + int(count)
-        elif key == "BRDA":
-            count = value.split(",")[3]
-            branches = figures[source]["branches"]
-            branches[0] += count not in ("-", "0")
-            branches[1] += 1
-    result = {}
-    for source, figure in figures.items():
-        lines = figure["lines"]
-        result[source] = {"lines": [sum(1 for count in lines.values() if count), len(lines)],
-                          "branches": figure["branches"],
-                          "missed": sorted((int(number) for number, count in lines.items()
-                                            if not count))}
-    return result
+            lines[source][int(number)] = lines[source].get(int(number), 0) + int(count)
+    return lines
+
+
+def read_branches(path):
+    """Branch points of each source file of a coverage data file, as [hit, total].
+
+    Every arm of an if, else if, case or conditional operator is a branch.
+    A parameterized module and every instance in every build have points of
+    their own, and the points of one source location are merged, so a branch
+    counts as taken when any instance took it.
+    """
+    taken = {}
+    for line in path.read_text(encoding="latin-1").splitlines():
+        if not line.startswith("C '"):
+            continue
+        body, _, count = line[3:].rpartition("' ")
+        point = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        if point.get("o") == "block":
+            continue
+        key = (point.get("l"), point.get("n"), point.get("t"), point.get("o"))
+        arms = taken.setdefault(point.get("f"), {})
+        arms[key] = arms.get(key, False) or int(count) > 0
+    return {source: [sum(arms.values()), len(arms)] for source, arms in taken.items()}
 
 
 def percent(pair):
@@ -97,8 +106,14 @@ def main():
             print(f"FAIL {' '.join(command[:2])} exited with {result.returncode}")
             return 1
 
-    figures = {source: figure for source, figure in read_info(info).items()
-               if source.startswith("rtl/")}
+    branches = read_branches(merged)
+    figures = {}
+    for source, lines in read_lines(info).items():
+        if source.startswith("rtl/"):
+            figures[source] = {"lines": [sum(1 for count in lines.values() if count), len(lines)],
+                               "branches": branches.get(source, [0, 0]),
+                               "missed": sorted(number for number, count in lines.items()
+                                                if not count)}
     if not figures:
         errors.append(f"{info} holds no file under rtl/")
     total_lines, total_branches = [0, 0], [0, 0]
