@@ -99,6 +99,7 @@ class Env:
         cocotb.start_soon(self._monitor())
 
     def set_stall(self, tx_stall, grant_stall=0.0):
+        self.stall = (tx_stall, grant_stall)
         if tx_stall > 0:
             self.tx_sink.set_pause_generator(pause_generator(random.Random(self.seed + 11),
                                                              tx_stall))

@@ -47,6 +47,9 @@ async def setup_flows(env, flows_by_class, rate, mode=Mode.PULL, policy=Policy.F
         offered.append(sim_cycle())
 
     watcher = cocotb.start_soon(watch())
+    # The stall patterns pause to save their per-cycle work, and restart from their seeds after
+    stall = env.stall
+    env.set_stall(0.0, 0.0)
     env.sleeping = True
     try:
         for cls, flows in flows_by_class.items():
@@ -86,6 +89,7 @@ async def setup_flows(env, flows_by_class, rate, mode=Mode.PULL, policy=Policy.F
                         since_probe = 0
     finally:
         watcher.cancel()
+        env.set_stall(*stall)
         env.sleeping = False
         env.wake_event.set()
         await RisingEdge(clk)
