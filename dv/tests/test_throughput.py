@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from cocotb.utils import get_sim_time
 
 from tb.bench import adopt_intervals, bench, rate_raw
-from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add, seq_gt
+from tb.desc import DecKind, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
 from tb.env import CLOCK_PERIOD_NS, figure
 from tb.flow_setup import setup_flows
 from tb.model import interval_in_bound
