@@ -81,6 +81,11 @@ read_liberty {*}$macro_libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
+# The decision queue (32 entries of 256 bits) is built from registers on
+# purpose, because it hands out two entries per beat. The limit stays low
+# enough to catch any other table that should be a macro.
+set_memory_limit 8192
+
 # Each name ends in a one-character pattern, so that a unit that the top does
 # not instantiate yet is passed over with a warning instead of an error.
 set_keep_hierarchy {*}[lmap unit $units {string cat [string range $unit 0 end-1] ?}]
