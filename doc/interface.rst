@@ -1518,6 +1518,12 @@ Global and command registers
      - RW
      - 0x00012735
      - Q8.24 cycles per byte of the receive link
+   * - 0x0060
+     - FB_LAT_MAX
+     - RW
+     - 0
+     - [7:0] worst feedback latency in cycles, saturating at 255. A write
+       clears it
    * - 0x0080 + 4k
      - CMD_DATA0 to 31
      - RO
@@ -1534,6 +1540,15 @@ selector, but have no effect in this build because no depth sample or
 failure reaches it. Registers marked later exist in this build with their
 reset values, ranges and access types, but the units that use them are not
 built or not connected yet, so their values have no effect.
+
+FB_LAT_MAX holds the largest feedback latency of any event taken on
+s_axis_fb or s_axis_req since reset or since the last write to it. The
+latency of an event counts from the cycle of its stream transfer to the cycle
+in which the feedback pipeline writes its FB result or drops it. Every write
+with all four strobes clears the register to 0 and returns OKAY, whatever
+the value, reserved bits included. A latency reported in the cycle of the
+clear is lost. In this build the context store does not report latencies
+yet, so FB_LAT_MAX reads 0.
 
 Class registers
 ---------------

@@ -56,6 +56,8 @@ module rcc_csr
     input rcc_dec_stat_t                dec_stat_i,
     input logic                         unreach_i,
     input rcc_grant_stat_t              grant_stat_i,
+    input logic                         fb_lat_valid_i,
+    input logic            [FbLatW-1:0] fb_lat_i,
 
     output logic irq_o
 );
@@ -197,6 +199,7 @@ module rcc_csr
   logic                we_cmd_dest;
   logic                we_cmd_rate;
   logic                we_cmd_op;
+  logic                we_fb_lat;
 
   assign wr_addr  = {aw_addr_q[15:2], 2'b00};
   assign wr_whole = wr_exec && (w_strb_q == StrobeAll);
@@ -207,6 +210,7 @@ module rcc_csr
     we_time_hi    = 1'b0;
     we_irq_status = 1'b0;
     we_cmd_rate   = 1'b0;
+    we_fb_lat     = 1'b0;
 
     if (wr_exec) begin
       if (w_strb_q != StrobeAll) begin
@@ -222,6 +226,7 @@ module rcc_csr
           RegCmdDest:   wr_ok = (w_data_q[DataW-1:DestIdW] == '0);
           RegCmdRate:   we_cmd_rate = 1'b1;
           RegCmdOp:     wr_ok = (w_data_q[DataW-1:CmdOpW] == '0);
+          RegFbLatMax:  we_fb_lat = 1'b1;
           default:      wr_ok = !regs_refuse;
         endcase
       end
@@ -304,6 +309,21 @@ module rcc_csr
   end
 
   assign now_o = now_q;
+
+  // WORST FEEDBACK LATENCY
+  // Any whole write clears the maximum, reserved bits included. A latency
+  // reported in the cycle of the clear is dropped.
+  logic [FbLatW-1:0] fb_lat_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_lat_max_q <= '0;
+    end else if (we_fb_lat) begin
+      fb_lat_max_q <= '0;
+    end else if (fb_lat_valid_i && (fb_lat_i > fb_lat_max_q)) begin
+      fb_lat_max_q <= fb_lat_i;
+    end
+  end
 
   // FLOW COMMANDS
   // CMD_OP starts a command only when init is done and none is in flight.
@@ -489,6 +509,7 @@ module rcc_csr
       RegCmdDest:   local_rd_data = DataW'(stage_dest_q);
       RegCmdRate:   local_rd_data = stage_rate_q;
       RegCmdStatus: local_rd_data = {16'd0, cmd_gen_q, 6'd0, cmd_error_q, busy_view};
+      RegFbLatMax:  local_rd_data = DataW'(fb_lat_max_q);
       default: begin
         if (rd_addr >= RegCmdData && rd_addr < CmdDataEnd) begin
           local_rd_data = cmd_data_words[rd_word*DataW+:DataW];
@@ -579,6 +600,14 @@ module rcc_csr
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_rsp_valid_i |-> cmd_sent && !cmd_rx_q)
   else $error("rcc_csr: command response with no command waiting");
+
+  a_fb_lat_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) we_fb_lat |=> fb_lat_max_q == '0)
+  else $error("rcc_csr: FB_LAT_MAX not cleared by its write");
+
+  a_fb_lat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fb_lat_valid_i))
+  else $error("rcc_csr: unknown feedback latency valid");
 
   a_rx_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rx_cmd_done_i |-> cmd_sent && cmd_rx_q)

@@ -42,6 +42,8 @@ package rcc_pkg;
   localparam int unsigned PathChooseLatency = 6;
   // Most flows in the transmit pipeline at once, pop to done
   localparam int unsigned TxPipeDepth = 14;
+  // Feedback latency as reported to the registers, saturating
+  localparam int unsigned FbLatW = 8;
   localparam int unsigned NumClassesMax = 8;
 
   // BUILD CONFIGURATION
@@ -408,6 +410,7 @@ package rcc_pkg;
   localparam logic [15:0] RegDlRate     = 16'h003C;
   localparam logic [15:0] RegDlBurst    = 16'h0058;
   localparam logic [15:0] RegGrantIntvl = 16'h005C;
+  localparam logic [15:0] RegFbLatMax   = 16'h0060;
   localparam logic [15:0] RegCmdFlow    = 16'h0040;
   localparam logic [15:0] RegCmdArgs    = 16'h0044;
   localparam logic [15:0] RegCmdDest    = 16'h0048;

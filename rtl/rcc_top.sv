@@ -160,6 +160,8 @@ module rcc_top
   logic                                              sched_writeoff_valid;
   logic            [OffsetW-1:0]                     sched_writeoff_bytes;
   logic                                              sched_drop_valid;
+  logic                                              fb_lat_valid;
+  logic            [FbLatW-1:0]                      fb_lat;
 
 
   // CONTROL AND STATISTICS
@@ -210,6 +212,8 @@ module rcc_top
       .dec_stat_i         (dec_stat),
       .unreach_i          (tx_unreach),
       .grant_stat_i       (grant_stat),
+      .fb_lat_valid_i     (fb_lat_valid),
+      .fb_lat_i           (fb_lat),
       .irq_o              (irq)
   );
 
@@ -473,6 +477,10 @@ module rcc_top
   assign rto_valid    = 1'b0;
   assign rto_flow     = '0;
   assign rto_deadline = '0;
+
+  // Feedback latency, not yet reported by the context store
+  assign fb_lat_valid = 1'b0;
+  assign fb_lat       = '0;
 
   logic unused_top;
   assign unused_top = ^{rto_ready, timer_arm_valid, timer_arm_flow, timer_arm_deadline, path_fail,

@@ -30,6 +30,7 @@
 #define RCC_REG_CMD_STATUS     0x0054u
 #define RCC_REG_DOWNLINK_BURST 0x0058u
 #define RCC_REG_GRANT_INTERVAL 0x005Cu
+#define RCC_REG_FB_LAT_MAX     0x0060u /* any write clears it */
 #define RCC_REG_CMD_DATA(k)    (0x0080u + 4u * (unsigned)(k))
 #define RCC_CMD_DATA_WORDS     32u
 
@@ -106,6 +107,8 @@
 #define RCC_CMD_STATUS_ERROR      0x2u
 #define RCC_CMD_STATUS_GEN_SHIFT  8u
 #define RCC_CMD_STATUS_GEN_MASK   0xFFu
+
+#define RCC_FB_LAT_MAX_MASK       0xFFu
 
 #define RCC_CLS_MODE_MODE_SHIFT   0u
 #define RCC_CLS_MODE_MODE_MASK    0x3u

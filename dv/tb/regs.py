@@ -109,6 +109,7 @@ class Regs:
     CMD_RATE = 0x004C
     CMD_OP = 0x0050
     CMD_STATUS = 0x0054
+    FB_LAT_MAX = 0x0060
     CMD_DATA = 0x0080
     CLASS_BASE = 0x0100
     CLASS_STRIDE = 0x0040

@@ -1,5 +1,8 @@
 import cocotb
+from cocotb.triggers import ClockCycles
 
+from tb.bench import bench, rate_raw
+from tb.desc import Mode
 from tb.env import Env
 from tb.regs import OKAY, SLVERR, Regs
 
@@ -46,4 +49,57 @@ async def test_partial_strobe(dut):
         seen = await regs.rd(address)
         if seen != offered:
             error(f"full write of {offered:#x} to {address:#06x} read back {seen:#x}")
+    env.finish()
+
+
+# Feedback latency bound, stream transfer to the FB write, queueing included
+FB_LATENCY_BOUND = 16
+
+
+@cocotb.test()
+async def test_fb_lat_max_access(dut):
+    """FB_LAT_MAX resets to 0, any whole write clears it with OKAY, partial strobes SLVERR."""
+    env = Env(dut, seed=5, cycle_budget=20000)
+    await env.reset()
+    regs = env.regs
+    error = env.scoreboard.error
+    seen = await regs.rd(Regs.FB_LAT_MAX)
+    if seen != 0:
+        error(f"FB_LAT_MAX resets to {seen:#x}")
+    for value in (0, 0xFF, 0xFFFFFFFF, 0x12345600):
+        if await regs.write(Regs.FB_LAT_MAX, value) != OKAY:
+            error(f"write of {value:#x} to FB_LAT_MAX refused")
+        seen = await regs.rd(Regs.FB_LAT_MAX)
+        if seen != 0:
+            error(f"FB_LAT_MAX reads {seen:#x} after a write of {value:#x}")
+    for first, count in PARTIAL_STROBES:
+        response = await env.axil.write(Regs.FB_LAT_MAX + first, bytes(count))
+        if int(response.resp) != SLVERR:
+            error(f"partial write of FB_LAT_MAX at byte {first} answered {int(response.resp)}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_fb_lat_max_traffic(dut):
+    """After pull-mode traffic FB_LAT_MAX holds a latency within the bound, and a write clears it."""
+    env, datapath, rx, host = await bench(dut, seed=7, budget=60000)
+    regs = env.regs
+    error = env.scoreboard.error
+    rng = env.rng
+    flows = rng.sample(range(env.model.build.num_flows), 8)
+    for flow in flows:
+        await regs.setup(flow, mode=Mode.PULL, cls=0, dest=rng.randrange(env.model.build.num_dests),
+                         path=rng.randrange(16), rate=rate_raw(100))
+    for flow in flows:
+        env.after(rng.randint(10, 500), lambda flow=flow: host.post(flow, 3 * 4096))
+    await ClockCycles(dut.clk, 600)
+    if not await env.drain(limit=30000, quiet_cycles=1000):
+        error("traffic did not drain")
+    worst = await regs.rd(Regs.FB_LAT_MAX)
+    if not 1 <= worst <= FB_LATENCY_BOUND:
+        error(f"FB_LAT_MAX reads {worst} after traffic, expected 1 to {FB_LATENCY_BOUND}")
+    await regs.wr(Regs.FB_LAT_MAX, 0)
+    seen = await regs.rd(Regs.FB_LAT_MAX)
+    if seen != 0:
+        error(f"FB_LAT_MAX reads {seen} after a clear on an idle engine")
     env.finish()

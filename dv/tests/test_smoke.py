@@ -20,6 +20,7 @@ RESET_VALUES = {
     Regs.CMD_OP: 0,
     Regs.CMD_STATUS: 0,
     Regs.CTRL: 0,
+    Regs.FB_LAT_MAX: 0,
 }
 # Registers of units built later exist now with their resets and ranges.
 LATER = {0x002C: 3, 0x0030: 16, 0x0034: 3, 0x0038: 4500, 0x003C: 0xDE000000, 0x0058: 8192,
@@ -33,7 +34,7 @@ CLASS_RESET = {
     Regs.CLS_BDP: 1048576,
     Regs.CLS_MAX_LAG: 65536,
 }
-UNMAPPED = (0x0060, 0x007C, 0x0400, 0x0FFC, 0x11F8, 0x4000, 0xFFFC)
+UNMAPPED = (0x0064, 0x007C, 0x0400, 0x0FFC, 0x11F8, 0x4000, 0xFFFC)
 
 
 @cocotb.test()
