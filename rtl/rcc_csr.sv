@@ -252,8 +252,9 @@ module rcc_csr
   ) u_regs (
       .clk         (clk),
       .rst_n       (rst_n),
+      .addr_take_i (aw_fire),
+      .addr_next_i ({s_axil_awaddr[15:2], 2'b00}),
       .wr_valid_i  (wr_whole),
-      .wr_addr_i   (wr_addr),
       .wr_data_i   (w_data_q),
       .wr_refuse_o (regs_refuse),
       .rd_addr_i   (rd_addr),
@@ -285,19 +286,26 @@ module rcc_csr
 
   // TIME BASE
   // TIME_LO is staged and TIME_HI loads both halves. Reading TIME_LO keeps
-  // the high half of that instant for the next TIME_HI read.
+  // the high half of that instant for the next TIME_HI read. The high half
+  // counts on a carry flop that is set in the cycle before the low half
+  // wraps, so no 64-bit carry chain sits behind the widely loaded time.
   logic rd_time_lo;
+  logic now_carry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q           <= '0;
+      now_carry_q     <= 1'b0;
       time_lo_stage_q <= '0;
       time_hi_latch_q <= '0;
     end else begin
       if (we_time_hi) begin
-        now_q <= {w_data_q, time_lo_stage_q};
+        now_q       <= {w_data_q, time_lo_stage_q};
+        now_carry_q <= time_lo_stage_q == '1;
       end else begin
-        now_q <= now_q + TimeW'(1);
+        now_q[DataW-1:0]     <= now_q[DataW-1:0] + DataW'(1);
+        now_q[TimeW-1:DataW] <= now_q[TimeW-1:DataW] + (TimeW - DataW)'(now_carry_q);
+        now_carry_q          <= now_q[DataW-1:0] == {{(DataW - 1) {1'b1}}, 1'b0};
       end
       if (we_time_lo) begin
         time_lo_stage_q <= w_data_q;
@@ -600,6 +608,13 @@ module rcc_csr
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_rsp_valid_i |-> cmd_sent && !cmd_rx_q)
   else $error("rcc_csr: command response with no command waiting");
+
+  a_now_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q && !$past(we_time_hi) |-> now_q == $past(
+      now_q
+  ) + TimeW'(1))
+  else $error("rcc_csr: time base skipped");
 
   a_fb_lat_clear :
   assert property (@(posedge clk) disable iff (!rst_n) we_fb_lat |=> fb_lat_max_q == '0)

@@ -7,9 +7,10 @@ module rcc_csr_regs
     input logic clk,
     input logic rst_n,
 
-    // Register access
+    // Register access. The write address is decoded when it is taken.
+    input  logic        addr_take_i,
+    input  logic [15:0] addr_next_i,
     input  logic        wr_valid_i,
-    input  logic [15:0] wr_addr_i,
     input  logic [31:0] wr_data_i,
     output logic        wr_refuse_o,
     input  logic [15:0] rd_addr_i,
@@ -111,82 +112,150 @@ module rcc_csr_regs
   rcc_cls_cfg_t    [NumClassesMax-1:0] cls_q;
   rcc_rx_cls_cfg_t [NumClassesMax-1:0] rx_cls_q;
 
-  // WRITE DECODE
+  // WRITE ADDRESS DECODE
+  // The address is decoded into one-hot selects in the cycle it is taken,
+  // so the checks of the write cycle are parallel compares and not a chain
+  // of address matches.
+  localparam int unsigned NumGlb = 10;
+  localparam int unsigned NumCls = 15;
+
+  localparam int unsigned GlbMtu = 0;
+  localparam int unsigned GlbUnreach = 1;
+  localparam int unsigned GlbFlowletGap = 2;
+  localparam int unsigned GlbEwmaShift = 3;
+  localparam int unsigned GlbHysteresis = 4;
+  localparam int unsigned GlbFailThresh = 5;
+  localparam int unsigned GlbProbeIntvl = 6;
+  localparam int unsigned GlbDlRate = 7;
+  localparam int unsigned GlbDlBurst = 8;
+  localparam int unsigned GlbGrantIntvl = 9;
+
+  localparam int unsigned SelMode = 0;
+  localparam int unsigned SelQuantum = 1;
+  localparam int unsigned SelBdp = 2;
+  localparam int unsigned SelMaxLag = 3;
+  localparam int unsigned SelTargetDly = 4;
+  localparam int unsigned SelMdShift = 5;
+  localparam int unsigned SelAiRate = 6;
+  localparam int unsigned SelAiWindow = 7;
+  localparam int unsigned SelRateMin = 8;
+  localparam int unsigned SelRateMax = 9;
+  localparam int unsigned SelWindowMax = 10;
+  localparam int unsigned SelRtoMin = 11;
+  localparam int unsigned SelRtoMax = 12;
+  localparam int unsigned SelGrantLimit = 13;
+  localparam int unsigned SelGrantTmo = 14;
+
+  localparam logic [NumGlb-1:0][15:0] GlbAddr = {
+    RegGrantIntvl,
+    RegDlBurst,
+    RegDlRate,
+    RegProbeIntvl,
+    RegFailThresh,
+    RegHysteresis,
+    RegEwmaShift,
+    RegFlowletGap,
+    RegUnreach,
+    RegMtu
+  };
+
+  localparam logic [NumCls-1:0][15:0] ClsAddr = {
+    ClsGrantTmo,
+    ClsGrantLimit,
+    ClsRtoMax,
+    ClsRtoMin,
+    ClsWindowMax,
+    ClsRateMax,
+    ClsRateMin,
+    ClsAiWindow,
+    ClsAiRate,
+    ClsMdShift,
+    ClsTargetDly,
+    ClsMaxLag,
+    ClsBdp,
+    ClsQuantum,
+    ClsMode
+  };
+
+  logic [      15:0] next_class_offset;
+  logic [      15:0] next_class_reg;
+  logic              next_cls_hit;
+  logic [NumGlb-1:0] glb_sel_q;
+  logic [NumCls-1:0] cls_sel_q;
+  logic [ClassW-1:0] wr_class_q;
+
+  assign next_class_offset = addr_next_i - RegClassBase;
+  assign next_class_reg    = next_class_offset & (ClassStride - 16'd1);
+  assign next_cls_hit      = (addr_next_i >= RegClassBase) && (addr_next_i < ClassEnd);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      glb_sel_q  <= '0;
+      cls_sel_q  <= '0;
+      wr_class_q <= '0;
+    end else if (addr_take_i) begin
+      for (int k = 0; k < NumGlb; k++) begin
+        glb_sel_q[k] <= addr_next_i == GlbAddr[k];
+      end
+      for (int k = 0; k < NumCls; k++) begin
+        cls_sel_q[k] <= next_cls_hit && (next_class_reg == ClsAddr[k]);
+      end
+      wr_class_q <= next_class_offset[ClassShift+:ClassW];
+    end
+  end
+
+  // WRITE CHECKS
   // A value outside the legal range or with a reserved bit set is refused.
   // Bounds that name another register (MTU, RATE_MIN and RATE_MAX, RTO_MIN
   // and RTO_MAX) use its value at the time of the write.
-  logic            [             15:0] wr_class_offset;
-  logic            [             15:0] wr_class_reg;
-  logic            [       ClassW-1:0] wr_class;
-  logic            [        DataW-1:0] wr_mtu;
-  logic            [        RateW-1:0] wr_rate_min;
-  logic            [        RateW-1:0] wr_rate_max;
-  logic            [       StampW-1:0] wr_rto_min;
-  logic            [       StampW-1:0] wr_rto_max;
-  logic                                glb_hit;
-  logic                                glb_legal;
-  logic                                cls_hit;
-  logic                                cls_known;
-  logic                                cls_legal;
-  logic                                we_glb;
-  logic                                we_cls;
+  logic [ DataW-1:0] wr_mtu;
+  logic [ RateW-1:0] wr_rate_min;
+  logic [ RateW-1:0] wr_rate_max;
+  logic [StampW-1:0] wr_rto_min;
+  logic [StampW-1:0] wr_rto_max;
+  logic [NumGlb-1:0] glb_legal;
+  logic [NumCls-1:0] cls_legal;
+  logic [NumGlb-1:0] we_glb;
+  logic [NumCls-1:0] we_cls;
 
-  assign wr_class_offset = wr_addr_i - RegClassBase;
-  assign wr_class_reg    = wr_class_offset & (ClassStride - 16'd1);
-  assign wr_class        = wr_class_offset[ClassShift+:ClassW];
-  assign wr_mtu          = DataW'(glb_q.mtu);
-  assign wr_rate_min     = cls_q[wr_class].rate_min;
-  assign wr_rate_max     = cls_q[wr_class].rate_max;
-  assign wr_rto_min      = cls_q[wr_class].rto_min;
-  assign wr_rto_max      = cls_q[wr_class].rto_max;
+  assign wr_mtu      = DataW'(glb_q.mtu);
+  assign wr_rate_min = cls_q[wr_class_q].rate_min;
+  assign wr_rate_max = cls_q[wr_class_q].rate_max;
+  assign wr_rto_min  = cls_q[wr_class_q].rto_min;
+  assign wr_rto_max  = cls_q[wr_class_q].rto_max;
 
-  // Global registers
   always_comb begin
-    glb_hit   = 1'b1;
-    glb_legal = 1'b1;
-    case (wr_addr_i)
-      RegMtu:        glb_legal = in_range(wr_data_i, MtuMin, MtuMax);
-      RegUnreach:    glb_legal = in_range(wr_data_i, CyclesMin, TimeBound);
-      RegFlowletGap: glb_legal = in_range(wr_data_i, CyclesMin, TimeBound);
-      RegEwmaShift:  glb_legal = in_range(wr_data_i, ShiftMin, ShiftMax);
-      RegHysteresis: glb_legal = (wr_data_i[DataW-1:HysteresisW] == '0);
-      RegFailThresh: glb_legal = in_range(wr_data_i, CyclesMin, FailMax);
-      RegProbeIntvl: glb_legal = in_range(wr_data_i, CyclesMin, TimeBound);
-      RegDlRate:     glb_legal = (wr_data_i >= RateLow);
-      RegDlBurst:    glb_legal = in_range(wr_data_i, wr_mtu, BurstMax);
-      RegGrantIntvl: glb_legal = 1'b1;
-      default:       glb_hit = 1'b0;
-    endcase
+    glb_legal                = '1;
+    glb_legal[GlbMtu]        = in_range(wr_data_i, MtuMin, MtuMax);
+    glb_legal[GlbUnreach]    = in_range(wr_data_i, CyclesMin, TimeBound);
+    glb_legal[GlbFlowletGap] = in_range(wr_data_i, CyclesMin, TimeBound);
+    glb_legal[GlbEwmaShift]  = in_range(wr_data_i, ShiftMin, ShiftMax);
+    glb_legal[GlbHysteresis] = wr_data_i[DataW-1:HysteresisW] == '0;
+    glb_legal[GlbFailThresh] = in_range(wr_data_i, CyclesMin, FailMax);
+    glb_legal[GlbProbeIntvl] = in_range(wr_data_i, CyclesMin, TimeBound);
+    glb_legal[GlbDlRate]     = wr_data_i >= RateLow;
+    glb_legal[GlbDlBurst]    = in_range(wr_data_i, wr_mtu, BurstMax);
+
+    cls_legal                = '1;
+    cls_legal[SelMode]       = wr_data_i[DataW-1:ModeW+PolicyW] == '0;
+    cls_legal[SelQuantum]    = in_range(wr_data_i, wr_mtu, QuantumMax);
+    cls_legal[SelBdp]        = wr_data_i <= ByteBound;
+    cls_legal[SelMaxLag]     = wr_data_i <= TimeBound;
+    cls_legal[SelTargetDly]  = in_range(wr_data_i, CyclesMin, TargetDelayMax);
+    cls_legal[SelMdShift]    = in_range(wr_data_i, ShiftMin, ShiftMax);
+    cls_legal[SelAiWindow]   = wr_data_i <= AiWindowMax;
+    cls_legal[SelRateMin]    = in_range(wr_data_i, RateLow, wr_rate_max);
+    cls_legal[SelRateMax]    = wr_data_i >= wr_rate_min;
+    cls_legal[SelWindowMax]  = in_range(wr_data_i, wr_mtu, ByteBound);
+    cls_legal[SelRtoMin]     = in_range(wr_data_i, CyclesMin, wr_rto_max);
+    cls_legal[SelRtoMax]     = in_range(wr_data_i, wr_rto_min, TimeBound);
+    cls_legal[SelGrantLimit] = in_range(wr_data_i, wr_mtu, ByteBound);
+    cls_legal[SelGrantTmo]   = in_range(wr_data_i, CyclesMin, TimeBound);
   end
 
-  // Class registers
-  always_comb begin
-    cls_hit   = (wr_addr_i >= RegClassBase) && (wr_addr_i < ClassEnd);
-    cls_known = 1'b1;
-    cls_legal = 1'b1;
-    case (wr_class_reg)
-      ClsMode:       cls_legal = (wr_data_i[DataW-1:ModeW+PolicyW] == '0);
-      ClsQuantum:    cls_legal = in_range(wr_data_i, wr_mtu, QuantumMax);
-      ClsBdp:        cls_legal = (wr_data_i <= ByteBound);
-      ClsMaxLag:     cls_legal = (wr_data_i <= TimeBound);
-      ClsTargetDly:  cls_legal = in_range(wr_data_i, CyclesMin, TargetDelayMax);
-      ClsMdShift:    cls_legal = in_range(wr_data_i, ShiftMin, ShiftMax);
-      ClsAiRate:     cls_legal = 1'b1;
-      ClsAiWindow:   cls_legal = (wr_data_i <= AiWindowMax);
-      ClsRateMin:    cls_legal = in_range(wr_data_i, RateLow, wr_rate_max);
-      ClsRateMax:    cls_legal = (wr_data_i >= wr_rate_min);
-      ClsWindowMax:  cls_legal = in_range(wr_data_i, wr_mtu, ByteBound);
-      ClsRtoMin:     cls_legal = in_range(wr_data_i, CyclesMin, wr_rto_max);
-      ClsRtoMax:     cls_legal = in_range(wr_data_i, wr_rto_min, TimeBound);
-      ClsGrantLimit: cls_legal = in_range(wr_data_i, wr_mtu, ByteBound);
-      ClsGrantTmo:   cls_legal = in_range(wr_data_i, CyclesMin, TimeBound);
-      default:       cls_known = 1'b0;
-    endcase
-  end
-
-  assign wr_refuse_o = (glb_hit && !glb_legal) || (cls_hit && cls_known && !cls_legal);
-  assign we_glb      = wr_valid_i && glb_hit && glb_legal;
-  assign we_cls      = wr_valid_i && cls_hit && cls_known && cls_legal;
+  assign wr_refuse_o = |(glb_sel_q & ~glb_legal) || |(cls_sel_q & ~cls_legal);
+  assign we_glb      = {NumGlb{wr_valid_i}} & glb_sel_q & glb_legal;
+  assign we_cls      = {NumCls{wr_valid_i}} & cls_sel_q & cls_legal;
 
   // REGISTER UPDATE
   // A class default of ModeClass or PolicyClass has no meaning, so a 0 in
@@ -200,47 +269,37 @@ module rcc_csr_regs
         rx_cls_q[c] <= RxClsReset;
       end
     end else begin
-      if (we_glb) begin
-        case (wr_addr_i)
-          RegMtu:        glb_q.mtu <= wr_data_i[LenW-1:0];
-          RegUnreach:    glb_q.unreach_retry <= wr_data_i;
-          RegFlowletGap: glb_q.flowlet_gap <= wr_data_i;
-          RegEwmaShift:  glb_q.ewma_shift <= wr_data_i[ShiftW-1:0];
-          RegHysteresis: glb_q.hysteresis <= wr_data_i[HysteresisW-1:0];
-          RegFailThresh: glb_q.fail_threshold <= wr_data_i[ShiftW-1:0];
-          RegProbeIntvl: glb_q.probe_interval <= wr_data_i;
-          RegDlRate:     rx_q.downlink_rate <= wr_data_i;
-          RegDlBurst:    rx_q.downlink_burst <= wr_data_i;
-          RegGrantIntvl: rx_q.grant_interval <= wr_data_i;
-          default:       ;
-        endcase
-      end
+      if (we_glb[GlbMtu]) glb_q.mtu <= wr_data_i[LenW-1:0];
+      if (we_glb[GlbUnreach]) glb_q.unreach_retry <= wr_data_i;
+      if (we_glb[GlbFlowletGap]) glb_q.flowlet_gap <= wr_data_i;
+      if (we_glb[GlbEwmaShift]) glb_q.ewma_shift <= wr_data_i[ShiftW-1:0];
+      if (we_glb[GlbHysteresis]) glb_q.hysteresis <= wr_data_i[HysteresisW-1:0];
+      if (we_glb[GlbFailThresh]) glb_q.fail_threshold <= wr_data_i[ShiftW-1:0];
+      if (we_glb[GlbProbeIntvl]) glb_q.probe_interval <= wr_data_i;
+      if (we_glb[GlbDlRate]) rx_q.downlink_rate <= wr_data_i;
+      if (we_glb[GlbDlBurst]) rx_q.downlink_burst <= wr_data_i;
+      if (we_glb[GlbGrantIntvl]) rx_q.grant_interval <= wr_data_i;
 
-      if (we_cls) begin
-        case (wr_class_reg)
-          ClsMode: begin
-            cls_q[wr_class].mode <= (wr_data_i[ModeW-1:0] == ModeClass) ? ClsReset.mode :
-                wr_data_i[ModeW-1:0];
-            cls_q[wr_class].policy <= (wr_data_i[ModeW+:PolicyW] == PolicyClass) ?
-                ClsReset.policy : wr_data_i[ModeW+:PolicyW];
-          end
-          ClsQuantum:    cls_q[wr_class].quantum <= wr_data_i[QuantumW-1:0];
-          ClsBdp:        cls_q[wr_class].bdp <= wr_data_i;
-          ClsMaxLag:     cls_q[wr_class].max_lag <= wr_data_i;
-          ClsTargetDly:  cls_q[wr_class].target_delay <= wr_data_i;
-          ClsMdShift:    cls_q[wr_class].md_shift <= wr_data_i[ShiftW-1:0];
-          ClsAiRate:     cls_q[wr_class].ai_rate <= wr_data_i;
-          ClsAiWindow:   cls_q[wr_class].ai_window <= wr_data_i[AiWindowW-1:0];
-          ClsRateMin:    cls_q[wr_class].rate_min <= wr_data_i;
-          ClsRateMax:    cls_q[wr_class].rate_max <= wr_data_i;
-          ClsWindowMax:  cls_q[wr_class].window_max <= wr_data_i;
-          ClsRtoMin:     cls_q[wr_class].rto_min <= wr_data_i;
-          ClsRtoMax:     cls_q[wr_class].rto_max <= wr_data_i;
-          ClsGrantLimit: rx_cls_q[wr_class].grant_limit <= wr_data_i;
-          ClsGrantTmo:   rx_cls_q[wr_class].grant_timeout <= wr_data_i;
-          default:       ;
-        endcase
+      if (we_cls[SelMode]) begin
+        cls_q[wr_class_q].mode <= (wr_data_i[ModeW-1:0] == ModeClass) ? ClsReset.mode :
+            wr_data_i[ModeW-1:0];
+        cls_q[wr_class_q].policy <= (wr_data_i[ModeW+:PolicyW] == PolicyClass) ?
+            ClsReset.policy : wr_data_i[ModeW+:PolicyW];
       end
+      if (we_cls[SelQuantum]) cls_q[wr_class_q].quantum <= wr_data_i[QuantumW-1:0];
+      if (we_cls[SelBdp]) cls_q[wr_class_q].bdp <= wr_data_i;
+      if (we_cls[SelMaxLag]) cls_q[wr_class_q].max_lag <= wr_data_i;
+      if (we_cls[SelTargetDly]) cls_q[wr_class_q].target_delay <= wr_data_i;
+      if (we_cls[SelMdShift]) cls_q[wr_class_q].md_shift <= wr_data_i[ShiftW-1:0];
+      if (we_cls[SelAiRate]) cls_q[wr_class_q].ai_rate <= wr_data_i;
+      if (we_cls[SelAiWindow]) cls_q[wr_class_q].ai_window <= wr_data_i[AiWindowW-1:0];
+      if (we_cls[SelRateMin]) cls_q[wr_class_q].rate_min <= wr_data_i;
+      if (we_cls[SelRateMax]) cls_q[wr_class_q].rate_max <= wr_data_i;
+      if (we_cls[SelWindowMax]) cls_q[wr_class_q].window_max <= wr_data_i;
+      if (we_cls[SelRtoMin]) cls_q[wr_class_q].rto_min <= wr_data_i;
+      if (we_cls[SelRtoMax]) cls_q[wr_class_q].rto_max <= wr_data_i;
+      if (we_cls[SelGrantLimit]) rx_cls_q[wr_class_q].grant_limit <= wr_data_i;
+      if (we_cls[SelGrantTmo]) rx_cls_q[wr_class_q].grant_timeout <= wr_data_i;
     end
   end
 
@@ -304,7 +363,7 @@ module rcc_csr_regs
   end
 
   logic unused_regs;
-  assign unused_regs = ^{wr_class_offset, rd_class_offset};
+  assign unused_regs = ^{next_class_offset, rd_class_offset};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -330,7 +389,7 @@ module rcc_csr_regs
   end
 
   a_one_block :
-  assert property (@(posedge clk) disable iff (!rst_n) !(glb_hit && cls_hit))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({glb_sel_q, cls_sel_q}))
   else $error("rcc_csr_regs: address decoded twice");
 `endif
 
