@@ -23,6 +23,8 @@ rtl/rcc_tx_arbiter.sv
 rtl/rcc_grant_sched.sv
 rtl/rcc_grant_pacer.sv
 rtl/rcc_path_probe.sv
+rtl/rcc_path_update.sv
+rtl/rcc_path_choose.sv
 rtl/rcc_path_sel.sv
 rtl/rcc_timer_bank.sv
 rtl/rcc_timer.sv

@@ -152,14 +152,17 @@ module rcc_path_probe
   );
 
   // PROBE TIMER
-  // The deadline is a future time no more than the probe interval ahead, so
-  // the top bit of now - deadline tells whether it has passed. due_q holds
-  // the result once seen, so a long wait cannot alias it away.
+  // The deadline is the last cycle before the next probe may leave, no more
+  // than the probe interval ahead, so the top bit of now - deadline tells
+  // whether it has passed. due_q takes that result a cycle later, which
+  // keeps the subtraction off the emit path, and holds it, so a long wait
+  // cannot alias it away. An interval of 1 is due at once.
   logic [StampW-1:0] now_stamp;
   logic [StampW-1:0] deadline_q;
   logic [StampW-1:0] since_deadline;
+  logic [StampW-1:0] interval_less_q;  // probe interval - 1
+  logic              interval_one_q;
   logic              due_q;
-  logic              due;
   logic              emit;
 
   assign now_stamp = now_i[StampW-1:0] & StampMask;
@@ -167,17 +170,26 @@ module rcc_path_probe
   logic unused_now;
   assign unused_now     = ^now_i[TimeW-1:StampW];
   assign since_deadline = (now_stamp - deadline_q) & StampMask;
-  assign due            = due_q || !since_deadline[Cfg.stamp_w-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_less_q <= '0;
+      interval_one_q  <= 1'b0;
+    end else begin
+      interval_less_q <= probe_interval_i - StampW'(1);
+      interval_one_q  <= probe_interval_i == StampW'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deadline_q <= '0;
       due_q      <= 1'b1;
     end else if (emit) begin
-      deadline_q <= (now_stamp + probe_interval_i) & StampMask;
-      due_q      <= 1'b0;
+      deadline_q <= (now_stamp + interval_less_q) & StampMask;
+      due_q      <= interval_one_q;
     end else begin
-      due_q <= due;
+      due_q <= due_q || !since_deadline[Cfg.stamp_w-1];
     end
   end
 
@@ -195,13 +207,16 @@ module rcc_path_probe
   logic        [ NumPaths-1:0] load_down;
   logic                        out_free;
 
-  // Seek results, one cycle after the search starts
+  // Seek results, one cycle after the search starts, with the failed bits
+  // of both candidate groups, so Find only encodes within one group
   logic                        in_group_found_q;
   logic        [GroupBitW-1:0] in_group_bit_q;
   logic                        later_found_q;
   logic        [GroupIdxW-1:0] later_group_q;
+  logic        [   GroupW-1:0] later_bits_q;
   logic                        wrap_found_q;
   logic        [GroupIdxW-1:0] wrap_group_q;
+  logic        [   GroupW-1:0] wrap_bits_q;
 
   logic        [GroupIdxW-1:0] cur_group;
   logic        [GroupBitW-1:0] cur_bit;
@@ -239,14 +254,16 @@ module rcc_path_probe
       in_group_bit_q   <= in_group_hit[GroupBitW-1:0];
       later_found_q    <= later_hit[GroupIdxW];
       later_group_q    <= later_hit[GroupIdxW-1:0];
+      later_bits_q     <= failed_q[later_hit[GroupIdxW-1:0]];
       wrap_found_q     <= wrap_hit[GroupIdxW];
       wrap_group_q     <= wrap_hit[GroupIdxW-1:0];
+      wrap_bits_q      <= failed_q[wrap_hit[GroupIdxW-1:0]];
     end
   end
 
   // Find: the destination inside the chosen group
   assign find_group = later_found_q ? later_group_q : wrap_group_q;
-  assign find_hit   = first_set_group(failed_q[find_group]);
+  assign find_hit   = first_set_group(later_found_q ? later_bits_q : wrap_bits_q);
 
   always_comb begin
     next_found = 1'b0;
@@ -267,7 +284,7 @@ module rcc_path_probe
   assign pending_path = first_path(pending);
   assign out_free     = !probe_dec_valid_o || probe_dec_ready_i;
   assign walk_read    = (state_q == WalkRead) && !change_valid_i && !init_active_q;
-  assign emit         = (state_q == WalkHold) && (pending != '0) && due && out_free;
+  assign emit         = (state_q == WalkHold) && (pending != '0) && due_q && out_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,7 +379,7 @@ module rcc_path_probe
   else $error("rcc_path_probe: probe of a path that is up");
 
   a_emit_due :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |=> !due_q)
+  assert property (@(posedge clk) disable iff (!rst_n) emit |=> due_q == $past(interval_one_q))
   else $error("rcc_path_probe: probe timer not restarted");
 
   a_no_change_in_init :

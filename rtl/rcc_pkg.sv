@@ -39,7 +39,7 @@ package rcc_pkg;
   // Transmit read: request to TX and FB data at the arbiter
   localparam int unsigned TxReadLatency = RamLatency;
   // Path choice, request to answer
-  localparam int unsigned PathChooseLatency = 6;
+  localparam int unsigned PathChooseLatency = 5;
   // Most flows in the transmit pipeline at once, pop to done
   localparam int unsigned TxPipeDepth = 14;
   // Feedback latency as reported to the registers, saturating
@@ -337,6 +337,36 @@ package rcc_pkg;
     logic [DestIdW-1:0] dest;
     logic [PathW-1:0]   path;
   } rcc_probe_ack_t;
+
+  // Path table entry and the one update per cycle that the table takes
+  localparam int unsigned EwmaW = 20;  // Q16.4 depth
+  localparam int unsigned FailCountW = 4;
+
+  typedef struct packed {
+    logic [EwmaW-1:0]      ewma;
+    logic                  up;
+    logic [FailCountW-1:0] count;
+  } rcc_path_entry_t;
+
+  // The part of an entry that path choice reads
+  typedef struct packed {
+    logic [EwmaW-1:0] ewma;
+    logic             up;
+  } rcc_path_choice_t;
+
+  typedef enum logic [1:0] {
+    PathOpSample = 2'd0,
+    PathOpFail   = 2'd1,
+    PathOpProbe  = 2'd2
+  } rcc_path_op_e;
+
+  typedef struct packed {
+    rcc_path_op_e       kind;
+    logic [DestIdW-1:0] dest;
+    logic [PathW-1:0]   path;
+    logic [DepthW-1:0]  qdepth;
+    logic               ack;
+  } rcc_path_update_t;
 
   // Command completion, from the feedback pipeline to the registers
   typedef struct packed {

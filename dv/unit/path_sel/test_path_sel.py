@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 SPRAY, FLOWLET = 1, 2
 NUM_PATHS = 16
-CHOOSE_LATENCY = 6
+CHOOSE_LATENCY = 5
 EWMA_MASK = (1 << 20) - 1
 
 CONFIGS = {
