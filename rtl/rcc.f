@@ -1,4 +1,5 @@
 rtl/rcc_pkg.sv
+rtl/rcc_tx_pkg.sv
 rtl/rcc_ram_sp.sv
 rtl/rcc_fifo.sv
 rtl/rcc_fifo_dual_push.sv
@@ -17,6 +18,9 @@ rtl/rcc_wheel_l0.sv
 rtl/rcc_wheel_l1.sv
 rtl/rcc_ready_list.sv
 rtl/rcc_tx_pacer.sv
+rtl/rcc_tx_credit.sv
+rtl/rcc_tx_elig.sv
+rtl/rcc_tx_emit.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv
 rtl/rcc_tx_arbiter.sv

@@ -1,0 +1,254 @@
+// Transmit pass steps 1 and 2: context capture, modes, elapsed times and credit offsets.
+module rcc_tx_credit
+  import rcc_pkg::*;
+  import rcc_tx_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter type fb_ctx_t = rcc_fb_ctx_t,
+    parameter type tx_ctx_t = rcc_tx_ctx_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic live_diff_i,  // diff stage holds a pass
+
+    input logic         [       StampW-1:0] flowlet_gap_i,
+    input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
+    input logic         [        TimeW-1:0] now_i,
+
+    // Context data of the pass in its data stage
+    input rcc_tx_slot_t data_slot_i,
+    input fb_ctx_t      fb_i,
+    input tx_ctx_t      tx_i,
+
+    output rcc_tx_ctx_word_t   ctx_o,
+    output rcc_tx_space_word_t space_o
+);
+
+  // Every spacing and lag bound is clamped to a quarter of the stamp range
+  localparam logic [StampW-1:0] SpanClamp = StampW'(1) << (Cfg.stamp_w - 2);
+
+  rcc_tx_ctx_word_t   ctx_d;
+  rcc_tx_ctx_word_t   ctx_q;
+  rcc_tx_diff_word_t  diff_d;
+  rcc_tx_diff_word_t  diff_q;
+  rcc_tx_space_word_t space_d;
+  rcc_tx_space_word_t space_q;
+
+  always_ff @(posedge clk) begin
+    ctx_q   <= ctx_d;
+    diff_q  <= diff_d;
+    space_q <= space_d;
+  end
+
+  assign ctx_o   = ctx_q;
+  assign space_o = space_q;
+
+  // CONTEXT CAPTURE
+  // A TX word of another generation is replaced by a fresh one. A pending
+  // rewind is taken once, by copying the count on the next write.
+  fb_ctx_t fb_in;
+  tx_ctx_t tx_in;
+  logic    fresh;
+  logic    rewind;
+
+  assign fb_in  = fb_i;
+  assign tx_in  = tx_i;
+  assign fresh  = tx_in.gen != fb_in.gen;
+  assign rewind = !fresh && (fb_in.rewind_cnt != tx_in.rewind_cnt);
+
+  always_comb begin
+    ctx_d             = '0;
+    ctx_d.slot        = data_slot_i;
+    ctx_d.now         = now_i;
+    ctx_d.fb_valid    = fb_in.valid;
+    ctx_d.gen         = fb_in.gen;
+    ctx_d.cls         = fb_in.cls;
+    ctx_d.dest        = fb_in.dest;
+    ctx_d.path        = fb_in.path;
+    ctx_d.mode        = fb_in.mode;
+    ctx_d.policy      = fb_in.policy;
+    ctx_d.rto         = fb_in.rto;
+    ctx_d.snd_una     = fb_in.snd_una;
+    ctx_d.grant_end   = fb_in.grant_end;
+    ctx_d.post_end    = fb_in.post_end;
+    ctx_d.unsched_end = fb_in.unsched_end;
+    ctx_d.window      = fb_in.window;
+    ctx_d.interval    = fb_in.interval;
+    ctx_d.rewind_cnt  = fb_in.rewind_cnt;
+    if (fresh) begin
+      ctx_d.nxt_sel     = fb_in.snd_una;
+      ctx_d.snd_max     = fb_in.snd_una;
+      ctx_d.demand_sent = fb_in.snd_una;
+      ctx_d.elig        = now_i[StampW-1:0];
+      ctx_d.elig_frac   = '0;
+      ctx_d.last_len    = '0;
+      ctx_d.tx_path     = fb_in.path;
+      ctx_d.last_send   = now_i[StampW-1:0];
+      ctx_d.idle_since  = now_i[StampW-1:0];
+    end else begin
+      ctx_d.nxt_sel     = rewind ? fb_in.rewind_off : tx_in.snd_nxt;
+      ctx_d.snd_max     = tx_in.snd_max;
+      ctx_d.demand_sent = tx_in.demand_sent;
+      ctx_d.elig        = tx_in.elig;
+      ctx_d.elig_frac   = tx_in.elig_frac;
+      ctx_d.last_len    = tx_in.last_len;
+      ctx_d.tx_path     = tx_in.path;
+      ctx_d.last_send   = tx_in.last_send;
+      ctx_d.idle_since  = tx_in.idle_since;
+    end
+  end
+
+  // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END
+  // The effective RTO is the stored one clamped to the class limits, so a
+  // flow with no RTT sample yet (rto 0) gets the minimum.
+  rcc_cls_cfg_t               ctx_cls_cfg;
+  logic         [  ModeW-1:0] ctx_mode;
+  logic         [PolicyW-1:0] ctx_policy;
+  logic         [OffsetW-1:0] window_end;
+  logic         [ StampW-1:0] rto_low;
+
+  always_comb begin
+    ctx_cls_cfg = cls_cfg_i[ctx_q.cls];
+    ctx_mode    = ctx_q.mode;
+    if (ctx_mode == ModeClass) begin
+      ctx_mode = (ctx_cls_cfg.mode == ModeClass) ? ModePull : ctx_cls_cfg.mode;
+    end
+    ctx_policy = ctx_q.policy;
+    if (ctx_policy == PolicyClass) begin
+      ctx_policy = (ctx_cls_cfg.policy == PolicyClass) ? PolicyFixed : ctx_cls_cfg.policy;
+    end
+    window_end = ctx_q.snd_una + ctx_q.window;
+    rto_low    = (ctx_q.rto > ctx_cls_cfg.rto_min) ? ctx_q.rto : ctx_cls_cfg.rto_min;
+  end
+
+  always_comb begin
+    diff_d = '0;
+    diff_d.slot = ctx_q.slot;
+    diff_d.now = ctx_q.now;
+    diff_d.fb_valid = ctx_q.fb_valid;
+    diff_d.gen = ctx_q.gen;
+    diff_d.cls = ctx_q.cls;
+    diff_d.dest = ctx_q.dest;
+    diff_d.path = ctx_q.path;
+    diff_d.use_grant = (ctx_mode == ModePull) || (ctx_mode == ModeHybrid);
+    diff_d.use_window = (ctx_mode == ModeSender) || (ctx_mode == ModeHybrid);
+    diff_d.policy = ctx_policy;
+    diff_d.gap = elapsed(ctx_q.now[StampW-1:0], ctx_q.last_send, Cfg.stamp_w) > flowlet_gap_i;
+    diff_d.rto = (rto_low < ctx_cls_cfg.rto_max) ? rto_low : ctx_cls_cfg.rto_max;
+    diff_d.snd_nxt = seq_max(ctx_q.nxt_sel, ctx_q.snd_una);
+    diff_d.idle = !seq_gt(ctx_q.snd_max, ctx_q.snd_una);
+    diff_d.post_end = ctx_q.post_end;
+    diff_d.grant_end = ctx_q.grant_end;
+    diff_d.window_end = window_end;
+    diff_d.unsched_end = ctx_q.unsched_end;
+    diff_d.interval = ctx_q.interval;
+    diff_d.rewind_cnt = ctx_q.rewind_cnt;
+    diff_d.since_elig = elapsed(ctx_q.now[StampW-1:0], ctx_q.elig, Cfg.stamp_w);
+    diff_d.lag_limit = (ctx_cls_cfg.max_lag > SpanClamp) ? SpanClamp : ctx_cls_cfg.max_lag;
+    diff_d.rts_want = seq_gt(ctx_q.post_end, ctx_q.demand_sent);
+    diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
+    diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
+    diff_d.fits_window_post = fits(window_end - ctx_q.post_end);
+    diff_d.fits_unsched_post = fits(ctx_q.unsched_end - ctx_q.post_end);
+    diff_d.snd_max = ctx_q.snd_max;
+    diff_d.elig = ctx_q.elig;
+    diff_d.elig_frac = ctx_q.elig_frac;
+    diff_d.last_len = ctx_q.last_len;
+    diff_d.tx_path = ctx_q.tx_path;
+    diff_d.last_send = ctx_q.last_send;
+    diff_d.idle_since = ctx_q.idle_since;
+  end
+
+  // STEP 2: BACKLOG, LENGTH, CREDIT OFFSETS AND THE LAST SPACING PRODUCTS
+  // The MTU is the one the pop was debited with, so the refund is never
+  // negative. Every credit test is done against both possible ends of this
+  // packet (one MTU on, or post_end) and of the next one, so the length
+  // choice later is only a select. The product of the last length and the
+  // interval gets this stage to itself and is summed in the next.
+  logic [OffsetW-1:0] mtu;
+  logic [OffsetW-1:0] mtu_two;
+  logic [OffsetW-1:0] backlog;
+  logic [OffsetW-1:0] over_one;
+  logic [OffsetW-1:0] over_two;
+  logic [OffsetW-1:0] one_vs_max;
+  logic               has_backlog;
+  logic               full;
+  logic               more;
+
+  always_comb begin
+    mtu         = OffsetW'(diff_q.slot.debit);
+    mtu_two     = mtu << 1;
+    backlog     = diff_q.post_end - diff_q.snd_nxt;
+    over_one    = backlog - mtu;
+    over_two    = backlog - mtu_two;
+    one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
+    has_backlog = (backlog != '0) && !backlog[OffsetW-1];
+    full        = has_backlog && !over_one[OffsetW-1];
+    more        = full && (over_one != '0);
+  end
+
+  always_comb begin
+    space_d                   = '0;
+    space_d.slot              = diff_q.slot;
+    space_d.now               = diff_q.now;
+    space_d.fb_valid          = diff_q.fb_valid;
+    space_d.gen               = diff_q.gen;
+    space_d.cls               = diff_q.cls;
+    space_d.dest              = diff_q.dest;
+    space_d.path              = diff_q.path;
+    space_d.use_grant         = diff_q.use_grant;
+    space_d.use_window        = diff_q.use_window;
+    space_d.policy            = diff_q.policy;
+    space_d.gap               = diff_q.gap;
+    space_d.deadline          = diff_q.now[StampW-1:0] + diff_q.rto;
+    space_d.snd_nxt           = diff_q.snd_nxt;
+    space_d.idle              = diff_q.idle;
+    space_d.post_end          = diff_q.post_end;
+    space_d.grant_end         = diff_q.grant_end;
+    space_d.window_end        = diff_q.window_end;
+    space_d.interval          = diff_q.interval;
+    space_d.rewind_cnt        = diff_q.rewind_cnt;
+    space_d.since_elig        = diff_q.since_elig;
+    space_d.lag_edge          = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
+    space_d.part_lo           = PartW'(diff_q.last_len) * PartW'(diff_q.interval[SplitW-1:0]);
+    space_d.part_hi           = PartW'(diff_q.last_len) * PartW'(diff_q.interval[IntervalW-1:SplitW]);
+    space_d.len               = full ? diff_q.slot.debit : (has_backlog ? LenW'(backlog) : '0);
+    space_d.has_backlog       = has_backlog;
+    space_d.full              = full;
+    space_d.more              = more;
+    space_d.full_two          = more && !over_two[OffsetW-1];
+    space_d.rts_want          = diff_q.rts_want;
+    space_d.fits_grant_one    = fits(diff_q.grant_end - diff_q.snd_nxt - mtu);
+    space_d.fits_grant_two    = fits(diff_q.grant_end - diff_q.snd_nxt - mtu_two);
+    space_d.fits_grant_post   = diff_q.fits_grant_post;
+    space_d.fits_window_one   = fits(diff_q.window_end - diff_q.snd_nxt - mtu);
+    space_d.fits_window_two   = fits(diff_q.window_end - diff_q.snd_nxt - mtu_two);
+    space_d.fits_window_post  = diff_q.fits_window_post;
+    space_d.fits_unsched_one  = fits(diff_q.unsched_end - diff_q.snd_nxt - mtu);
+    space_d.fits_unsched_post = diff_q.fits_unsched_post;
+    space_d.end_one           = diff_q.snd_nxt + mtu;
+    space_d.one_above_max     = (one_vs_max != '0) && !one_vs_max[OffsetW-1];
+    space_d.post_above_max    = diff_q.post_above_max;
+    space_d.snd_max           = diff_q.snd_max;
+    space_d.elig              = diff_q.elig;
+    space_d.elig_frac         = diff_q.elig_frac;
+    space_d.last_len          = diff_q.last_len;
+    space_d.tx_path           = diff_q.tx_path;
+    space_d.last_send         = diff_q.last_send;
+    space_d.idle_since        = diff_q.idle_since;
+  end
+
+  // Context fields this pipeline does not use
+  logic unused_fields;
+  assign unused_fields = ^{ctx_cls_cfg, fb_in, tx_in};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The length is the debited MTU or the smaller backlog
+  a_len_debit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_diff_i |-> space_d.len <= diff_q.slot.debit)
+  else $error("rcc_tx_credit: length above the debited MTU");
+`endif
+
+endmodule
