@@ -100,7 +100,9 @@ module rcc_tx_credit
 
   // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END
   // The effective RTO is the stored one clamped to the class limits, so a
-  // flow with no RTT sample yet (rto 0) gets the minimum.
+  // flow with no RTT sample yet (rto 0) gets the minimum. The lower limit is
+  // applied here and the upper one in step 2, to keep the class select and
+  // both compares out of one cycle.
   rcc_cls_cfg_t               ctx_cls_cfg;
   logic         [  ModeW-1:0] ctx_mode;
   logic         [PolicyW-1:0] ctx_policy;
@@ -134,7 +136,8 @@ module rcc_tx_credit
     diff_d.use_window = (ctx_mode == ModeSender) || (ctx_mode == ModeHybrid);
     diff_d.policy = ctx_policy;
     diff_d.gap = elapsed(ctx_q.now[StampW-1:0], ctx_q.last_send, Cfg.stamp_w) > flowlet_gap_i;
-    diff_d.rto = (rto_low < ctx_cls_cfg.rto_max) ? rto_low : ctx_cls_cfg.rto_max;
+    diff_d.rto_low = rto_low;
+    diff_d.rto_max = ctx_cls_cfg.rto_max;
     diff_d.snd_nxt = seq_max(ctx_q.nxt_sel, ctx_q.snd_una);
     diff_d.idle = !seq_gt(ctx_q.snd_max, ctx_q.snd_una);
     diff_d.post_end = ctx_q.post_end;
@@ -148,7 +151,7 @@ module rcc_tx_credit
     diff_d.rts_want = seq_gt(ctx_q.post_end, ctx_q.demand_sent);
     diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
     diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
-    diff_d.fits_window_post = fits(window_end - ctx_q.post_end);
+    diff_d.fits_window_post = fits(ctx_q.snd_una + ctx_q.window - ctx_q.post_end);
     diff_d.fits_unsched_post = fits(ctx_q.unsched_end - ctx_q.post_end);
     diff_d.snd_max = ctx_q.snd_max;
     diff_d.elig = ctx_q.elig;
@@ -171,6 +174,7 @@ module rcc_tx_credit
   logic [OffsetW-1:0] over_one;
   logic [OffsetW-1:0] over_two;
   logic [OffsetW-1:0] one_vs_max;
+  logic [ StampW-1:0] rto;
   logic               has_backlog;
   logic               full;
   logic               more;
@@ -182,6 +186,7 @@ module rcc_tx_credit
     over_one    = backlog - mtu;
     over_two    = backlog - mtu_two;
     one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
+    rto         = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
     has_backlog = (backlog != '0) && !backlog[OffsetW-1];
     full        = has_backlog && !over_one[OffsetW-1];
     more        = full && (over_one != '0);
@@ -200,7 +205,7 @@ module rcc_tx_credit
     space_d.use_window        = diff_q.use_window;
     space_d.policy            = diff_q.policy;
     space_d.gap               = diff_q.gap;
-    space_d.deadline          = diff_q.now[StampW-1:0] + diff_q.rto;
+    space_d.deadline          = diff_q.now[StampW-1:0] + rto;
     space_d.snd_nxt           = diff_q.snd_nxt;
     space_d.idle              = diff_q.idle;
     space_d.post_end          = diff_q.post_end;

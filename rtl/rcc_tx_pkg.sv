@@ -92,7 +92,8 @@ package rcc_tx_pkg;
     logic                  use_window;
     logic [PolicyW-1:0]    policy;
     logic                  gap;
-    logic [StampW-1:0]     rto;
+    logic [StampW-1:0]     rto_low;            // stored RTO raised to RTO_MIN
+    logic [StampW-1:0]     rto_max;
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
