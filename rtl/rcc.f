@@ -7,6 +7,7 @@ rtl/rcc_axis_skid.sv
 rtl/rcc_lfsr.sv
 rtl/rcc_csr_regs.sv
 rtl/rcc_csr_count.sv
+rtl/rcc_csr_cmd.sv
 rtl/rcc_csr.sv
 rtl/rcc_ingress.sv
 rtl/rcc_rate_unit.sv

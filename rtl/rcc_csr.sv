@@ -70,15 +70,10 @@ module rcc_csr
   localparam int unsigned IrqUnreach = 2;
   localparam int unsigned CmdArgsW = 11;
   localparam int unsigned CmdOpW = 3;
-  localparam int unsigned CmdDataWords = 32;
-  localparam int unsigned CmdWordW = $clog2(CmdDataWords);
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [3:0] StrobeAll = 4'hF;
-
-  localparam logic [15:0] CmdDataEnd = RegCmdData + 16'(CmdDataWords * 4);
-  localparam logic [RateW-1:0] RateMin = 32'd256;  // 2^-16 bytes per cycle
 
   // AXI4-LITE CHANNELS
   // One write and one read at a time. Address and data are held in flops,
@@ -177,10 +172,6 @@ module rcc_csr
   logic [   TimeW-1:0] now_q;
   logic [   DataW-1:0] time_lo_stage_q;
   logic [   DataW-1:0] time_hi_latch_q;
-  logic [ FlowIdW-1:0] stage_flow_q;
-  logic [CmdArgsW-1:0] stage_args_q;
-  logic [ DestIdW-1:0] stage_dest_q;
-  logic [   RateW-1:0] stage_rate_q;
 
   // WRITE DECODE
   // A write without all four strobes, or one that the settings block
@@ -334,127 +325,36 @@ module rcc_csr
   end
 
   // FLOW COMMANDS
-  // CMD_OP starts a command only when init is done and none is in flight.
-  // A command that fails the field checks ends at once with an error and
-  // never leaves this block.
-  localparam int unsigned RspDataW = $bits(cmd_rsp_i.tx) + $bits(cmd_rsp_i.fb);
+  logic [DataW-1:0] cmd_rd_data;
+  logic             busy_view;
+  logic             cmd_error_event;
 
-  if (RspDataW > CmdDataWords * DataW) begin : g_bad_rsp
-    $error("rcc_csr: READ data wider than CMD_DATA");
-  end
-
-  rcc_cmd_op_e                start_op;
-  logic                       op_known;
-  logic                       flow_bad;
-  logic                       dest_bad;
-  logic                       rate_bad;
-  logic                       cmd_start;
-  logic                       cmd_reject;
-  logic                       cmd_issue;
-  cmd_t                       cmd_next;
-  logic                       cmd_busy_q;
-  logic                       cmd_error_q;
-  logic        [    GenW-1:0] cmd_gen_q;
-  logic                       cmd_valid_q;
-  cmd_t                       cmd_q;
-  logic                       cmd_rx_q;
-  logic                       cmd_read_q;
-  logic                       cmd_sent;
-  logic                       done_fb;
-  logic                       done_rx;
-  logic                       done_error;
-  logic        [RspDataW-1:0] cmd_data_q;
-  logic                       busy_view;
-
-  assign start_op = rcc_cmd_op_e'(w_data_q[CmdOpW-1:0]);
-  assign op_known = start_op inside {CmdSetup, CmdTeardown, CmdModify, CmdRead, CmdRxSetup,
-                                     CmdRxTeardown};
-  assign flow_bad = 32'(stage_flow_q) >= Cfg.num_flows;
-  assign dest_bad = (start_op == CmdSetup) && (32'(stage_dest_q) >= Cfg.num_dests);
-  assign rate_bad = (start_op == CmdSetup || start_op == CmdModify) && (stage_rate_q < RateMin);
-
-  assign cmd_start = we_cmd_op && init_done_i && !cmd_busy_q;
-  assign cmd_reject = cmd_start && (!op_known || flow_bad || dest_bad || rate_bad);
-  assign cmd_issue = cmd_start && !cmd_reject;
-
-  always_comb begin
-    cmd_next             = '0;
-    cmd_next.op          = start_op;
-    cmd_next.flow        = stage_flow_q;
-    cmd_next.args.mode   = stage_args_q[1:0];
-    cmd_next.args.cls    = stage_args_q[4:2];
-    cmd_next.args.policy = stage_args_q[6:5];
-    cmd_next.args.path   = stage_args_q[10:7];
-    cmd_next.args.dest   = stage_dest_q;
-    cmd_next.args.rate   = stage_rate_q;
-  end
-
-  // Completion comes from the feedback pipeline, or for receive-side
-  // commands from the receive event port.
-  assign cmd_sent   = cmd_busy_q && (!cmd_valid_q || cmd_ready_i);
-  assign done_fb    = cmd_sent && !cmd_rx_q && cmd_rsp_valid_i;
-  assign done_rx    = cmd_sent && cmd_rx_q && rx_cmd_done_i;
-  assign done_error = cmd_rx_q ? rx_cmd_error_i : cmd_rsp_i.error;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_flow_q <= '0;
-      stage_args_q <= '0;
-      stage_dest_q <= '0;
-      stage_rate_q <= '0;
-      cmd_busy_q   <= 1'b0;
-      cmd_error_q  <= 1'b0;
-      cmd_gen_q    <= '0;
-      cmd_valid_q  <= 1'b0;
-      cmd_q        <= '0;
-      cmd_rx_q     <= 1'b0;
-      cmd_read_q   <= 1'b0;
-      cmd_data_q   <= '0;
-    end else begin
-      if (we_cmd_flow) begin
-        stage_flow_q <= w_data_q[FlowIdW-1:0];
-      end
-      if (we_cmd_args) begin
-        stage_args_q <= w_data_q[CmdArgsW-1:0];
-      end
-      if (we_cmd_dest) begin
-        stage_dest_q <= w_data_q[DestIdW-1:0];
-      end
-      if (we_cmd_rate) begin
-        stage_rate_q <= w_data_q;
-      end
-
-      if (cmd_issue) begin
-        cmd_busy_q  <= 1'b1;
-        cmd_error_q <= 1'b0;
-        cmd_valid_q <= 1'b1;
-        cmd_q       <= cmd_next;
-        cmd_rx_q    <= start_op == CmdRxSetup || start_op == CmdRxTeardown;
-        cmd_read_q  <= start_op == CmdRead;
-      end else if (cmd_reject) begin
-        cmd_error_q <= 1'b1;
-      end
-
-      if (cmd_valid_q && cmd_ready_i) begin
-        cmd_valid_q <= 1'b0;
-      end
-
-      if (done_fb || done_rx) begin
-        cmd_busy_q  <= 1'b0;
-        cmd_error_q <= done_error;
-      end
-      if (done_fb) begin
-        cmd_gen_q <= cmd_rsp_i.gen;
-      end
-      if (done_fb && cmd_read_q) begin
-        cmd_data_q <= {cmd_rsp_i.tx, cmd_rsp_i.fb};
-      end
-    end
-  end
-
-  assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o       = cmd_q;
-  assign busy_view   = cmd_busy_q || !init_done_i;
+  rcc_csr_cmd #(
+      .Cfg      (Cfg),
+      .cmd_t    (cmd_t),
+      .cmd_rsp_t(cmd_rsp_t)
+  ) u_cmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done_i    (init_done_i),
+      .we_cmd_flow_i  (we_cmd_flow),
+      .we_cmd_args_i  (we_cmd_args),
+      .we_cmd_dest_i  (we_cmd_dest),
+      .we_cmd_rate_i  (we_cmd_rate),
+      .we_cmd_op_i    (we_cmd_op),
+      .wr_data_i      (w_data_q),
+      .rd_addr_i      (rd_addr),
+      .rd_data_o      (cmd_rd_data),
+      .busy_o         (busy_view),
+      .cmd_valid_o    (cmd_valid_o),
+      .cmd_ready_i    (cmd_ready_i),
+      .cmd_o          (cmd_o),
+      .cmd_rsp_valid_i(cmd_rsp_valid_i),
+      .cmd_rsp_i      (cmd_rsp_i),
+      .rx_cmd_done_i  (rx_cmd_done_i),
+      .rx_cmd_error_i (rx_cmd_error_i),
+      .error_o        (cmd_error_event)
+  );
 
   // INTERRUPTS
   // A new event wins over a clear in the same cycle
@@ -466,7 +366,7 @@ module rcc_csr
   always_comb begin
     irq_set              = '0;
     irq_set[IrqBadDesc]  = ingress_drop;
-    irq_set[IrqCmdError] = cmd_reject || ((done_fb || done_rx) && done_error);
+    irq_set[IrqCmdError] = cmd_error_event;
     irq_set[IrqUnreach]  = unreach_i;
     irq_clear            = we_irq_status ? w_data_q[IrqW-1:0] : '0;
     irq_status_next      = (irq_status_q & ~irq_clear) | irq_set;
@@ -488,14 +388,9 @@ module rcc_csr
   assign irq_o = irq_q;
 
   // READ DECODE
-  // Unmapped addresses read zero. The settings and counter blocks read zero
-  // outside their own addresses, so the three sources are ORed.
-  logic [          CmdWordW-1:0] rd_word;
-  logic [CmdDataWords*DataW-1:0] cmd_data_words;
-  logic [             DataW-1:0] local_rd_data;
-
-  assign rd_word        = rd_addr[2+:CmdWordW];
-  assign cmd_data_words = (CmdDataWords * DataW)'(cmd_data_q);
+  // Unmapped addresses read zero. The settings, command and counter blocks
+  // read zero outside their own addresses, so the four sources are ORed.
+  logic [DataW-1:0] local_rd_data;
 
   always_comb begin
     local_rd_data = '0;
@@ -512,21 +407,12 @@ module rcc_csr
       RegTimeHi:    local_rd_data = time_hi_latch_q;
       RegIrqStatus: local_rd_data = DataW'(irq_status_q);
       RegIrqEnable: local_rd_data = DataW'(irq_enable_q);
-      RegCmdFlow:   local_rd_data = DataW'(stage_flow_q);
-      RegCmdArgs:   local_rd_data = DataW'(stage_args_q);
-      RegCmdDest:   local_rd_data = DataW'(stage_dest_q);
-      RegCmdRate:   local_rd_data = stage_rate_q;
-      RegCmdStatus: local_rd_data = {16'd0, cmd_gen_q, 6'd0, cmd_error_q, busy_view};
       RegFbLatMax:  local_rd_data = DataW'(fb_lat_max_q);
-      default: begin
-        if (rd_addr >= RegCmdData && rd_addr < CmdDataEnd) begin
-          local_rd_data = cmd_data_words[rd_word*DataW+:DataW];
-        end
-      end
+      default:      local_rd_data = '0;
     endcase
   end
 
-  assign rd_value = local_rd_data | regs_rd_data | count_rd_data;
+  assign rd_value = local_rd_data | regs_rd_data | cmd_rd_data | count_rd_data;
 
   logic unused_csr;
   assign unused_csr = ^{s_axil_awprot, s_axil_arprot, aw_addr_q[1:0], ar_addr_q[1:0]};
@@ -589,26 +475,6 @@ module rcc_csr
   ))
   else $error("rcc_csr: read address changed while stalled");
 
-  // Flow commands
-  a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(
-      cmd_o
-  ))
-  else $error("rcc_csr: command changed while stalled");
-
-  a_cmd_one :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid_o |-> cmd_busy_q)
-  else $error("rcc_csr: command sent outside a busy period");
-
-  a_cmd_single :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid_o && cmd_ready_i |=> !cmd_valid_o)
-  else $error("rcc_csr: second command in flight");
-
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_rsp_valid_i |-> cmd_sent && !cmd_rx_q)
-  else $error("rcc_csr: command response with no command waiting");
-
   a_now_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       live_q && !$past(we_time_hi) |-> now_q == $past(
@@ -623,10 +489,6 @@ module rcc_csr
   a_fb_lat_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fb_lat_valid_i))
   else $error("rcc_csr: unknown feedback latency valid");
-
-  a_rx_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_cmd_done_i |-> cmd_sent && cmd_rx_q)
-  else $error("rcc_csr: receive-side completion with no command waiting");
 `endif
 
 endmodule
