@@ -203,10 +203,12 @@ module rcc_path_sel
   row_t                       update_rdata      [2];
   choice_row_t                choice_rdata      [2];
 
-  // Row write from the update pipeline (U3)
+  // Row write from the update pipeline (U3), and the one of the next cycle
   logic                       write_valid;
   logic        [RowAddrW-1:0] write_dest;
   row_t                       write_row;
+  logic                       u2_valid;
+  logic        [RowAddrW-1:0] u2_dest;
 
   // REQUEST REGISTERS
   // Both requests are registered with the copy that holds their row, so
@@ -272,21 +274,52 @@ module rcc_path_sel
     choose_copy_q  <= choose_copy;
   end
 
+  // TABLE PINS
+  // Address, request and write enable of every copy are set a cycle ahead
+  // from the requests, the next write (U2) and the next init row, so the
+  // macro pins are driven straight from flops.
+  logic                init_next;
+  logic [RowAddrW-1:0] init_row_next;
+  logic                update_write_copy_next;
+  logic                choice_write_copy_next;
+
+  assign init_next              = init_active_q && (init_row_q != LastDest);
+  assign init_row_next          = init_row_q + RowAddrW'(1);
+  assign update_write_copy_next = slot_valid ? !read_copy : 1'b1;
+  assign choice_write_copy_next = choose_read ? !choose_copy : 1'b1;
+
   for (genvar k = 0; k < 2; k++) begin : g_copy
-    logic                       update_wr;
-    logic        [RowAddrW-1:0] update_addr;
-    row_t                       update_wdata;
-    logic                       choice_wr;
-    logic        [RowAddrW-1:0] choice_addr;
-    choice_row_t                choice_wdata;
+    logic                update_rd_next;
+    logic                update_wr_next;
+    logic                update_wr_q;
+    logic [RowAddrW-1:0] update_addr_q;
+    row_t                update_wdata;
+    logic                choice_rd_next;
+    logic                choice_wr_next;
+    logic                choice_wr_q;
+    logic [RowAddrW-1:0] choice_addr_q;
+    choice_row_t         choice_wdata;
 
-    assign update_wr = init_active_q || (write_valid && (update_write_copy == 1'(k)));
-    assign update_addr = update_rd_q[k] ? read_slot_q.dest[RowAddrW-1:0] :
-        (init_active_q ? init_row_q : write_dest);
+    assign update_rd_next = slot_valid && (read_copy == 1'(k));
+    assign update_wr_next = init_next || (u2_valid && (update_write_copy_next == 1'(k)));
+    assign choice_rd_next = choose_read && (choose_copy == 1'(k));
+    assign choice_wr_next = init_next || (u2_valid && (choice_write_copy_next == 1'(k)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        update_wr_q   <= 1'b1;
+        update_addr_q <= '0;
+        choice_wr_q   <= 1'b1;
+        choice_addr_q <= '0;
+      end else begin
+        update_wr_q   <= update_wr_next;
+        update_addr_q <= update_rd_next ? slot_dest : (init_next ? init_row_next : u2_dest);
+        choice_wr_q   <= choice_wr_next;
+        choice_addr_q <= choice_rd_next ? choose_dest : (init_next ? init_row_next : u2_dest);
+      end
+    end
+
     assign update_wdata = init_active_q ? ResetRow : write_row;
-
-    assign choice_wr = init_active_q || (write_valid && (choice_write_copy == 1'(k)));
-    assign choice_addr  = choice_rd_q[k] ? choose_dest_q : (init_active_q ? init_row_q : write_dest);
     assign choice_wdata = init_active_q ? ResetChoiceRow : choice_of(write_row);
 
     rcc_ram_sp #(
@@ -294,9 +327,9 @@ module rcc_path_sel
         .Width($bits(row_t))
     ) u_update_ram (
         .clk    (clk),
-        .req_i  (update_rd_q[k] || update_wr),
+        .req_i  (update_rd_q[k] || update_wr_q),
         .we_i   (!update_rd_q[k]),
-        .addr_i (update_addr),
+        .addr_i (update_addr_q),
         .wdata_i(update_wdata),
         .rdata_o(update_rdata[k])
     );
@@ -306,9 +339,9 @@ module rcc_path_sel
         .Width($bits(choice_row_t))
     ) u_choice_ram (
         .clk    (clk),
-        .req_i  (choice_rd_q[k] || choice_wr),
+        .req_i  (choice_rd_q[k] || choice_wr_q),
         .we_i   (!choice_rd_q[k]),
-        .addr_i (choice_addr),
+        .addr_i (choice_addr_q),
         .wdata_i(choice_wdata),
         .rdata_o(choice_rdata[k])
     );
@@ -325,8 +358,6 @@ module rcc_path_sel
   end
 
   // UPDATE PIPELINE
-  logic                u2_valid;
-  logic [RowAddrW-1:0] u2_dest;
   logic                u4_valid;
   logic [RowAddrW-1:0] u4_dest;
   row_t                u4_row;
@@ -463,6 +494,33 @@ module rcc_path_sel
       {choose_valid_i, sample_valid_i, fail_valid_i, probe_valid_i, probe_dec_ready_i}
   ))
   else $error("rcc_path_sel: unknown valid or ready");
+  // A copy is never read and written in one cycle, and every pin matches
+  // what the requests of this cycle ask for
+  for (genvar k = 0; k < 2; k++) begin : g_copy_check
+    a_copy_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(update_rd_q[k] && g_copy[k].update_wr_q) &&
+                     !(choice_rd_q[k] && g_copy[k].choice_wr_q))
+    else $error("rcc_path_sel: copy %0d read and written at once", k);
+
+    a_update_pins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (g_copy[k].update_wr_q ==
+                      (init_active_q || (write_valid && (update_write_copy == 1'(k))))) &&
+                     (!(update_rd_q[k] || g_copy[k].update_wr_q) ||
+                      (g_copy[k].update_addr_q == (update_rd_q[k] ? read_slot_q.dest[RowAddrW-1:0] :
+                       (init_active_q ? init_row_q : write_dest)))))
+    else $error("rcc_path_sel: update table pins of copy %0d out of step", k);
+
+    a_choice_pins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (g_copy[k].choice_wr_q ==
+                      (init_active_q || (write_valid && (choice_write_copy == 1'(k))))) &&
+                     (!(choice_rd_q[k] || g_copy[k].choice_wr_q) ||
+                      (g_copy[k].choice_addr_q == (choice_rd_q[k] ? choose_dest_q :
+                       (init_active_q ? init_row_q : write_dest)))))
+    else $error("rcc_path_sel: choice table pins of copy %0d out of step", k);
+  end
 `endif
 
 endmodule
