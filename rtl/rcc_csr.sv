@@ -166,31 +166,31 @@ module rcc_csr
   end
 
   // REGISTER STATE
-  logic [    IrqW-1:0] irq_status_q;
-  logic [    IrqW-1:0] irq_enable_q;
-  logic                irq_q;
-  logic [   TimeW-1:0] now_q;
-  logic [   DataW-1:0] time_lo_stage_q;
-  logic [   DataW-1:0] time_hi_latch_q;
+  logic [ IrqW-1:0] irq_status_q;
+  logic [ IrqW-1:0] irq_enable_q;
+  logic             irq_q;
+  logic [TimeW-1:0] now_q;
+  logic [DataW-1:0] time_lo_stage_q;
+  logic [DataW-1:0] time_hi_latch_q;
 
   // WRITE DECODE
   // A write without all four strobes, or one that the settings block
   // refuses, or one that sets a reserved bit of a command register, returns
   // SLVERR and changes nothing. Writes to read-only and unmapped addresses
   // (CTRL among them) answer OKAY.
-  logic [        15:0] wr_addr;
-  logic                wr_whole;
-  logic                regs_refuse;
-  logic                we_time_lo;
-  logic                we_time_hi;
-  logic                we_irq_status;
-  logic                we_irq_enable;
-  logic                we_cmd_flow;
-  logic                we_cmd_args;
-  logic                we_cmd_dest;
-  logic                we_cmd_rate;
-  logic                we_cmd_op;
-  logic                we_fb_lat;
+  logic [     15:0] wr_addr;
+  logic             wr_whole;
+  logic             regs_refuse;
+  logic             we_time_lo;
+  logic             we_time_hi;
+  logic             we_irq_status;
+  logic             we_irq_enable;
+  logic             we_cmd_flow;
+  logic             we_cmd_args;
+  logic             we_cmd_dest;
+  logic             we_cmd_rate;
+  logic             we_cmd_op;
+  logic             we_fb_lat;
 
   assign wr_addr  = {aw_addr_q[15:2], 2'b00};
   assign wr_whole = wr_exec && (w_strb_q == StrobeAll);
@@ -476,8 +476,9 @@ module rcc_csr
   else $error("rcc_csr: read address changed while stalled");
 
   a_now_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      live_q && !$past(we_time_hi) |-> now_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && !$past(
+      we_time_hi
+  ) |-> now_q == $past(
       now_q
   ) + TimeW'(1))
   else $error("rcc_csr: time base skipped");

@@ -172,8 +172,8 @@ module rcc_csr_cmd
   assign cmd_o       = cmd_q;
   assign busy_view   = cmd_busy_q || !init_done_i;
 
-  assign busy_o  = busy_view;
-  assign error_o = cmd_reject || ((done_fb || done_rx) && done_error);
+  assign busy_o      = busy_view;
+  assign error_o     = cmd_reject || ((done_fb || done_rx) && done_error);
 
   // READ DECODE
   // Addresses outside the command registers read 0
@@ -225,8 +225,9 @@ module rcc_csr_cmd
   else $error("rcc_csr_cmd: receive-side completion with no command waiting");
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({we_cmd_flow_i, we_cmd_args_i, we_cmd_dest_i, we_cmd_rate_i, we_cmd_op_i}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {we_cmd_flow_i, we_cmd_args_i, we_cmd_dest_i, we_cmd_rate_i, we_cmd_op_i}
+  ))
   else $error("rcc_csr_cmd: two command registers written at once");
 `endif
 

@@ -7,21 +7,21 @@ module rcc_path_choose
     parameter type choice_t = rcc_path_choice_t,
     localparam int unsigned NumPaths = NumPathsMax,
     localparam int unsigned RowAddrW = $clog2(Cfg.num_dests),
-    localparam type row_t = entry_t [NumPaths-1:0],
-    localparam type choice_row_t = choice_t [NumPaths-1:0]
+    localparam type row_t = entry_t[NumPaths-1:0],
+    localparam type choice_row_t = choice_t[NumPaths-1:0]
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic [EwmaW-1:0] hysteresis_i,
 
     // C0: the choice row read, with the request
-    input logic                read_valid_i,
-    input logic [RowAddrW-1:0] read_dest_i,
-    input logic [   PathW-1:0] read_cur_i,
-    input logic                read_spray_i,
-    input logic                read_gap_i,
-    input logic                read_copy_i,
-    input choice_row_t         read_data_i [2],
+    input logic                       read_valid_i,
+    input logic        [RowAddrW-1:0] read_dest_i,
+    input logic        [   PathW-1:0] read_cur_i,
+    input logic                       read_spray_i,
+    input logic                       read_gap_i,
+    input logic                       read_copy_i,
+    input choice_row_t                read_data_i [2],
 
     // Rows of the update pipeline that the table does not show yet
     input logic                u2_valid_i,

@@ -112,20 +112,20 @@ module rcc_path_sel
   // One table update per cycle. A sample always takes the slot, a failure
   // that meets a sample waits in a short queue, and a probe ack waits in its
   // skid buffer until the slot is free.
-  fail_t                                     fail_in;
-  fail_t                                     fail_head;
-  logic                                      fail_full;
-  logic                                      fail_empty;
-  logic       [$clog2(FailQueueDepth+1)-1:0] fail_count;
-  logic                                      fail_direct;
-  logic                                      fail_push;
-  logic                                      fail_pop;
-  logic                                      probe_slot_free;
-  logic                                      probe_head_valid;
-  probe_ack_t                                probe_head;
-  logic                                      probe_take;
-  rcc_path_update_t                          slot;
-  logic                                      slot_valid;
+  fail_t                                           fail_in;
+  fail_t                                           fail_head;
+  logic                                            fail_full;
+  logic                                            fail_empty;
+  logic             [$clog2(FailQueueDepth+1)-1:0] fail_count;
+  logic                                            fail_direct;
+  logic                                            fail_push;
+  logic                                            fail_pop;
+  logic                                            probe_slot_free;
+  logic                                            probe_head_valid;
+  probe_ack_t                                      probe_head;
+  logic                                            probe_take;
+  rcc_path_update_t                                slot;
+  logic                                            slot_valid;
 
   assign fail_in.dest    = fail_dest_i[RowAddrW-1:0];
   assign fail_in.path    = fail_path_i;
@@ -195,41 +195,41 @@ module rcc_path_sel
   // write in one cycle, so every row write goes to the copy that is not
   // being read, and a bit per destination in flops records which copy holds
   // the newest row.
-  logic        [NumDests-1:0] update_newest_q;
-  logic        [NumDests-1:0] choice_newest_q;
-  logic                       update_write_copy;
-  logic                       choose_read;
-  logic                       choice_write_copy;
-  row_t                       update_rdata      [2];
-  choice_row_t                choice_rdata      [2];
+  logic             [NumDests-1:0] update_newest_q;
+  logic             [NumDests-1:0] choice_newest_q;
+  logic                            update_write_copy;
+  logic                            choose_read;
+  logic                            choice_write_copy;
+  row_t                            update_rdata      [2];
+  choice_row_t                     choice_rdata      [2];
 
   // Row write from the update pipeline (U3), and the one of the next cycle
-  logic                       write_valid;
-  logic        [RowAddrW-1:0] write_dest;
-  row_t                       write_row;
-  logic                       u2_valid;
-  logic        [RowAddrW-1:0] u2_dest;
+  logic                            write_valid;
+  logic             [RowAddrW-1:0] write_dest;
+  row_t                            write_row;
+  logic                            u2_valid;
+  logic             [RowAddrW-1:0] u2_dest;
 
   // REQUEST REGISTERS
   // Both requests are registered with the copy that holds their row, so
   // the table pins are driven from flops. The copy bit written in the same
   // cycle is taken over the stored one. Each copy also gets its own read
   // strobe flop, to keep the copy compare off the macro pins.
-  logic                       read_valid_q;
-  rcc_path_update_t           read_slot_q;
-  logic                       read_copy_q;
-  logic                       read_copy;
-  logic        [         1:0] update_rd_q;
-  logic                       choose_read_q;
-  logic        [RowAddrW-1:0] choose_dest_q;
-  logic        [   PathW-1:0] choose_cur_q;
-  logic                       choose_spray_q;
-  logic                       choose_gap_q;
-  logic                       choose_copy_q;
-  logic                       choose_copy;
-  logic        [         1:0] choice_rd_q;
-  logic        [RowAddrW-1:0] choose_dest;
-  logic        [RowAddrW-1:0] slot_dest;
+  logic                            read_valid_q;
+  rcc_path_update_t                read_slot_q;
+  logic                            read_copy_q;
+  logic                            read_copy;
+  logic             [         1:0] update_rd_q;
+  logic                            choose_read_q;
+  logic             [RowAddrW-1:0] choose_dest_q;
+  logic             [   PathW-1:0] choose_cur_q;
+  logic                            choose_spray_q;
+  logic                            choose_gap_q;
+  logic                            choose_copy_q;
+  logic                            choose_copy;
+  logic             [         1:0] choice_rd_q;
+  logic             [RowAddrW-1:0] choose_dest;
+  logic             [RowAddrW-1:0] slot_dest;
 
   assign update_write_copy = read_valid_q ? !read_copy_q : 1'b1;
   assign choose_read       = choose_valid_i && table_ready;
@@ -289,16 +289,16 @@ module rcc_path_sel
   assign choice_write_copy_next = choose_read ? !choose_copy : 1'b1;
 
   for (genvar k = 0; k < 2; k++) begin : g_copy
-    logic                update_rd_next;
-    logic                update_wr_next;
-    logic                update_wr_q;
-    logic [RowAddrW-1:0] update_addr_q;
-    row_t                update_wdata;
-    logic                choice_rd_next;
-    logic                choice_wr_next;
-    logic                choice_wr_q;
-    logic [RowAddrW-1:0] choice_addr_q;
-    choice_row_t         choice_wdata;
+    logic                       update_rd_next;
+    logic                       update_wr_next;
+    logic                       update_wr_q;
+    logic        [RowAddrW-1:0] update_addr_q;
+    row_t                       update_wdata;
+    logic                       choice_rd_next;
+    logic                       choice_wr_next;
+    logic                       choice_wr_q;
+    logic        [RowAddrW-1:0] choice_addr_q;
+    choice_row_t                choice_wdata;
 
     assign update_rd_next = slot_valid && (read_copy == 1'(k));
     assign update_wr_next = init_next || (u2_valid && (update_write_copy_next == 1'(k)));

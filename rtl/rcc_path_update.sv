@@ -7,7 +7,7 @@ module rcc_path_update
     parameter type update_t = rcc_path_update_t,
     localparam int unsigned NumPaths = NumPathsMax,
     localparam int unsigned RowAddrW = $clog2(Cfg.num_dests),
-    localparam type row_t = entry_t [NumPaths-1:0]
+    localparam type row_t = entry_t[NumPaths-1:0]
 ) (
     input logic       clk,
     input logic       rst_n,

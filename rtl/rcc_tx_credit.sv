@@ -9,7 +9,7 @@ module rcc_tx_credit
 ) (
     input logic clk,
     input logic rst_n,
-    input logic live_diff_i,  // diff stage holds a pass
+    input logic live_diff_i, // diff stage holds a pass
 
     input logic         [       StampW-1:0] flowlet_gap_i,
     input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
@@ -193,54 +193,54 @@ module rcc_tx_credit
   end
 
   always_comb begin
-    space_d                   = '0;
-    space_d.slot              = diff_q.slot;
-    space_d.now               = diff_q.now;
-    space_d.fb_valid          = diff_q.fb_valid;
-    space_d.gen               = diff_q.gen;
-    space_d.cls               = diff_q.cls;
-    space_d.dest              = diff_q.dest;
-    space_d.path              = diff_q.path;
-    space_d.use_grant         = diff_q.use_grant;
-    space_d.use_window        = diff_q.use_window;
-    space_d.policy            = diff_q.policy;
-    space_d.gap               = diff_q.gap;
-    space_d.deadline          = diff_q.now[StampW-1:0] + rto;
-    space_d.snd_nxt           = diff_q.snd_nxt;
-    space_d.idle              = diff_q.idle;
-    space_d.post_end          = diff_q.post_end;
-    space_d.grant_end         = diff_q.grant_end;
-    space_d.window_end        = diff_q.window_end;
-    space_d.interval          = diff_q.interval;
-    space_d.rewind_cnt        = diff_q.rewind_cnt;
-    space_d.since_elig        = diff_q.since_elig;
-    space_d.lag_edge          = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
-    space_d.part_lo           = PartW'(diff_q.last_len) * PartW'(diff_q.interval[SplitW-1:0]);
-    space_d.part_hi           = PartW'(diff_q.last_len) * PartW'(diff_q.interval[IntervalW-1:SplitW]);
-    space_d.len               = full ? diff_q.slot.debit : (has_backlog ? LenW'(backlog) : '0);
-    space_d.has_backlog       = has_backlog;
-    space_d.full              = full;
-    space_d.more              = more;
-    space_d.full_two          = more && !over_two[OffsetW-1];
-    space_d.rts_want          = diff_q.rts_want;
-    space_d.fits_grant_one    = fits(diff_q.grant_end - diff_q.snd_nxt - mtu);
-    space_d.fits_grant_two    = fits(diff_q.grant_end - diff_q.snd_nxt - mtu_two);
-    space_d.fits_grant_post   = diff_q.fits_grant_post;
-    space_d.fits_window_one   = fits(diff_q.window_end - diff_q.snd_nxt - mtu);
-    space_d.fits_window_two   = fits(diff_q.window_end - diff_q.snd_nxt - mtu_two);
-    space_d.fits_window_post  = diff_q.fits_window_post;
-    space_d.fits_unsched_one  = fits(diff_q.unsched_end - diff_q.snd_nxt - mtu);
+    space_d = '0;
+    space_d.slot = diff_q.slot;
+    space_d.now = diff_q.now;
+    space_d.fb_valid = diff_q.fb_valid;
+    space_d.gen = diff_q.gen;
+    space_d.cls = diff_q.cls;
+    space_d.dest = diff_q.dest;
+    space_d.path = diff_q.path;
+    space_d.use_grant = diff_q.use_grant;
+    space_d.use_window = diff_q.use_window;
+    space_d.policy = diff_q.policy;
+    space_d.gap = diff_q.gap;
+    space_d.deadline = diff_q.now[StampW-1:0] + rto;
+    space_d.snd_nxt = diff_q.snd_nxt;
+    space_d.idle = diff_q.idle;
+    space_d.post_end = diff_q.post_end;
+    space_d.grant_end = diff_q.grant_end;
+    space_d.window_end = diff_q.window_end;
+    space_d.interval = diff_q.interval;
+    space_d.rewind_cnt = diff_q.rewind_cnt;
+    space_d.since_elig = diff_q.since_elig;
+    space_d.lag_edge = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
+    space_d.part_lo = PartW'(diff_q.last_len) * PartW'(diff_q.interval[SplitW-1:0]);
+    space_d.part_hi = PartW'(diff_q.last_len) * PartW'(diff_q.interval[IntervalW-1:SplitW]);
+    space_d.len = full ? diff_q.slot.debit : (has_backlog ? LenW'(backlog) : '0);
+    space_d.has_backlog = has_backlog;
+    space_d.full = full;
+    space_d.more = more;
+    space_d.full_two = more && !over_two[OffsetW-1];
+    space_d.rts_want = diff_q.rts_want;
+    space_d.fits_grant_one = fits(diff_q.grant_end - diff_q.snd_nxt - mtu);
+    space_d.fits_grant_two = fits(diff_q.grant_end - diff_q.snd_nxt - mtu_two);
+    space_d.fits_grant_post = diff_q.fits_grant_post;
+    space_d.fits_window_one = fits(diff_q.window_end - diff_q.snd_nxt - mtu);
+    space_d.fits_window_two = fits(diff_q.window_end - diff_q.snd_nxt - mtu_two);
+    space_d.fits_window_post = diff_q.fits_window_post;
+    space_d.fits_unsched_one = fits(diff_q.unsched_end - diff_q.snd_nxt - mtu);
     space_d.fits_unsched_post = diff_q.fits_unsched_post;
-    space_d.end_one           = diff_q.snd_nxt + mtu;
-    space_d.one_above_max     = (one_vs_max != '0) && !one_vs_max[OffsetW-1];
-    space_d.post_above_max    = diff_q.post_above_max;
-    space_d.snd_max           = diff_q.snd_max;
-    space_d.elig              = diff_q.elig;
-    space_d.elig_frac         = diff_q.elig_frac;
-    space_d.last_len          = diff_q.last_len;
-    space_d.tx_path           = diff_q.tx_path;
-    space_d.last_send         = diff_q.last_send;
-    space_d.idle_since        = diff_q.idle_since;
+    space_d.end_one = diff_q.snd_nxt + mtu;
+    space_d.one_above_max = (one_vs_max != '0) && !one_vs_max[OffsetW-1];
+    space_d.post_above_max = diff_q.post_above_max;
+    space_d.snd_max = diff_q.snd_max;
+    space_d.elig = diff_q.elig;
+    space_d.elig_frac = diff_q.elig_frac;
+    space_d.last_len = diff_q.last_len;
+    space_d.tx_path = diff_q.tx_path;
+    space_d.last_send = diff_q.last_send;
+    space_d.idle_since = diff_q.idle_since;
   end
 
   // Context fields this pipeline does not use

@@ -7,7 +7,7 @@ module rcc_tx_elig
 ) (
     input logic clk,
     input logic rst_n,
-    input logic live_elig_i,  // elig stage holds a pass
+    input logic live_elig_i, // elig stage holds a pass
 
     input  rcc_tx_space_word_t space_i,
     output rcc_tx_make_word_t  make_o
@@ -33,57 +33,56 @@ module rcc_tx_elig
   // taken off both time differences and the eligible time is rounded up.
   // This packet's products start here, from the length of step 2.
   always_comb begin
-    elig_d                   = '0;
-    elig_d.slot              = space_i.slot;
-    elig_d.now               = space_i.now;
-    elig_d.fb_valid          = space_i.fb_valid;
-    elig_d.gen               = space_i.gen;
-    elig_d.cls               = space_i.cls;
-    elig_d.dest              = space_i.dest;
-    elig_d.path              = space_i.path;
-    elig_d.use_grant         = space_i.use_grant;
-    elig_d.use_window        = space_i.use_window;
-    elig_d.policy            = space_i.policy;
-    elig_d.gap               = space_i.gap;
-    elig_d.deadline          = space_i.deadline;
-    elig_d.snd_nxt           = space_i.snd_nxt;
-    elig_d.idle              = space_i.idle;
-    elig_d.post_end          = space_i.post_end;
-    elig_d.grant_end         = space_i.grant_end;
-    elig_d.window_end        = space_i.window_end;
-    elig_d.rewind_cnt        = space_i.rewind_cnt;
-    elig_d.prod              = spacing(space_i.part_lo, space_i.part_hi, SpanClamp);
-    elig_d.since_frac        = {2'b00, space_i.since_elig, {EligFracW{1'b0}}}
-        - GapW'(space_i.elig_frac);
-    elig_d.lag_frac          = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
-    elig_d.elig_wide         = {space_i.elig, space_i.elig_frac};
-    elig_d.elig_round        = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
-    elig_d.next_part_lo      = PartW'(space_i.len) * PartW'(space_i.interval[SplitW-1:0]);
-    elig_d.next_part_hi      = PartW'(space_i.len) * PartW'(space_i.interval[IntervalW-1:SplitW]);
-    elig_d.len               = space_i.len;
-    elig_d.has_backlog       = space_i.has_backlog;
-    elig_d.full              = space_i.full;
-    elig_d.more              = space_i.more;
-    elig_d.full_two          = space_i.full_two;
-    elig_d.rts_want          = space_i.rts_want;
-    elig_d.fits_grant_one    = space_i.fits_grant_one;
-    elig_d.fits_grant_two    = space_i.fits_grant_two;
-    elig_d.fits_grant_post   = space_i.fits_grant_post;
-    elig_d.fits_window_one   = space_i.fits_window_one;
-    elig_d.fits_window_two   = space_i.fits_window_two;
-    elig_d.fits_window_post  = space_i.fits_window_post;
-    elig_d.fits_unsched_one  = space_i.fits_unsched_one;
+    elig_d = '0;
+    elig_d.slot = space_i.slot;
+    elig_d.now = space_i.now;
+    elig_d.fb_valid = space_i.fb_valid;
+    elig_d.gen = space_i.gen;
+    elig_d.cls = space_i.cls;
+    elig_d.dest = space_i.dest;
+    elig_d.path = space_i.path;
+    elig_d.use_grant = space_i.use_grant;
+    elig_d.use_window = space_i.use_window;
+    elig_d.policy = space_i.policy;
+    elig_d.gap = space_i.gap;
+    elig_d.deadline = space_i.deadline;
+    elig_d.snd_nxt = space_i.snd_nxt;
+    elig_d.idle = space_i.idle;
+    elig_d.post_end = space_i.post_end;
+    elig_d.grant_end = space_i.grant_end;
+    elig_d.window_end = space_i.window_end;
+    elig_d.rewind_cnt = space_i.rewind_cnt;
+    elig_d.prod = spacing(space_i.part_lo, space_i.part_hi, SpanClamp);
+    elig_d.since_frac = {2'b00, space_i.since_elig, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
+    elig_d.lag_frac = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
+    elig_d.elig_wide = {space_i.elig, space_i.elig_frac};
+    elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
+    elig_d.next_part_lo = PartW'(space_i.len) * PartW'(space_i.interval[SplitW-1:0]);
+    elig_d.next_part_hi = PartW'(space_i.len) * PartW'(space_i.interval[IntervalW-1:SplitW]);
+    elig_d.len = space_i.len;
+    elig_d.has_backlog = space_i.has_backlog;
+    elig_d.full = space_i.full;
+    elig_d.more = space_i.more;
+    elig_d.full_two = space_i.full_two;
+    elig_d.rts_want = space_i.rts_want;
+    elig_d.fits_grant_one = space_i.fits_grant_one;
+    elig_d.fits_grant_two = space_i.fits_grant_two;
+    elig_d.fits_grant_post = space_i.fits_grant_post;
+    elig_d.fits_window_one = space_i.fits_window_one;
+    elig_d.fits_window_two = space_i.fits_window_two;
+    elig_d.fits_window_post = space_i.fits_window_post;
+    elig_d.fits_unsched_one = space_i.fits_unsched_one;
     elig_d.fits_unsched_post = space_i.fits_unsched_post;
-    elig_d.end_one           = space_i.end_one;
-    elig_d.one_above_max     = space_i.one_above_max;
-    elig_d.post_above_max    = space_i.post_above_max;
-    elig_d.snd_max           = space_i.snd_max;
-    elig_d.elig              = space_i.elig;
-    elig_d.elig_frac         = space_i.elig_frac;
-    elig_d.last_len          = space_i.last_len;
-    elig_d.tx_path           = space_i.tx_path;
-    elig_d.last_send         = space_i.last_send;
-    elig_d.idle_since        = space_i.idle_since;
+    elig_d.end_one = space_i.end_one;
+    elig_d.one_above_max = space_i.one_above_max;
+    elig_d.post_above_max = space_i.post_above_max;
+    elig_d.snd_max = space_i.snd_max;
+    elig_d.elig = space_i.elig;
+    elig_d.elig_frac = space_i.elig_frac;
+    elig_d.last_len = space_i.last_len;
+    elig_d.tx_path = space_i.tx_path;
+    elig_d.last_send = space_i.last_send;
+    elig_d.idle_since = space_i.idle_since;
   end
 
   // STEP 4: ELIGIBILITY, LAG AND THE PASS OUTCOME

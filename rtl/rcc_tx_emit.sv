@@ -13,13 +13,13 @@ module rcc_tx_emit
     input logic clk,
     input logic rst_n,
 
-    input logic [ StampW-1:0] unreach_retry_i,
-    input logic [  TimeW-1:0] now_i,
+    input logic [StampW-1:0] unreach_retry_i,
+    input logic [ TimeW-1:0] now_i,
     // Live bits of the make, path, write and done stages
-    input logic               live_make_i,
-    input logic               live_path_i,
-    input logic               live_write_i,
-    input logic               live_done_i,
+    input logic              live_make_i,
+    input logic              live_path_i,
+    input logic              live_write_i,
+    input logic              live_done_i,
 
     input rcc_tx_make_word_t make_i,
 
@@ -41,16 +41,16 @@ module rcc_tx_emit
     input  logic [  RoomW-1:0] queue_used_i,
 
     // TX write, deficit refund and timer arm
-    output logic                  tx_wr_valid_o,
-    output logic    [FlowIdW-1:0] tx_wr_flow_o,
-    output tx_ctx_t               tx_wr_data_o,
+    output logic                   tx_wr_valid_o,
+    output logic    [ FlowIdW-1:0] tx_wr_flow_o,
+    output tx_ctx_t                tx_wr_data_o,
     output logic    [CtxBankW-1:0] write_bank_o,
-    output logic                  refund_valid_o,
-    output logic    [ ClassW-1:0] refund_cls_o,
-    output logic    [   LenW-1:0] refund_o,
-    output logic                  timer_req_valid_o,
-    output logic    [FlowIdW-1:0] timer_req_flow_o,
-    output logic    [ StampW-1:0] timer_req_deadline_o,
+    output logic                   refund_valid_o,
+    output logic    [  ClassW-1:0] refund_cls_o,
+    output logic    [    LenW-1:0] refund_o,
+    output logic                   timer_req_valid_o,
+    output logic    [ FlowIdW-1:0] timer_req_flow_o,
+    output logic    [  StampW-1:0] timer_req_deadline_o,
 
     // Results
     output logic          push_valid_o,
@@ -86,8 +86,8 @@ module rcc_tx_emit
     logic [WideW-1:0]  elig_ahead;
     logic [ProdW-1:0]  prod;
     logic [StampW-1:0] wait_time;
-    logic [StampW-1:0] next_time;      // rounded up next eligible time
-    logic              next_behind;    // next eligible time before the pass time
+    logic [StampW-1:0] next_time;    // rounded up next eligible time
+    logic              next_behind;  // next eligible time before the pass time
     tx_ctx_t           tx;
     dec_t              dec;
   } emit_t;
@@ -95,14 +95,14 @@ module rcc_tx_emit
   // The answer to a path request arrives ChooseLatency cycles after the make
   // stage. The emit word waits for it in a short shift register, whose first
   // stage also sums the next eligible time for the completion.
-  emit_t                          emit_d;
-  emit_t [ChooseLatency-1:0]      hold_q;  // [0] is the emit stage
-  emit_t                          hold_next;
-  emit_t                          path_q;
-  emit_t                          write_d;
-  emit_t                          write_q;
-  done_t                          done_d;
-  done_t                          done_q;
+  emit_t                     emit_d;
+  emit_t [ChooseLatency-1:0] hold_q;  // [0] is the emit stage
+  emit_t                     hold_next;
+  emit_t                     path_q;
+  emit_t                     write_d;
+  emit_t                     write_q;
+  done_t                     done_d;
+  done_t                     done_q;
 
   always_ff @(posedge clk) begin
     hold_q  <= {hold_q[ChooseLatency-2:1], hold_next, emit_d};
@@ -115,17 +115,26 @@ module rcc_tx_emit
   // STEP 5: DECISION AND TX WORD
   // A data decision goes out on the programmed path here. When the policy
   // asks for a choice, the answer replaces it at the path stage.
-  rcc_tx_make_word_t make_q;
-  logic              make_data;
-  logic [ WideW-1:0] elig_new;
-  logic [ WideW-1:0] now_wide;
-  logic [StampW-1:0] retry_gap;
+  rcc_tx_make_word_t              make_q;
+  logic                           make_data;
+  logic              [ WideW-1:0] elig_new;
+  logic              [ WideW-1:0] now_wide;
+  logic              [StampW-1:0] retry_gap_q;
 
   assign make_q    = make_i;
   assign make_data = make_q.pass == PassData;
   assign now_wide  = {make_q.now[StampW-1:0], {EligFracW{1'b0}}};
   assign elig_new  = make_q.lag ? now_wide : make_q.next_elig;
-  assign retry_gap = (unreach_retry_i > SpanClamp) ? SpanClamp : unreach_retry_i;
+
+  // The clamped retry time is registered, so the register block's compare
+  // stays off the pass. A new UNREACH_RETRY takes effect a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_gap_q <= '0;
+    end else begin
+      retry_gap_q <= (unreach_retry_i > SpanClamp) ? SpanClamp : unreach_retry_i;
+    end
+  end
 
   always_comb begin
     emit_d = '0;
@@ -137,7 +146,7 @@ module rcc_tx_emit
     emit_d.idle = make_q.idle;
     emit_d.arm_wait = make_q.arm_wait;
     emit_d.deadline = make_q.deadline;
-    emit_d.retry_time = make_q.now[StampW-1:0] + retry_gap;
+    emit_d.retry_time = make_q.now[StampW-1:0] + retry_gap_q;
     emit_d.cls = make_q.cls;
     emit_d.now = make_q.now[StampW-1:0];
     emit_d.elig_new = elig_new;

@@ -146,13 +146,13 @@ module rcc_tx_pipe
   // A pop holds a TX write buffer entry of its bank from the pop until its
   // write slot, whether or not it writes. The write buffer counts a write
   // from the cycle after it is presented, which is when it leaves here.
-  logic [CtxBanks-1:0]            read_hit;
-  logic [CtxBanks-1:0]            retire_hit;
-  logic [CtxBanks-1:0][BusyW-1:0] bank_busy_q;
-  logic [CtxBanks-1:0][BusyW-1:0] bank_busy;
-  logic [PendingW-1:0]            pending;
-  logic [QueueCountW:0]           queue_used;
-  logic [CtxBankW-1:0]            write_bank;
+  logic [ CtxBanks-1:0]            read_hit;
+  logic [ CtxBanks-1:0]            retire_hit;
+  logic [ CtxBanks-1:0][BusyW-1:0] bank_busy_q;
+  logic [ CtxBanks-1:0][BusyW-1:0] bank_busy;
+  logic [ PendingW-1:0]            pending;
+  logic [QueueCountW:0]            queue_used;
+  logic [ CtxBankW-1:0]            write_bank;
 
   always_comb begin
     for (int b = 0; b < CtxBanks; b++) begin

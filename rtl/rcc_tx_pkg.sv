@@ -43,10 +43,10 @@ package rcc_tx_pkg;
 
   // STAGE WORDS
   typedef struct packed {
-    logic [FlowIdW-1:0]  flow;
-    logic [ClassW-1:0]   pop_cls;
-    logic [LenW-1:0]     debit;
-    logic [CtxBankW-1:0] bank;
+    logic [FlowIdW-1:0] flow;
+    logic [ClassW-1:0]        pop_cls;
+    logic [LenW-1:0]          debit;
+    logic [CtxBankW-1:0]      bank;
   } rcc_tx_slot_t;
 
   // Context as read, a fresh TX word already substituted
