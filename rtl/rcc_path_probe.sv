@@ -156,11 +156,15 @@ module rcc_path_probe
   // than the probe interval ahead, so the top bit of now - deadline tells
   // whether it has passed. due_q takes that result a cycle later, which
   // keeps the subtraction off the emit path, and holds it, so a long wait
-  // cannot alias it away. An interval of 1 is due at once.
+  // cannot alias it away. An interval of 1 is due at once. The deadline of
+  // an emit in this cycle (now + interval - 1) is summed in the cycle before
+  // from that cycle's now, which keeps the adder off the emit enable. A
+  // write of the time base can move the next probe by the size of the jump.
   logic [StampW-1:0] now_stamp;
   logic [StampW-1:0] deadline_q;
+  logic [StampW-1:0] deadline_ahead_q;  // deadline of an emit in this cycle
   logic [StampW-1:0] since_deadline;
-  logic [StampW-1:0] interval_less_q;  // probe interval - 1
+  logic [StampW-1:0] interval_q;
   logic              interval_one_q;
   logic              due_q;
   logic              emit;
@@ -173,11 +177,13 @@ module rcc_path_probe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_less_q <= '0;
-      interval_one_q  <= 1'b0;
+      interval_q       <= '0;
+      interval_one_q   <= 1'b0;
+      deadline_ahead_q <= '0;
     end else begin
-      interval_less_q <= probe_interval_i - StampW'(1);
-      interval_one_q  <= probe_interval_i == StampW'(1);
+      interval_q       <= probe_interval_i;
+      interval_one_q   <= probe_interval_i == StampW'(1);
+      deadline_ahead_q <= (now_stamp + interval_q) & StampMask;
     end
   end
 
@@ -186,7 +192,7 @@ module rcc_path_probe
       deadline_q <= '0;
       due_q      <= 1'b1;
     end else if (emit) begin
-      deadline_q <= (now_stamp + interval_less_q) & StampMask;
+      deadline_q <= deadline_ahead_q;
       due_q      <= interval_one_q;
     end else begin
       due_q <= due_q || !since_deadline[Cfg.stamp_w-1];
