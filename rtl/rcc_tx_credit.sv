@@ -98,7 +98,7 @@ module rcc_tx_credit
     end
   end
 
-  // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END
+  // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END, QUARTER PRODUCTS
   // The effective RTO is the stored one clamped to the class limits, so a
   // flow with no RTT sample yet (rto 0) gets the minimum. The lower limit is
   // applied here and the upper one in step 2, to keep the class select and
@@ -148,6 +148,7 @@ module rcc_tx_credit
     diff_d.rewind_cnt = ctx_q.rewind_cnt;
     diff_d.since_elig = elapsed(ctx_q.now[StampW-1:0], ctx_q.elig, Cfg.stamp_w);
     diff_d.lag_limit = (ctx_cls_cfg.max_lag > SpanClamp) ? SpanClamp : ctx_cls_cfg.max_lag;
+    diff_d.quarters = quarters(ctx_q.last_len, ctx_q.interval);
     diff_d.rts_want = seq_gt(ctx_q.post_end, ctx_q.demand_sent);
     diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
     diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
@@ -166,8 +167,9 @@ module rcc_tx_credit
   // The MTU is the one the pop was debited with, so the refund is never
   // negative. Every credit test is done against both possible ends of this
   // packet (one MTU on, or post_end) and of the next one, so the length
-  // choice later is only a select. The product of the last length and the
-  // interval gets this stage to itself and is summed in the next.
+  // choice later is only a select. The quarter products of the last length
+  // and the interval, formed in step 1, are summed here into the two
+  // partial products, and step 3 sums and clamps the spacing.
   logic [OffsetW-1:0] mtu;
   logic [OffsetW-1:0] mtu_two;
   logic [OffsetW-1:0] backlog;
@@ -215,8 +217,7 @@ module rcc_tx_credit
     space_d.rewind_cnt = diff_q.rewind_cnt;
     space_d.since_elig = diff_q.since_elig;
     space_d.lag_edge = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
-    space_d.part_lo = PartW'(diff_q.last_len) * PartW'(diff_q.interval[SplitW-1:0]);
-    space_d.part_hi = PartW'(diff_q.last_len) * PartW'(diff_q.interval[IntervalW-1:SplitW]);
+    {space_d.part_hi, space_d.part_lo} = parts_of(diff_q.quarters);
     space_d.len = full ? diff_q.slot.debit : (has_backlog ? LenW'(backlog) : '0);
     space_d.has_backlog = has_backlog;
     space_d.full = full;

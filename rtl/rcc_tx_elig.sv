@@ -31,7 +31,8 @@ module rcc_tx_elig
   // STEP 3: LAST SPACING AND THE TIME DIFFERENCES BEFORE IT
   // The spacing is subtracted in the next step, so here the fraction is
   // taken off both time differences and the eligible time is rounded up.
-  // This packet's products start here, from the length of step 2.
+  // This packet's quarter products start here, from the length of step 2,
+  // and step 4 sums them.
   always_comb begin
     elig_d = '0;
     elig_d.slot = space_i.slot;
@@ -57,8 +58,7 @@ module rcc_tx_elig
     elig_d.lag_frac = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
     elig_d.elig_wide = {space_i.elig, space_i.elig_frac};
     elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
-    elig_d.next_part_lo = PartW'(space_i.len) * PartW'(space_i.interval[SplitW-1:0]);
-    elig_d.next_part_hi = PartW'(space_i.len) * PartW'(space_i.interval[IntervalW-1:SplitW]);
+    elig_d.next_quarters = quarters(space_i.len, space_i.interval);
     elig_d.len = space_i.len;
     elig_d.has_backlog = space_i.has_backlog;
     elig_d.full = space_i.full;
@@ -153,8 +153,7 @@ module rcc_tx_elig
     make_d.lag = !lag_gap[GapW-1];
     make_d.next_elig = elig_q.elig_wide + WideW'(elig_q.prod);
     make_d.wait_time = wait_sum[WideW-1:EligFracW];
-    make_d.part_lo = elig_q.next_part_lo;
-    make_d.part_hi = elig_q.next_part_hi;
+    {make_d.part_hi, make_d.part_lo} = parts_of(elig_q.next_quarters);
     make_d.seq = elig_q.snd_nxt;
     make_d.snd_nxt_new = (pass == PassData) ? snd_end : elig_q.snd_nxt;
     make_d.snd_max_new = (pass == PassData) && end_above_max ? snd_end : elig_q.snd_max;

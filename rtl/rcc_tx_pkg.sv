@@ -13,6 +13,18 @@ package rcc_tx_pkg;
 
   localparam logic [EligFracW-1:0] FracOnes = '1;
 
+  // A length times an interval is built from four quarter products over two
+  // stages, so no stage holds a whole 14 x 20 multiplier and its adder
+  localparam int unsigned LenHalfW = LenW / 2;
+  localparam int unsigned QuarterW = LenHalfW + SplitW;
+
+  typedef struct packed {
+    logic [QuarterW-1:0] hi_hi;  // len[13:7] x interval[39:20]
+    logic [QuarterW-1:0] lo_hi;  // len[6:0] x interval[39:20]
+    logic [QuarterW-1:0] hi_lo;  // len[13:7] x interval[19:0]
+    logic [QuarterW-1:0] lo_lo;  // len[6:0] x interval[19:0]
+  } rcc_tx_quarters_t;
+
   typedef enum logic [2:0] {
     PassDiscard,
     PassWait,
@@ -33,6 +45,25 @@ package rcc_tx_pkg;
       sum = {ProdIntW'(span_clamp), {IntervalFracW{1'b0}}};
     end
     return sum;
+  endfunction
+
+  function automatic rcc_tx_quarters_t quarters(logic [LenW-1:0] len,
+                                                logic [IntervalW-1:0] interval);
+    rcc_tx_quarters_t result;
+    result.hi_hi = QuarterW'(len[LenW-1:LenHalfW]) * QuarterW'(interval[IntervalW-1:SplitW]);
+    result.lo_hi = QuarterW'(len[LenHalfW-1:0]) * QuarterW'(interval[IntervalW-1:SplitW]);
+    result.hi_lo = QuarterW'(len[LenW-1:LenHalfW]) * QuarterW'(interval[SplitW-1:0]);
+    result.lo_lo = QuarterW'(len[LenHalfW-1:0]) * QuarterW'(interval[SplitW-1:0]);
+    return result;
+  endfunction
+
+  // The two partial products of spacing(), {high, low}: length times the
+  // high and the low part of the interval
+  function automatic logic [2*PartW-1:0] parts_of(rcc_tx_quarters_t q);
+    return {
+      PartW'(q.lo_hi) + (PartW'(q.hi_hi) << LenHalfW),
+      PartW'(q.lo_lo) + (PartW'(q.hi_lo) << LenHalfW)
+    };
   endfunction
 
   // Credit test: limit - end is the unused room, and the end fits when it is
@@ -104,6 +135,7 @@ package rcc_tx_pkg;
     logic [RewindCntW-1:0] rewind_cnt;
     logic [StampW-1:0]     since_elig;
     logic [StampW-1:0]     lag_limit;
+    rcc_tx_quarters_t      quarters;           // last_len x interval
     logic                  rts_want;
     logic                  post_above_max;
     logic                  fits_grant_post;
@@ -196,8 +228,7 @@ package rcc_tx_pkg;
     logic [GapW-1:0]       lag_frac;           // lag edge - elig_frac
     logic [WideW-1:0]      elig_wide;
     logic [WideW-1:0]      elig_round;         // elig_wide rounded up to a cycle
-    logic [PartW-1:0]      next_part_lo;
-    logic [PartW-1:0]      next_part_hi;
+    rcc_tx_quarters_t      next_quarters;      // len x interval
     logic [LenW-1:0]       len;
     logic                  has_backlog;
     logic                  full;
