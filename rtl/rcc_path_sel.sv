@@ -211,15 +211,12 @@ module rcc_path_sel
   logic             [RowAddrW-1:0] u2_dest;
 
   // REQUEST REGISTERS
-  // Both requests are registered with the copy that holds their row, so
-  // the table pins are driven from flops. The copy bit written in the same
-  // cycle is taken over the stored one. Each copy also gets its own read
-  // strobe flop, to keep the copy compare off the macro pins.
+  // Both requests are registered with the copy that holds their row. The
+  // copy bit written in the same cycle is taken over the stored one.
   logic                            read_valid_q;
   rcc_path_update_t                read_slot_q;
   logic                            read_copy_q;
   logic                            read_copy;
-  logic             [         1:0] update_rd_q;
   logic                            choose_read_q;
   logic             [RowAddrW-1:0] choose_dest_q;
   logic             [   PathW-1:0] choose_cur_q;
@@ -227,7 +224,6 @@ module rcc_path_sel
   logic                            choose_gap_q;
   logic                            choose_copy_q;
   logic                            choose_copy;
-  logic             [         1:0] choice_rd_q;
   logic             [RowAddrW-1:0] choose_dest;
   logic             [RowAddrW-1:0] slot_dest;
 
@@ -254,13 +250,9 @@ module rcc_path_sel
     if (!rst_n) begin
       read_valid_q  <= 1'b0;
       choose_read_q <= 1'b0;
-      update_rd_q   <= '0;
-      choice_rd_q   <= '0;
     end else begin
       read_valid_q  <= slot_valid;
       choose_read_q <= choose_read;
-      update_rd_q   <= {slot_valid && read_copy, slot_valid && !read_copy};
-      choice_rd_q   <= {choose_read && choose_copy, choose_read && !choose_copy};
     end
   end
 
@@ -292,11 +284,15 @@ module rcc_path_sel
     logic                       update_rd_next;
     logic                       update_wr_next;
     logic                       update_wr_q;
+    logic                       update_req_q;
+    logic                       update_we_q;
     logic        [RowAddrW-1:0] update_addr_q;
     row_t                       update_wdata;
     logic                       choice_rd_next;
     logic                       choice_wr_next;
     logic                       choice_wr_q;
+    logic                       choice_req_q;
+    logic                       choice_we_q;
     logic        [RowAddrW-1:0] choice_addr_q;
     choice_row_t                choice_wdata;
 
@@ -308,13 +304,21 @@ module rcc_path_sel
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         update_wr_q   <= 1'b1;
+        update_req_q  <= 1'b1;
+        update_we_q   <= 1'b1;
         update_addr_q <= '0;
         choice_wr_q   <= 1'b1;
+        choice_req_q  <= 1'b1;
+        choice_we_q   <= 1'b1;
         choice_addr_q <= '0;
       end else begin
         update_wr_q   <= update_wr_next;
+        update_req_q  <= update_rd_next || update_wr_next;
+        update_we_q   <= !update_rd_next;
         update_addr_q <= update_rd_next ? slot_dest : (init_next ? init_row_next : u2_dest);
         choice_wr_q   <= choice_wr_next;
+        choice_req_q  <= choice_rd_next || choice_wr_next;
+        choice_we_q   <= !choice_rd_next;
         choice_addr_q <= choice_rd_next ? choose_dest : (init_next ? init_row_next : u2_dest);
       end
     end
@@ -327,8 +331,8 @@ module rcc_path_sel
         .Width($bits(row_t))
     ) u_update_ram (
         .clk    (clk),
-        .req_i  (update_rd_q[k] || update_wr_q),
-        .we_i   (!update_rd_q[k]),
+        .req_i  (update_req_q),
+        .we_i   (update_we_q),
         .addr_i (update_addr_q),
         .wdata_i(update_wdata),
         .rdata_o(update_rdata[k])
@@ -339,8 +343,8 @@ module rcc_path_sel
         .Width($bits(choice_row_t))
     ) u_choice_ram (
         .clk    (clk),
-        .req_i  (choice_rd_q[k] || choice_wr_q),
-        .we_i   (!choice_rd_q[k]),
+        .req_i  (choice_req_q),
+        .we_i   (choice_we_q),
         .addr_i (choice_addr_q),
         .wdata_i(choice_wdata),
         .rdata_o(choice_rdata[k])
@@ -496,6 +500,19 @@ module rcc_path_sel
   else $error("rcc_path_sel: unknown valid or ready");
   // A copy is never read and written in one cycle, and every pin matches
   // what the requests of this cycle ask for
+  logic [1:0] update_rd_q;  // copy of the update table read in this cycle
+  logic [1:0] choice_rd_q;  // copy of the choice table read in this cycle
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_rd_q <= '0;
+      choice_rd_q <= '0;
+    end else begin
+      update_rd_q <= {slot_valid && read_copy, slot_valid && !read_copy};
+      choice_rd_q <= {choose_read && choose_copy, choose_read && !choose_copy};
+    end
+  end
+
   for (genvar k = 0; k < 2; k++) begin : g_copy_check
     a_copy_one_access :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -520,6 +537,14 @@ module rcc_path_sel
                       (g_copy[k].choice_addr_q == (choice_rd_q[k] ? choose_dest_q :
                        (init_active_q ? init_row_q : write_dest)))))
     else $error("rcc_path_sel: choice table pins of copy %0d out of step", k);
+
+    a_request_pins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (g_copy[k].update_req_q == (update_rd_q[k] || g_copy[k].update_wr_q)) &&
+                     (g_copy[k].update_we_q == !update_rd_q[k]) &&
+                     (g_copy[k].choice_req_q == (choice_rd_q[k] || g_copy[k].choice_wr_q)) &&
+                     (g_copy[k].choice_we_q == !choice_rd_q[k]))
+    else $error("rcc_path_sel: table request pins of copy %0d out of step", k);
   end
 `endif
 
