@@ -224,11 +224,13 @@ module rcc_csr
     end
   end
 
-  assign we_irq_enable = wr_whole && wr_ok && wr_addr == RegIrqEnable;
-  assign we_cmd_flow   = wr_whole && wr_ok && wr_addr == RegCmdFlow;
-  assign we_cmd_args   = wr_whole && wr_ok && wr_addr == RegCmdArgs;
-  assign we_cmd_dest   = wr_whole && wr_ok && wr_addr == RegCmdDest;
-  assign we_cmd_op     = wr_whole && wr_ok && wr_addr == RegCmdOp;
+  // The enables repeat the reserved-bit checks instead of using wr_ok, so
+  // they do not wait for the range checks of the settings block.
+  assign we_irq_enable = wr_whole && (wr_addr == RegIrqEnable) && (w_data_q[DataW-1:IrqW] == '0);
+  assign we_cmd_flow = wr_whole && (wr_addr == RegCmdFlow) && (w_data_q[DataW-1:FlowIdW] == '0);
+  assign we_cmd_args = wr_whole && (wr_addr == RegCmdArgs) && (w_data_q[DataW-1:CmdArgsW] == '0);
+  assign we_cmd_dest = wr_whole && (wr_addr == RegCmdDest) && (w_data_q[DataW-1:DestIdW] == '0);
+  assign we_cmd_op = wr_whole && (wr_addr == RegCmdOp) && (w_data_q[DataW-1:CmdOpW] == '0);
 
   // SETTINGS AND COUNTERS
   logic [15:0] rd_addr;

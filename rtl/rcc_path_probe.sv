@@ -158,13 +158,15 @@ module rcc_path_probe
   // keeps the subtraction off the emit path, and holds it, so a long wait
   // cannot alias it away. An interval of 1 is due at once. The deadline of
   // an emit in this cycle (now + interval - 1) is summed in the cycle before
-  // from that cycle's now, which keeps the adder off the emit enable. A
-  // write of the time base can move the next probe by the size of the jump.
+  // from a local copy of now two cycles old, which keeps the adder off the
+  // emit enable and off the load of the time base. A write of the time base
+  // can move the next probe by the size of the jump.
   logic [StampW-1:0] now_stamp;
   logic [StampW-1:0] deadline_q;
   logic [StampW-1:0] deadline_ahead_q;  // deadline of an emit in this cycle
   logic [StampW-1:0] since_deadline;
-  logic [StampW-1:0] interval_q;
+  logic [StampW-1:0] interval_more_q;  // probe interval + 1
+  logic [StampW-1:0] now_last_q;  // now of the cycle before
   logic              interval_one_q;
   logic              due_q;
   logic              emit;
@@ -177,13 +179,15 @@ module rcc_path_probe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_q       <= '0;
+      interval_more_q  <= '0;
       interval_one_q   <= 1'b0;
+      now_last_q       <= '0;
       deadline_ahead_q <= '0;
     end else begin
-      interval_q       <= probe_interval_i;
+      interval_more_q  <= probe_interval_i + StampW'(1);
       interval_one_q   <= probe_interval_i == StampW'(1);
-      deadline_ahead_q <= (now_stamp + interval_q) & StampMask;
+      now_last_q       <= now_stamp;
+      deadline_ahead_q <= (now_last_q + interval_more_q) & StampMask;
     end
   end
 
