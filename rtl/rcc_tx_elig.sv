@@ -58,6 +58,8 @@ module rcc_tx_elig
     elig_d.lag_frac = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
     elig_d.elig_wide = {space_i.elig, space_i.elig_frac};
     elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
+    elig_d.ahead_base = {space_i.elig, space_i.elig_frac}
+        - {space_i.now[StampW-1:0], {EligFracW{1'b0}}};
     elig_d.next_quarters = quarters(space_i.len, space_i.interval);
     elig_d.len = space_i.len;
     elig_d.has_backlog = space_i.has_backlog;
@@ -91,7 +93,6 @@ module rcc_tx_elig
   // maximum lag, tested as since - limit - 1 >= floor(frac + spacing).
   logic         [   GapW-1:0] elig_gap;
   logic         [   GapW-1:0] lag_gap;
-  logic         [  WideW-1:0] wait_sum;
   logic                       eligible;
   logic                       credited;
   logic                       next_credited;
@@ -102,7 +103,6 @@ module rcc_tx_elig
   always_comb begin
     elig_gap = elig_q.since_frac - GapW'(elig_q.prod);
     lag_gap = elig_q.lag_frac - GapW'(elig_q.prod);
-    wait_sum = elig_q.elig_round + WideW'(elig_q.prod);
     eligible = !elig_gap[GapW-1];
 
     credited =
@@ -151,8 +151,10 @@ module rcc_tx_elig
     make_d.post_end = elig_q.post_end;
     make_d.rewind_cnt = elig_q.rewind_cnt;
     make_d.lag = !lag_gap[GapW-1];
-    make_d.next_elig = elig_q.elig_wide + WideW'(elig_q.prod);
-    make_d.wait_time = wait_sum[WideW-1:EligFracW];
+    make_d.last_prod = elig_q.prod;
+    make_d.elig_wide = elig_q.elig_wide;
+    make_d.elig_round = elig_q.elig_round;
+    make_d.ahead_base = elig_q.ahead_base;
     {make_d.part_hi, make_d.part_lo} = parts_of(elig_q.next_quarters);
     make_d.seq = elig_q.snd_nxt;
     make_d.snd_nxt_new = (pass == PassData) ? snd_end : elig_q.snd_nxt;
@@ -169,7 +171,7 @@ module rcc_tx_elig
   end
 
   logic unused_fields;
-  assign unused_fields = ^{elig_q.grant_end, elig_q.window_end, wait_sum[EligFracW-1:0]};
+  assign unused_fields = ^{elig_q.grant_end, elig_q.window_end};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

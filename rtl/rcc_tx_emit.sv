@@ -66,8 +66,8 @@ module rcc_tx_emit
   // Every spacing and lag bound is clamped to a quarter of the stamp range
   localparam logic [StampW-1:0] SpanClamp = StampW'(1) << (Cfg.stamp_w - 2);
 
-  if (ChooseLatency < 3) begin : g_latency_check
-    $error("rcc_tx_emit: ChooseLatency %0d must be at least 3", ChooseLatency);
+  if (ChooseLatency < 4) begin : g_latency_check
+    $error("rcc_tx_emit: ChooseLatency %0d must be at least 4", ChooseLatency);
   end
 
   typedef struct packed {
@@ -86,6 +86,8 @@ module rcc_tx_emit
     logic [WideW-1:0]  elig_ahead;
     logic [ProdW-1:0]  prod;
     logic [StampW-1:0] wait_time;
+    logic [WideW-1:0]  next_wide;    // elig_new + prod
+    logic [WideW-1:0]  ahead_wide;   // elig_ahead + prod
     logic [StampW-1:0] next_time;    // rounded up next eligible time
     logic              next_behind;  // next eligible time before the pass time
     tx_ctx_t           tx;
@@ -94,10 +96,11 @@ module rcc_tx_emit
 
   // The answer to a path request arrives ChooseLatency cycles after the make
   // stage. The emit word waits for it in a short shift register, whose first
-  // stage also sums the next eligible time for the completion.
+  // two stages also sum the next eligible time for the completion.
   emit_t                     emit_d;
   emit_t [ChooseLatency-1:0] hold_q;  // [0] is the emit stage
-  emit_t                     hold_next;
+  emit_t                     hold_sum;
+  emit_t                     hold_round;
   emit_t                     path_q;
   emit_t                     write_d;
   emit_t                     write_q;
@@ -105,7 +108,7 @@ module rcc_tx_emit
   done_t                     done_q;
 
   always_ff @(posedge clk) begin
-    hold_q  <= {hold_q[ChooseLatency-2:1], hold_next, emit_d};
+    hold_q  <= {hold_q[ChooseLatency-2:2], hold_round, hold_sum, emit_d};
     write_q <= write_d;
     done_q  <= done_d;
   end
@@ -114,9 +117,13 @@ module rcc_tx_emit
 
   // STEP 5: DECISION AND TX WORD
   // A data decision goes out on the programmed path here. When the policy
-  // asks for a choice, the answer replaces it at the path stage.
+  // asks for a choice, the answer replaces it at the path stage. The last
+  // spacing is added to the eligible time here and not in step 4, so step 4
+  // holds only the comparisons that decide the pass.
   rcc_tx_make_word_t              make_q;
   logic                           make_data;
+  logic              [ WideW-1:0] next_elig;
+  logic              [ WideW-1:0] wait_sum;
   logic              [ WideW-1:0] elig_new;
   logic              [ WideW-1:0] now_wide;
   logic              [StampW-1:0] retry_gap_q;
@@ -124,7 +131,9 @@ module rcc_tx_emit
   assign make_q    = make_i;
   assign make_data = make_q.pass == PassData;
   assign now_wide  = {make_q.now[StampW-1:0], {EligFracW{1'b0}}};
-  assign elig_new  = make_q.lag ? now_wide : make_q.next_elig;
+  assign next_elig = make_q.elig_wide + WideW'(make_q.last_prod);
+  assign wait_sum  = make_q.elig_round + WideW'(make_q.last_prod);
+  assign elig_new  = make_q.lag ? now_wide : next_elig;
 
   // The clamped retry time is registered, so the register block's compare
   // stays off the pass. A new UNREACH_RETRY takes effect a cycle later.
@@ -150,9 +159,9 @@ module rcc_tx_emit
     emit_d.cls = make_q.cls;
     emit_d.now = make_q.now[StampW-1:0];
     emit_d.elig_new = elig_new;
-    emit_d.elig_ahead = make_q.lag ? '0 : make_q.next_elig - now_wide;
+    emit_d.elig_ahead = make_q.lag ? '0 : make_q.ahead_base + WideW'(make_q.last_prod);
     emit_d.prod = spacing(make_q.part_lo, make_q.part_hi, SpanClamp);
-    emit_d.wait_time = make_q.wait_time;
+    emit_d.wait_time = wait_sum[WideW-1:EligFracW];
 
     emit_d.tx.gen = make_q.gen;
     emit_d.tx.busy = 1'b1;
@@ -206,11 +215,15 @@ module rcc_tx_emit
   logic [WideW-1:0] next_ahead;
 
   always_comb begin
-    next_sum              = hold_q[0].elig_new + WideW'(hold_q[0].prod) + WideW'(FracOnes);
-    next_ahead            = hold_q[0].elig_ahead + WideW'(hold_q[0].prod) + WideW'(FracOnes);
-    hold_next             = hold_q[0];
-    hold_next.next_time   = next_sum[WideW-1:EligFracW];
-    hold_next.next_behind = next_ahead[WideW-1];
+    hold_sum               = hold_q[0];
+    hold_sum.next_wide     = hold_q[0].elig_new + WideW'(hold_q[0].prod);
+    hold_sum.ahead_wide    = hold_q[0].elig_ahead + WideW'(hold_q[0].prod);
+
+    next_sum               = hold_q[1].next_wide + WideW'(FracOnes);
+    next_ahead             = hold_q[1].ahead_wide + WideW'(FracOnes);
+    hold_round             = hold_q[1];
+    hold_round.next_time   = next_sum[WideW-1:EligFracW];
+    hold_round.next_behind = next_ahead[WideW-1];
   end
 
   // STEP 6: PATH ANSWER
@@ -312,7 +325,8 @@ module rcc_tx_emit
   assign done_o       = done_q;
 
   logic unused_fields;
-  assign unused_fields = ^{write_q.ask, write_q.elig_new, write_q.elig_ahead, write_q.prod,
+  assign unused_fields = ^{wait_sum[EligFracW-1:0], write_q.ask, write_q.elig_new, write_q.elig_ahead, write_q.prod,
+                           write_q.next_wide, write_q.ahead_wide,
                            next_sum[EligFracW-1:0], next_ahead[WideW-2:0]};
 
   // ASSERTIONS

@@ -228,6 +228,7 @@ package rcc_tx_pkg;
     logic [GapW-1:0]       lag_frac;           // lag edge - elig_frac
     logic [WideW-1:0]      elig_wide;
     logic [WideW-1:0]      elig_round;         // elig_wide rounded up to a cycle
+    logic [WideW-1:0]      ahead_base;         // elig_wide - pass time
     rcc_tx_quarters_t      next_quarters;      // len x interval
     logic [LenW-1:0]       len;
     logic                  has_backlog;
@@ -273,8 +274,10 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    post_end;
     logic [RewindCntW-1:0] rewind_cnt;
     logic                  lag;
-    logic [WideW-1:0]      next_elig;
-    logic [StampW-1:0]     wait_time;
+    logic [ProdW-1:0]      last_prod;    // spacing of the last packet
+    logic [WideW-1:0]      elig_wide;
+    logic [WideW-1:0]      elig_round;
+    logic [WideW-1:0]      ahead_base;
     logic [PartW-1:0]      part_lo;
     logic [PartW-1:0]      part_hi;
     logic [OffsetW-1:0]    seq;
