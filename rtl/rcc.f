@@ -1,4 +1,5 @@
 rtl/rcc_pkg.sv
+rtl/rcc_tx_pkg.sv
 rtl/rcc_ram_sp.sv
 rtl/rcc_fifo.sv
 rtl/rcc_fifo_dual_push.sv
@@ -6,6 +7,7 @@ rtl/rcc_axis_skid.sv
 rtl/rcc_lfsr.sv
 rtl/rcc_csr_regs.sv
 rtl/rcc_csr_count.sv
+rtl/rcc_csr_cmd.sv
 rtl/rcc_csr.sv
 rtl/rcc_ingress_decode.sv
 rtl/rcc_ingress_window.sv
@@ -22,6 +24,9 @@ rtl/rcc_wheel_l0.sv
 rtl/rcc_wheel_l1.sv
 rtl/rcc_ready_list.sv
 rtl/rcc_tx_pacer.sv
+rtl/rcc_tx_credit.sv
+rtl/rcc_tx_elig.sv
+rtl/rcc_tx_emit.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv
 rtl/rcc_tx_arbiter.sv
@@ -31,6 +36,8 @@ rtl/rcc_grant_slots.sv
 rtl/rcc_grant_sched.sv
 rtl/rcc_grant_pacer.sv
 rtl/rcc_path_probe.sv
+rtl/rcc_path_update.sv
+rtl/rcc_path_choose.sv
 rtl/rcc_path_sel.sv
 rtl/rcc_timer_bank.sv
 rtl/rcc_timer.sv

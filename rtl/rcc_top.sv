@@ -212,6 +212,8 @@ module rcc_top
       .dec_stat_i         (dec_stat),
       .unreach_i          (tx_unreach),
       .grant_stat_i       (grant_stat),
+      .fb_lat_valid_i     (fb_lat_valid),
+      .fb_lat_i           (fb_lat),
       .irq_o              (irq)
   );
 
@@ -480,6 +482,6 @@ module rcc_top
 
   logic unused_top;
   assign unused_top = ^{rto_ready, timer_arm_valid, timer_arm_flow, timer_arm_deadline, path_fail,
-                        path_fail_path, fb_lat_valid, fb_lat};
+                        path_fail_path};
 
 endmodule
