@@ -7,7 +7,7 @@ from tb.bench import bench, rate_raw
 from tb.desc import CmdOp, Drop, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
 from tb.env import figure
 from tb.loopback import CreditLedger, Loopback, LoopbackRxModel, drop_log
-from tb.rx_model import FRAC, SLOTS_PER_CLASS
+from tb.rx_model import CNT_GRANTS, CNT_RX_DROPS, FRAC, SLOTS_PER_CLASS
 
 RCC_BUILD = "layout"
 
@@ -157,6 +157,13 @@ async def test_grant_loopback(dut):
     for flow in senders:
         await env.regs.check_flow(flow)
     await env.regs.check_counters(classes=list(CLASS_SENDERS))
+    # Cancelled grants add to the receive-side drops by a number the ports do not show
+    grants = await env.regs.read64(CNT_GRANTS)
+    drops = await env.regs.read64(CNT_RX_DROPS)
+    if grants != rx.grants_seen:
+        env.scoreboard.error(f"grants counter {grants}, {rx.grants_seen} left the port")
+    if drops < rx.rx_drops:
+        env.scoreboard.error(f"receive-side drops {drops}, at least {rx.rx_drops} expected")
 
     grant_bytes = sum(length for _, _, length in rx.grant_log)
     grant_cycles = [cycle for cycle, _, length in rx.grant_log if length]
@@ -178,6 +185,7 @@ async def test_grant_loopback(dut):
            "INVALID")
     figure("loopback_old_grants_after_new_setup", " ".join(reason.name for reason in late),
            "GEN")
+    figure("loopback_rx_drops", drops, f"at least {rx.rx_drops}")
     figure("loopback_rts_decisions", loop.rts_decisions)
     figure("loopback_grants", rx.grants_seen)
     figure("loopback_grants_below_granted_end", rx.late_base)
