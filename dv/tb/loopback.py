@@ -1,6 +1,6 @@
 from collections import deque
 
-from .desc import GRANT_DESC, DecKind, Drop, FbType, pack_fb, seq_add, seq_gt, seq_max
+from .desc import GRANT_DESC, DecKind, Drop, FbType, Mode, pack_fb, seq_add, seq_gt, seq_max
 from .rx_model import FRAC, OFFSET_MASK, SLOTS_PER_CLASS, RxModel, ceil_div
 
 # A grant is chosen this many cycles or fewer before it leaves the port when
@@ -179,8 +179,10 @@ class CreditLedger:
 
     The credit granted is the unscheduled window, as the model opens it, and
     the grants that left m_axis_grant for the sender's receive entry with its
-    generation. Every data decision must end within it, and so must
-    FB.grant_end whenever a READ shows it.
+    generation. Every data decision of pull or hybrid mode must end within
+    it, and so must FB.grant_end whenever a READ shows it. A decision that
+    sender mode may have made is limited by the window instead and is only
+    counted.
     """
 
     def __init__(self, env):
@@ -189,6 +191,7 @@ class CreditLedger:
         self.sent = {}  # (flow, gen) -> highest end sent
         self.worst_margin = None
         self.checked = 0
+        self.sender_mode = 0
 
     def raise_credit(self, flow, gen, end):
         key = (flow, gen)
@@ -204,6 +207,9 @@ class CreditLedger:
         self.note_window(flow)
         credit = self.credit.get(key, 0)
         self.sent[key] = end if key not in self.sent else seq_max(self.sent[key], end)
+        if Mode.SENDER in self.env.model.flow(flow).modes:
+            self.sender_mode += 1
+            return
         self.checked += 1
         margin = (credit - end) & OFFSET_MASK
         if seq_gt(end, credit):

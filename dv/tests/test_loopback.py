@@ -121,6 +121,13 @@ async def test_grant_loopback(dut):
                               policy=Policy.FIXED, rate=SENDER_RATE)
         await check_credit(env, ledger, rx, flow, peer[flow])
 
+    # A pull flow goes to sender mode and back, which opens a new unscheduled
+    # window at snd_una
+    rider = senders[9]
+    await env.regs.modify(rider, mode=Mode.SENDER, cls=classes[rider], path=rider % 16,
+                          policy=Policy.FIXED, rate=SENDER_RATE)
+    host.post(rider, 8 * MTU)
+
     # The victim's receive entry goes, and comes back for a new generation
     await ClockCycles(dut.clk, 1500)
     await rx_command(env, rx, CmdOp.RX_TEARDOWN, victim_peer, classes[victim])
@@ -133,6 +140,10 @@ async def test_grant_loopback(dut):
     resetup_cycle = env.cycle
     env.send_fb(pack_fb(FbType.GRANT, victim, gen=old_gen, offset=seq_add(old_credit, MTU)))
     host.post(victim, 10 * MTU)
+    await env.regs.modify(rider, mode=Mode.PULL, cls=classes[rider], path=rider % 16,
+                          policy=Policy.FIXED, rate=SENDER_RATE)
+    await check_credit(env, ledger, rx, rider, peer[rider])
+    host.post(rider, 8 * MTU)
 
     drained = await env.drain(limit=150000, quiet_cycles=2000)
     if not drained:
@@ -177,7 +188,8 @@ async def test_grant_loopback(dut):
     figure("loopback_max_senders_outstanding",
            " ".join(str(rx.max_outstanding_senders[cls]) for cls in CLASS_SENDERS),
            f"limit {SLOTS_PER_CLASS}")
-    figure("loopback_credit_checks", ledger.checked)
+    figure("loopback_credit_checks", ledger.checked,
+           f"and {ledger.sender_mode} decisions in sender mode")
     figure("loopback_worst_credit_margin_bytes", ledger.worst_margin, ">= 0")
     late = [reason for cycle, reason, gen in victim_grants
             if gen == old_gen and cycle > resetup_cycle]
