@@ -73,7 +73,7 @@ async def test_grant_loopback(dut):
     peer = {}
     classes = {}
     for cls, count in CLASS_SENDERS.items():
-        for index in range(count):
+        for _ in range(count):
             flow = 16 * len(senders) + cls + 1
             senders.append(flow)
             peer[flow] = flow + RECEIVER_OFFSET
@@ -114,8 +114,7 @@ async def test_grant_loopback(dut):
     loop.release(victim)
 
     # MODE CHANGES
-    changed = [flow for flow in senders[1:9]]
-    for flow in changed:
+    for flow in senders[1:9]:
         mode = Mode.PULL if flow in hybrid else Mode.HYBRID
         await env.regs.modify(flow, mode=mode, cls=classes[flow], path=flow % 16,
                               policy=Policy.FIXED, rate=SENDER_RATE)
