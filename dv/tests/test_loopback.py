@@ -54,11 +54,10 @@ async def check_credit(env, ledger, rx, flow, peer):
     return ledger.check_limit(flow, result.fb.gen, result.fb.grant_end, received)
 
 
-@cocotb.test()
-async def test_grant_loopback(dut):
+async def loopback(dut, seed):
     """Pull and hybrid senders granted by the same engine's receive side."""
     wall = time.time()
-    env, datapath, _, host = await bench(dut, seed=611, budget=200000, tx_stall=STALL,
+    env, datapath, _, host = await bench(dut, seed=seed, budget=200000, tx_stall=STALL,
                                          grant_stall=STALL, receiver=False, ack=True,
                                          ack_delay=NETWORK_DELAY)
     rng = env.rng
@@ -214,3 +213,15 @@ async def test_grant_loopback(dut):
     if loop.rts_decisions == 0:
         env.scoreboard.error("no RTS decision was made")
     env.finish()
+
+
+@cocotb.test()
+async def test_grant_loopback(dut):
+    """Pull and hybrid senders granted by the same engine's receive side."""
+    await loopback(dut, seed=611)
+
+
+@cocotb.test()
+async def test_grant_loopback_partial_grant(dut):
+    """The same run on a seed where a hybrid sender stops with part of a packet granted."""
+    await loopback(dut, seed=617)
