@@ -223,5 +223,5 @@ async def test_grant_loopback(dut):
 
 @cocotb.test()
 async def test_grant_loopback_partial_grant(dut):
-    """The same run on a seed where a hybrid sender stops with part of a packet granted."""
+    """The same run on a seed where a sender stops with part of a packet granted."""
     await loopback(dut, seed=617)
