@@ -722,6 +722,11 @@ class Model:
         else:
             state.elig_lo = min(next_lo, ts * FRAC)
             state.elig_hi = max(next_hi, ts * FRAC)
+        # The pass was eligible (E + N <= ts), so the new {elig, elig_frac} is not
+        # after ts. Without this cap the bracket of a flow whose rate keeps
+        # changing grows past the pass time and later reads as a restart.
+        state.elig_hi = min(state.elig_hi, ts * FRAC)
+        state.elig_lo = min(state.elig_lo, state.elig_hi)
         # Keep the stored time within one stored-time period behind the pass time
         behind = ts - (state.elig_hi >> 24)
         if behind >= period:
