@@ -26,6 +26,33 @@ async def sender_bench(dut, seed, budget, **kwargs):
     return env, datapath, rx, host
 
 
+async def settle(env, limit, quiet_cycles=1200):
+    """Drain, counting the next eligible time of every credited flow as activity.
+
+    A flow paced at RATE_MIN waits 2,048 cycles per packet, longer than the
+    quiet window, so the streams can fall quiet while it still has credited
+    backlog. The drain is repeated until the quiet window also follows the
+    latest eligible time that the model allows for those flows.
+    """
+    model = env.model
+    start = env.cycle
+    while env.cycle - start < limit:
+        if not await env.drain(limit=limit - (env.cycle - start), quiet_cycles=quiet_cycles):
+            return False
+        due = {}
+        for state in model.flows.values():
+            if model.sendable(state):
+                _, latest = model.next_elig_bounds(state)
+                due[state.flow] = latest
+        known = [time for time in due.values() if time is not None]
+        wait = max(known, default=0) + quiet_cycles - env.now()
+        if wait <= 0:
+            return True
+        env.log.info("credited flows %s are due by %s, drained again", sorted(due), max(known))
+        await ClockCycles(env.dut.clk, wait)
+    return False
+
+
 async def queue_empty(env, limit=4000):
     """Wait for a cycle in which m_axis_tx_tvalid is low."""
     for _ in range(limit):
@@ -75,7 +102,7 @@ async def settled_check(env, flow, limit, tries=8):
                 return
             env.log.info("READ %d of flow %d met decisions stamped %s and is repeated, not "
                          "judged: %s", attempt + 1, flow, met, held)
-            if not await env.drain(limit=limit, quiet_cycles=1200):
+            if not await settle(env, limit):
                 scoreboard.error("traffic did not drain")
         scoreboard.error(f"flow {flow}: each of {tries} READs met a decision of the flow")
     finally:
@@ -84,7 +111,7 @@ async def settled_check(env, flow, limit, tries=8):
 
 async def quiet_checks(env, flows, limit=100000):
     """Wait until nothing moves, then READ every flow and compare it exactly."""
-    if not await env.drain(limit=limit, quiet_cycles=1200):
+    if not await settle(env, limit):
         env.scoreboard.error("traffic did not drain")
     env.scoreboard.check_quiet()
     for flow in flows:
