@@ -23,6 +23,9 @@ async def sender_bench(dut, seed, budget, **kwargs):
     await env.regs.set_class(2, **SENDER_CLASS)
     await env.regs.set_class(3, **dict(SENDER_CLASS, md_shift=1, target_delay=2000))
     await calibrate_time(env, datapath, host, SCRATCH_FLOW, cls=2)
+    # The event time is the transfer cycle, so with the time base aligned the
+    # model takes it exactly and decides every decrease gate.
+    env.model.exact_event_time = True
     return env, datapath, rx, host
 
 
@@ -148,9 +151,8 @@ async def test_sender_arithmetic(dut):
     if decreases == 0 or increases == 0 or samples == 0:
         env.scoreboard.error(f"stimulus reached {decreases} decreases, {increases} increases, "
                              f"{samples} samples")
-    if len(unknown) > len(flows) // 2:
-        env.scoreboard.error(f"flows {unknown}: congestion or gate undecided over the allowed "
-                             f"event times, R and W not compared")
+    if unknown:
+        env.scoreboard.error(f"flows {unknown}: decrease gate undecided, R and W not compared")
     if not env.model.time.exact:
         env.scoreboard.error("time base not calibrated, RTT state not compared")
     env.finish()
