@@ -1,0 +1,25 @@
+[tasks]
+depth3 prove three
+depth4 prove four
+bounded smt three
+reach smt three
+
+[options]
+prove: mode prove
+bounded: mode bmc
+bounded: depth 24
+reach: mode cover
+reach: depth 12
+
+[engines]
+prove: abc pdr
+smt: smtbmc yices
+
+[script]
+three: read_slang -D FORMAL -G Depth=3 --top rcc_fifo_formal rcc_fifo.sv rcc_fifo_formal.sv
+four: read_slang -D FORMAL -G Depth=4 --top rcc_fifo_formal rcc_fifo.sv rcc_fifo_formal.sv
+prep -top rcc_fifo_formal
+
+[files]
+../../../rtl/rcc_fifo.sv
+rcc_fifo_formal.sv
