@@ -24,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run mutants model formal synth clean
 all: lint elab test
 
 # LINT
@@ -135,6 +135,36 @@ model:
 		timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$model | tee $(BUILD)/model/$$model.log; \
 		grep -q "No error found" $(BUILD)/model/$$model.log; \
 	done
+
+# FORMAL PROOFS
+# Every .sby under dv/formal runs all of its tasks. A task whose status is not
+# PASS fails the target, so a failed, undecided, timed-out or broken proof
+# never passes. The proofs are not part of CI yet.
+FORMAL_SBY := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+FORMAL_OUT := $(abspath $(BUILD)/formal)
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "no proof in dv/formal"; exit 1; }
+	@mkdir -p $(FORMAL_OUT)
+	@status=0; \
+	for sby in $(FORMAL_SBY); do \
+		name=$$(basename $$sby .sby); \
+		folder=$$(dirname $$sby); \
+		tasks=$$(cd $$folder && sby --dumptasks $$name.sby); \
+		for task in $$tasks; do rm -f $(FORMAL_OUT)/$${name}_$$task/status; done; \
+		(cd $$folder && timeout $(FORMAL_TIMEOUT) sby -f -j $(FORMAL_JOBS) \
+			--prefix $(FORMAL_OUT)/$$name $$name.sby) > $(FORMAL_OUT)/$$name.log 2>&1 || true; \
+		for task in $$tasks; do \
+			run=$(FORMAL_OUT)/$${name}_$$task; \
+			result=$$(cut -d ' ' -f 1 $$run/status 2>/dev/null || true); \
+			seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$run/logfile.txt 2>/dev/null | tail -n 1); \
+			printf '%-32s %-8s %s s\n' "$$name $$task" "$${result:-NONE}" "$${seconds:-?}"; \
+			[ "$$result" = PASS ] || status=1; \
+		done; \
+	done; \
+	exit $$status
 
 # SYNTHESIS
 # The full build at the slow corner by default. SYNTH_TOP=rcc_top_layout with

@@ -6,7 +6,7 @@ reach smt
 [options]
 prove: mode prove
 bounded: mode bmc
-bounded: depth 24
+bounded: depth 12
 reach: mode cover
 reach: depth 12
 

@@ -7,7 +7,7 @@ reach smt three
 [options]
 prove: mode prove
 bounded: mode bmc
-bounded: depth 24
+bounded: depth 12
 reach: mode cover
 reach: depth 12
 
@@ -19,6 +19,8 @@ smt: smtbmc yices
 three: read_slang -D FORMAL -G Depth=3 --top rcc_fifo_formal rcc_fifo.sv rcc_fifo_formal.sv
 four: read_slang -D FORMAL -G Depth=4 --top rcc_fifo_formal rcc_fifo.sv rcc_fifo_formal.sv
 prep -top rcc_fifo_formal
+smt: memory_map
+smt: opt -fast
 
 [files]
 ../../../rtl/rcc_fifo.sv

@@ -1,0 +1,27 @@
+[tasks]
+depth3 prove three
+depth4 prove four
+bounded smt three
+reach smt three
+
+[options]
+prove: mode prove
+bounded: mode bmc
+bounded: depth 12
+reach: mode cover
+reach: depth 12
+
+[engines]
+prove: abc pdr
+smt: smtbmc yices
+
+[script]
+three: read_slang -D FORMAL -G Depth=3 --top rcc_fifo_dual_push_formal rcc_fifo_dual_push.sv rcc_fifo_dual_push_formal.sv
+four: read_slang -D FORMAL -G Depth=4 --top rcc_fifo_dual_push_formal rcc_fifo_dual_push.sv rcc_fifo_dual_push_formal.sv
+prep -top rcc_fifo_dual_push_formal
+smt: memory_map
+smt: opt -fast
+
+[files]
+../../../rtl/rcc_fifo_dual_push.sv
+rcc_fifo_dual_push_formal.sv
