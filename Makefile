@@ -54,8 +54,10 @@ elab:
 # layout or narrow. A unit test module in dv/unit/NAME runs on tb_NAME where
 # its folder holds tb_NAME.sv, else on rcc_NAME, unless it names another top
 # module in TOPLEVEL. The SystemVerilog files of its folder join the build.
+# Test modules beside the proofs in dv/formal/NAME run the same way, and name
+# their proof harness in TOPLEVEL.
 TOP_TEST_FILES := $(sort $(wildcard dv/tests/test_*.py))
-UNIT_TEST_FILES := $(sort $(wildcard dv/unit/*/test_*.py))
+UNIT_TEST_FILES := $(sort $(wildcard dv/unit/*/test_*.py dv/formal/*/test_*.py))
 TEST_FILES := $(TOP_TEST_FILES) $(UNIT_TEST_FILES)
 ifneq ($(TESTS),)
 TEST_FILES := $(filter $(foreach test,$(TESTS),%/$(test).py),$(TEST_FILES))
@@ -66,9 +68,9 @@ test_var = $(shell sed -n -E "s/^(COCOTB_)?$(2) *[:?]?= *[\"']?([A-Za-z0-9_]+).*
 unit_name = $(notdir $(patsubst %/,%,$(dir $(1))))
 unit_top = $(or $(call test_var,$(1),TOPLEVEL),$(if $(wildcard $(dir $(1))tb_$(call unit_name,$(1)).sv),tb_,rcc_)$(call unit_name,$(1)))
 test_build = $(or $(call test_var,$(1),RCC_BUILD),full)
-test_top = $(if $(filter dv/unit/%,$(1)),$(call unit_top,$(1)),$(TOP_$(call test_build,$(1))))
-test_sources = $(SOURCES_$(call test_build,$(1))) $(if $(filter dv/unit/%,$(1)),$(wildcard $(dir $(1))*.sv))
-test_config = $(if $(filter dv/unit/%,$(1)),unit_$(call test_top,$(1)),$(call test_build,$(1)))
+test_top = $(if $(filter dv/unit/% dv/formal/%,$(1)),$(call unit_top,$(1)),$(TOP_$(call test_build,$(1))))
+test_sources = $(SOURCES_$(call test_build,$(1))) $(if $(filter dv/unit/% dv/formal/%,$(1)),$(wildcard $(dir $(1))*.sv))
+test_config = $(if $(filter dv/unit/% dv/formal/%,$(1)),unit_$(call test_top,$(1)),$(call test_build,$(1)))
 run_dir = $(TEST_OUT)/$(patsubst dv/%.py,%,$(1))
 
 TOP_full := rcc_top
