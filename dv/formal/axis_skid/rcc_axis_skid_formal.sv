@@ -51,7 +51,7 @@ module rcc_axis_skid_formal #(
 
   // TRACKED TRANSFER
   logic              track_q;
-  logic [DataW-1:0]  watch_q;
+  logic [ DataW-1:0] watch_q;
   logic [CountW-1:0] ahead_q;
   logic              track_out;
 
@@ -97,15 +97,22 @@ module rcc_axis_skid_formal #(
     started_q <= 1'b1;
   end
 
-  m_reset_first : assume property (@(posedge clk) started_q || !rst_n);
+  m_reset_first :
+  assume property (@(posedge clk) started_q || !rst_n);
 
-  f_no_overrun : assert property (@(posedge clk) !rst_n || held_q <= CountW'(Entries));
-  f_ready : assert property (@(posedge clk) !rst_n || s_ready_o == (held_q < CountW'(Entries)));
-  f_valid : assert property (@(posedge clk) !rst_n || m_valid_o == (held_q != '0));
-  f_order : assert property (@(posedge clk) !rst_n || !track_out || m_data_o == watch_q);
-  f_hold : assert property (@(posedge clk) !rst_n || !stall_q || (m_valid_o && m_data_o == last_q));
+  f_no_overrun :
+  assert property (@(posedge clk) !rst_n || held_q <= CountW'(Entries));
+  f_ready :
+  assert property (@(posedge clk) !rst_n || s_ready_o == (held_q < CountW'(Entries)));
+  f_valid :
+  assert property (@(posedge clk) !rst_n || m_valid_o == (held_q != '0));
+  f_order :
+  assert property (@(posedge clk) !rst_n || !track_out || m_data_o == watch_q);
+  f_hold :
+  assert property (@(posedge clk) !rst_n || !stall_q || (m_valid_o && m_data_o == last_q));
 
-  f_cover_skid : cover property (@(posedge clk) rst_n && track_out && ahead_q == '0 && held_q == 2'd2);
+  f_cover_skid :
+  cover property (@(posedge clk) rst_n && track_out && ahead_q == '0 && held_q == 2'd2);
 `endif
 
   // SIMULATION FORM
@@ -128,7 +135,9 @@ module rcc_axis_skid_formal #(
 
   s_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_valid_o && !m_ready_i |=> m_valid_o && m_data_o == $past(m_data_o))
+      m_valid_o && !m_ready_i |=> m_valid_o && m_data_o == $past(
+      m_data_o
+  ))
   else $error("rcc_axis_skid_formal: output changed before its transfer");
 `endif
 

@@ -7,17 +7,17 @@ module rcc_ctx_wbuf_formal #(
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       push_i,
-    input  logic [         RowW-1:0]   push_row_i,
-    input  logic [        DataW-1:0]   push_data_i,
-    input  logic                       mark_i,         // track the write pushed this cycle
+    input  logic [           RowW-1:0] push_row_i,
+    input  logic [          DataW-1:0] push_data_i,
+    input  logic                       mark_i,        // track the write pushed this cycle
     input  logic                       pop_i,
     output logic                       empty_o,
-    output logic [         RowW-1:0]   head_row_o,
-    output logic [        DataW-1:0]   head_data_o,
+    output logic [           RowW-1:0] head_row_o,
+    output logic [          DataW-1:0] head_data_o,
     output logic [$clog2(Depth+1)-1:0] count_o,
-    input  logic [         RowW-1:0]   search_row_i,
+    input  logic [           RowW-1:0] search_row_i,
     output logic                       search_hit_o,
-    output logic [        DataW-1:0]   search_data_o
+    output logic [          DataW-1:0] search_data_o
 );
 
   localparam int unsigned CountW = $clog2(Depth + 1);
@@ -93,15 +93,15 @@ module rcc_ctx_wbuf_formal #(
     TrackLanded
   } track_e;
 
-  track_e            track_q;
-  logic [ RowW-1:0]  watch_row_q;
-  logic [DataW-1:0]  watch_data_q;
-  logic [CountW-1:0] ahead_q;
-  logic              newer_q;  // a later write of the tracked row was pushed
-  logic              held;
-  logic              landed;
-  logic              track_pop;
-  logic              same_row_push;
+  track_e              track_q;
+  logic   [  RowW-1:0] watch_row_q;
+  logic   [ DataW-1:0] watch_data_q;
+  logic   [CountW-1:0] ahead_q;
+  logic                newer_q;  // a later write of the tracked row was pushed
+  logic                held;
+  logic                landed;
+  logic                track_pop;
+  logic                same_row_push;
 
   assign held          = (track_q == TrackHeld);
   assign landed        = (track_q == TrackLanded);
@@ -156,23 +156,36 @@ module rcc_ctx_wbuf_formal #(
     started_q <= 1'b1;
   end
 
-  m_reset_first : assume property (@(posedge clk) started_q || !rst_n);
-  m_no_overflow : assume property (@(posedge clk) !rst_n || !push_i || pop_i || held_q < CountW'(Depth));
-  m_no_underflow : assume property (@(posedge clk) !rst_n || !pop_i || held_q != '0);
+  m_reset_first :
+  assume property (@(posedge clk) started_q || !rst_n);
+  m_no_overflow :
+  assume property (@(posedge clk) !rst_n || !push_i || pop_i || held_q < CountW'(Depth));
+  m_no_underflow :
+  assume property (@(posedge clk) !rst_n || !pop_i || held_q != '0);
 
-  f_empty : assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
-  f_count : assert property (@(posedge clk) !rst_n || count_o == held_q);
-  f_drain_order : assert property (@(posedge clk) !rst_n || !track_pop ||
+  f_empty :
+  assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
+  f_count :
+  assert property (@(posedge clk) !rst_n || count_o == held_q);
+  f_drain_order :
+  assert property (@(posedge clk) !rst_n || !track_pop ||
       (head_row_o == watch_row_q && head_data_o == watch_data_q));
-  f_no_stale_drain : assert property (@(posedge clk) !rst_n || !landed || !pop_i ||
-      head_row_o != watch_row_q);
-  f_search_newest : assert property (@(posedge clk) !rst_n || !held || newer_q ||
+  f_no_stale_drain :
+  assert property (@(posedge clk) !rst_n || !landed || !pop_i || head_row_o != watch_row_q);
+  f_search_newest :
+  assert property (@(posedge clk) !rst_n || !held || newer_q ||
       search_row_i != watch_row_q || (search_hit_o && search_data_o == watch_data_q));
-  f_search_hit : assert property (@(posedge clk) !rst_n || search_hit_o == row_held);
+  f_search_hit :
+  assert property (@(posedge clk) !rst_n || search_hit_o == row_held);
 
-  f_cover_newest : cover property (@(posedge clk) rst_n && held && !newer_q && ahead_q != '0 &&
+  f_cover_newest :
+  cover property (@(posedge clk) rst_n && held && !newer_q && ahead_q != '0 &&
       search_row_i == watch_row_q && held_q == CountW'(Depth) && row_held);
-  f_cover_landed : cover property (@(posedge clk) rst_n && landed && held_q == CountW'(Depth));
+  f_cover_landed :
+  cover property (@(posedge clk) rst_n && landed && held_q == CountW'(Depth));
+  f_cover_full_swap :
+  cover property (@(posedge clk) rst_n && push_i && pop_i &&
+      held_q == CountW'(Depth) && search_row_i == push_row_i && row_held);
 `endif
 
   // SIMULATION FORM

@@ -6,11 +6,11 @@ module rcc_fifo_formal #(
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       push_i,
-    input  logic [        DataW-1:0]   data_i,
+    input  logic [          DataW-1:0] data_i,
     input  logic                       pop_i,
     input  logic                       mark_i,   // track the entry pushed this cycle
     output logic                       full_o,
-    output logic [        DataW-1:0]   data_o,
+    output logic [          DataW-1:0] data_o,
     output logic                       empty_o,
     output logic [$clog2(Depth+1)-1:0] count_o
 );
@@ -48,7 +48,7 @@ module rcc_fifo_formal #(
   // TRACKED ENTRY
   // The tracked entry leaves on the pop that finds no entry ahead of it.
   logic              track_q;
-  logic [DataW-1:0]  watch_q;
+  logic [ DataW-1:0] watch_q;
   logic [CountW-1:0] ahead_q;
   logic              track_pop;
 
@@ -94,17 +94,26 @@ module rcc_fifo_formal #(
     started_q <= 1'b1;
   end
 
-  m_reset_first : assume property (@(posedge clk) started_q || !rst_n);
-  m_no_push_full : assume property (@(posedge clk) !(push_i && full_o));
-  m_no_pop_empty : assume property (@(posedge clk) !(pop_i && empty_o));
+  m_reset_first :
+  assume property (@(posedge clk) started_q || !rst_n);
+  m_no_push_full :
+  assume property (@(posedge clk) !(push_i && full_o));
+  m_no_pop_empty :
+  assume property (@(posedge clk) !(pop_i && empty_o));
 
-  f_full : assert property (@(posedge clk) !rst_n || full_o == (held_q == CountW'(Depth)));
-  f_empty : assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
-  f_count : assert property (@(posedge clk) !rst_n || count_o == held_q);
-  f_order : assert property (@(posedge clk) !rst_n || !track_pop || data_o == watch_q);
-  f_head_stable : assert property (@(posedge clk) !rst_n || !stall_q || data_o == head_q);
+  f_full :
+  assert property (@(posedge clk) !rst_n || full_o == (held_q == CountW'(Depth)));
+  f_empty :
+  assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
+  f_count :
+  assert property (@(posedge clk) !rst_n || count_o == held_q);
+  f_order :
+  assert property (@(posedge clk) !rst_n || !track_pop || data_o == watch_q);
+  f_head_stable :
+  assert property (@(posedge clk) !rst_n || !stall_q || data_o == head_q);
 
-  f_cover_wrap : cover property (@(posedge clk) rst_n && track_pop && held_q == CountW'(Depth));
+  f_cover_wrap :
+  cover property (@(posedge clk) rst_n && track_pop && held_q == CountW'(Depth));
 `endif
 
   // SIMULATION FORM
@@ -126,8 +135,9 @@ module rcc_fifo_formal #(
   else $error("rcc_fifo_formal: tracked entry left with the wrong data or position");
 
   s_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !empty_o && !pop_i |=> data_o == $past(data_o))
+  assert property (@(posedge clk) disable iff (!rst_n) !empty_o && !pop_i |=> data_o == $past(
+      data_o
+  ))
   else $error("rcc_fifo_formal: head changed without a pop");
 `endif
 

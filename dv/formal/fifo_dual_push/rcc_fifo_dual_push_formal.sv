@@ -6,13 +6,13 @@ module rcc_fifo_dual_push_formal #(
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       push_first_i,
-    input  logic [        DataW-1:0]   data_first_i,
+    input  logic [          DataW-1:0] data_first_i,
     input  logic                       push_second_i,
-    input  logic [        DataW-1:0]   data_second_i,
+    input  logic [          DataW-1:0] data_second_i,
     input  logic                       pop_i,
     input  logic                       mark_first_i,   // track the first entry pushed this cycle
     input  logic                       mark_second_i,  // track the second one, unless the first is
-    output logic [        DataW-1:0]   data_o,
+    output logic [          DataW-1:0] data_o,
     output logic                       empty_o,
     output logic [$clog2(Depth+1)-1:0] count_o
 );
@@ -54,7 +54,7 @@ module rcc_fifo_dual_push_formal #(
 
   // TRACKED ENTRY
   logic              track_q;
-  logic [DataW-1:0]  watch_q;
+  logic [ DataW-1:0] watch_q;
   logic [CountW-1:0] ahead_q;
   logic              track_pop;
   logic              mark_first;
@@ -94,15 +94,22 @@ module rcc_fifo_dual_push_formal #(
     started_q <= 1'b1;
   end
 
-  m_reset_first : assume property (@(posedge clk) started_q || !rst_n);
-  m_no_overflow : assume property (@(posedge clk) !rst_n || held_next <= SumW'(Depth));
-  m_no_underflow : assume property (@(posedge clk) !rst_n || !(pop_i && held_q == '0));
+  m_reset_first :
+  assume property (@(posedge clk) started_q || !rst_n);
+  m_no_overflow :
+  assume property (@(posedge clk) !rst_n || held_next <= SumW'(Depth));
+  m_no_underflow :
+  assume property (@(posedge clk) !rst_n || !(pop_i && held_q == '0));
 
-  f_empty : assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
-  f_count : assert property (@(posedge clk) !rst_n || count_o == held_q);
-  f_order : assert property (@(posedge clk) !rst_n || !track_pop || data_o == watch_q);
+  f_empty :
+  assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
+  f_count :
+  assert property (@(posedge clk) !rst_n || count_o == held_q);
+  f_order :
+  assert property (@(posedge clk) !rst_n || !track_pop || data_o == watch_q);
 
-  f_cover_second : cover property (@(posedge clk) rst_n && track_pop && held_q == CountW'(Depth) && !push_first_i);
+  f_cover_second :
+  cover property (@(posedge clk) rst_n && track_pop && held_q == CountW'(Depth) && !push_first_i);
 `endif
 
   // SIMULATION FORM
