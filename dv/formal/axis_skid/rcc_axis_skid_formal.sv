@@ -75,7 +75,16 @@ module rcc_axis_skid_formal #(
     end
   end
 
-  // PREVIOUS CYCLE
+  // PROOF FORM
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // The previous cycle is kept in registers rather than $past, so that a
+  // reset clears it.
   logic             stall_q;  // output offered and not taken
   logic [DataW-1:0] last_q;
 
@@ -87,14 +96,6 @@ module rcc_axis_skid_formal #(
       stall_q <= m_valid_o && !m_ready_i;
       last_q  <= m_data_o;
     end
-  end
-
-  // PROOF FORM
-`ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
   end
 
   m_reset_first :

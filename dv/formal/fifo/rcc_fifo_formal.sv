@@ -72,7 +72,16 @@ module rcc_fifo_formal #(
     end
   end
 
-  // PREVIOUS CYCLE
+  // PROOF FORM
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // The previous cycle is kept in registers rather than $past, so that a
+  // reset clears it.
   logic             stall_q;  // head shown and not popped
   logic [DataW-1:0] head_q;
 
@@ -84,14 +93,6 @@ module rcc_fifo_formal #(
       stall_q <= !empty_o && !pop_i;
       head_q  <= data_o;
     end
-  end
-
-  // PROOF FORM
-`ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
   end
 
   m_reset_first :
