@@ -1,4 +1,5 @@
 [tasks]
+depth2 prove two
 depth3 prove three
 depth4 prove four
 bounded smt three
@@ -16,6 +17,7 @@ prove: abc pdr
 smt: smtbmc yices
 
 [script]
+two: read_slang -D FORMAL -G Depth=2 --top rcc_fifo_dual_push_formal rcc_fifo_dual_push.sv rcc_fifo_dual_push_formal.sv
 three: read_slang -D FORMAL -G Depth=3 --top rcc_fifo_dual_push_formal rcc_fifo_dual_push.sv rcc_fifo_dual_push_formal.sv
 four: read_slang -D FORMAL -G Depth=4 --top rcc_fifo_dual_push_formal rcc_fifo_dual_push.sv rcc_fifo_dual_push_formal.sv
 prep -top rcc_fifo_dual_push_formal
