@@ -24,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model formal synth clean
 all: lint elab test
 
 # LINT
@@ -54,8 +54,10 @@ elab:
 # layout or narrow. A unit test module in dv/unit/NAME runs on tb_NAME where
 # its folder holds tb_NAME.sv, else on rcc_NAME, unless it names another top
 # module in TOPLEVEL. The SystemVerilog files of its folder join the build.
+# Test modules beside the proofs in dv/formal/NAME run the same way, and name
+# their proof harness in TOPLEVEL.
 TOP_TEST_FILES := $(sort $(wildcard dv/tests/test_*.py))
-UNIT_TEST_FILES := $(sort $(wildcard dv/unit/*/test_*.py))
+UNIT_TEST_FILES := $(sort $(wildcard dv/unit/*/test_*.py dv/formal/*/test_*.py))
 TEST_FILES := $(TOP_TEST_FILES) $(UNIT_TEST_FILES)
 ifneq ($(TESTS),)
 TEST_FILES := $(filter $(foreach test,$(TESTS),%/$(test).py),$(TEST_FILES))
@@ -66,9 +68,9 @@ test_var = $(shell sed -n -E "s/^(COCOTB_)?$(2) *[:?]?= *[\"']?([A-Za-z0-9_]+).*
 unit_name = $(notdir $(patsubst %/,%,$(dir $(1))))
 unit_top = $(or $(call test_var,$(1),TOPLEVEL),$(if $(wildcard $(dir $(1))tb_$(call unit_name,$(1)).sv),tb_,rcc_)$(call unit_name,$(1)))
 test_build = $(or $(call test_var,$(1),RCC_BUILD),full)
-test_top = $(if $(filter dv/unit/%,$(1)),$(call unit_top,$(1)),$(TOP_$(call test_build,$(1))))
-test_sources = $(SOURCES_$(call test_build,$(1))) $(if $(filter dv/unit/%,$(1)),$(wildcard $(dir $(1))*.sv))
-test_config = $(if $(filter dv/unit/%,$(1)),unit_$(call test_top,$(1)),$(call test_build,$(1)))
+test_top = $(if $(filter dv/unit/% dv/formal/%,$(1)),$(call unit_top,$(1)),$(TOP_$(call test_build,$(1))))
+test_sources = $(SOURCES_$(call test_build,$(1))) $(if $(filter dv/unit/% dv/formal/%,$(1)),$(wildcard $(dir $(1))*.sv))
+test_config = $(if $(filter dv/unit/% dv/formal/%,$(1)),unit_$(call test_top,$(1)),$(call test_build,$(1)))
 test_path = $(patsubst dv/%.py,%,$(1))
 run_dir = $(TEST_OUT)/$(call test_path,$(1))
 
@@ -210,6 +212,36 @@ model:
 		timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$model | tee $(BUILD)/model/$$model.log; \
 		grep -q "No error found" $(BUILD)/model/$$model.log; \
 	done
+
+# FORMAL PROOFS
+# Every .sby under dv/formal runs all of its tasks. A task whose status is not
+# PASS fails the target, so a failed, undecided, timed-out or broken proof
+# never passes. The proofs are not part of CI yet.
+FORMAL_SBY := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+FORMAL_OUT := $(abspath $(BUILD)/formal)
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "no proof in dv/formal"; exit 1; }
+	@mkdir -p $(FORMAL_OUT)
+	@status=0; \
+	for sby in $(FORMAL_SBY); do \
+		name=$$(basename $$sby .sby); \
+		folder=$$(dirname $$sby); \
+		tasks=$$(cd $$folder && sby --dumptasks $$name.sby); \
+		for task in $$tasks; do rm -f $(FORMAL_OUT)/$${name}_$$task/status; done; \
+		(cd $$folder && timeout $(FORMAL_TIMEOUT) sby -f -j $(FORMAL_JOBS) \
+			--prefix $(FORMAL_OUT)/$$name $$name.sby) > $(FORMAL_OUT)/$$name.log 2>&1 || true; \
+		for task in $$tasks; do \
+			run=$(FORMAL_OUT)/$${name}_$$task; \
+			result=$$(cut -d ' ' -f 1 $$run/status 2>/dev/null || true); \
+			seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$run/logfile.txt 2>/dev/null | tail -n 1); \
+			printf '%-32s %-8s %s s\n' "$$name $$task" "$${result:-NONE}" "$${seconds:-?}"; \
+			[ "$$result" = PASS ] || status=1; \
+		done; \
+	done; \
+	exit $$status
 
 # SYNTHESIS
 # The full build at the slow corner by default. SYNTH_TOP=rcc_top_layout with

@@ -5,7 +5,8 @@ from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, Mode, Policy
 from tb.env import figure
 from tb.readback import QUIET_CYCLES, ReadbackStats, check_readback, quiesce
-from tb.rx_model import RxDatapath, RxModel, rts_word
+from tb.loopback import LoopbackRxModel
+from tb.rx_model import RxDatapath, rts_word
 
 MTU = 4096
 SCRATCH_FLOW = 0x3FFF
@@ -55,8 +56,10 @@ async def test_readback_after_quiescence(dut):
     figure("readback_flows_by_mode", "/".join(f"{Mode(m).name}:{n}"
                                               for m, n in sorted(modes.items())))
 
-    # Receive side, so that m_axis_grant carries traffic under its own stalls
-    rx = RxModel(env, port_timing=False)
+    # Receive side, so that m_axis_grant carries traffic under its own stalls.
+    # Unscheduled bytes keep arriving while a sender holds a slot, so a grant
+    # may start at a granted_end that an RX_PROG raised after its choice.
+    rx = LoopbackRxModel(env)
     rx_datapath = RxDatapath(env, rx)
     rx_flows = rng.sample([flow for flow in candidates if flow not in flows], RX_FLOWS)
     for index, flow in enumerate(rx_flows):
