@@ -1108,8 +1108,9 @@ A write to QUANTUM or MTU takes effect one cycle after it. Each pass uses the
 MTU in force at its pop, for its length and for its charge.
 
 A pass ends TxPipeDepth = 14 cycles after its pop, so up to TxPipeDepth + 1
-= 15 passes are in flight at once. The service bound, which tests check,
-follows from it. Between two consecutive data decisions of a class c that
+= 15 passes are in flight at once. The byte bound below, which tests check,
+follows from it, and the wait of one due flow is given under Service bound.
+Between two consecutive data decisions of a class c that
 has a due, credited flow throughout, every other class k sends at most
 QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.
 
@@ -1145,6 +1146,49 @@ Timing bounds
 - A pass made late by a crowded slot changes no rate. Over 1,000 packets a
   flow's rate stays within 0.5% of its programmed rate while up to 64 flows
   share a slot.
+
+Service bound
+-------------
+
+A flow f of class c is due from T0, the later of its eligible time and 16
+cycles after the transfer of the event (or the CMD_OP write) that made it
+valid, backlogged and credited. With m_axis_tx ready, its next decision has
+a ts no later than T0 + W, where::
+
+    W = L + K + R x (sum over listed classes k other than c of (X[k] + 8)) + Z + H
+
+    L    = 64, plus 16 when f was listed more than 960 cycles before its time
+    K    = 4 x n[c] - 1
+    X[k] = ceil((QUANTUM[k] + 12 x (MTU - m[k])) / m[k])
+    R    = ceil(K / max(1, floor(QUANTUM[c] / MTU))) x ceil(MTU / QUANTUM[c])
+
+The terms are as follows:
+
+- n[k] is the number of flows listed in class k. The number of valid flows
+  of class k that are not asleep bounds it.
+- m[k] is the smallest len of a data decision of class k in the window.
+- L covers the release lateness (3 cycles in level 0, 16 more through level
+  1), the wake path and the pass itself.
+- K bounds the pops of class c ahead of f. Each of the 4 ready-list stripes
+  of a class is first in, first out, and the stripes are taken in turn.
+- X[k] bounds the pops of class k in one of its turns. Its deficit starts at
+  most QUANTUM[k] above zero, plus the refunds of up to 12 passes still in
+  flight when its last turn ended, and each pop costs at least m[k] once
+  refunded. With every len equal to MTU, X[k] = ceil(QUANTUM[k] / MTU).
+- R is the number of turns of class c that K pops need. QUANTUM[c] = 0 gives
+  no bound.
+- The 8 per turn is the longest a turn holder with listed flows but no
+  poppable head keeps the turn while other classes could pop.
+- Z counts the RTS decisions and passes without a decision in the window,
+  of all classes. Each takes one pop and no deficit.
+- H counts the cycles in which f's context bank is not ok or the pacer
+  holds pops. H is not seen at the ports, and the bound assumes it is 0 when
+  no bank is held.
+
+With 8 classes of 2,048 flows, QUANTUM = MTU and len = MTU in every class,
+the bound is 64 + 16 + 8,191 + 8,191 x 7 x 9 = 524,304 cycles. When a
+decision leaves in every cycle of the window, no turn is held and the 8 per
+turn drops out, which gives 65,608 cycles.
 
 Path choice
 -----------
