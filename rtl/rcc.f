@@ -16,6 +16,7 @@ rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0.sv
 rtl/rcc_wheel_l1.sv
 rtl/rcc_ready_list.sv
+rtl/rcc_tx_pacer_time.sv
 rtl/rcc_tx_pacer.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv

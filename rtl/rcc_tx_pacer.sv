@@ -28,57 +28,22 @@ module rcc_tx_pacer
   localparam int unsigned L0Slots = Cfg.l0_slots;
   localparam int unsigned DelayW = $clog2(L0Slots) + 1;
   localparam int unsigned StripeW = $clog2(Cfg.ready_stripes);
-  // A RAM request made in a cycle has its data RamLatency cycles later.
-  localparam int unsigned ReadDelay = RamLatency;
   // Flows popped and not yet done. The arbiter keeps at most its decision
   // queue depth in flight, and a done frees its entry one cycle late here.
   localparam int unsigned PipeSlots = 20;
   localparam int unsigned PipeIdxW = $clog2(PipeSlots);
   localparam int unsigned TimeBanks = 4;
-  localparam int unsigned TimeBankW = $clog2(TimeBanks);
-  localparam int unsigned TimeRows = NumFlows / TimeBanks;
-  localparam int unsigned TimeRowW = FlowW - TimeBankW;
-  localparam int unsigned TimeDataW = StampW + ClassW;
-  // Every flow in the pipeline can still add one store after pops stop.
-  localparam int unsigned TimeQueueDepth = 32;
-  localparam int unsigned TimeQueueBusy = 8;
-  localparam int unsigned TimeCountW = $clog2(TimeQueueDepth + 1);
+  localparam int unsigned TimeRowW = FlowW - $clog2(TimeBanks);
   // Level 0 takes delays up to Reach cycles. Level-1 slot k+1 cascades from
   // Lead cycles into slot k, so every time it holds is within Reach by then.
   localparam int unsigned Lead = 64;
   localparam int unsigned Reach = (2 << Cfg.l1_slot_shift) - Lead;
-  localparam int unsigned CrowdedLevel = 4;
   localparam logic [StampW-1:0] StampMask =
       (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
   // Spacings are clamped to a quarter of the stamp range, so a time further
   // ahead is a past time read across the wrap and is due now.
   localparam logic [StampW-1:0] FutureLimit = StampW'((64'd1 << (Cfg.stamp_w - 2)) + 64'd1);
 
-  typedef enum logic [1:0] {
-    OpStore       = 2'd0,  // write the stored time
-    OpRead        = 2'd1,  // read the stored time, then insert
-    OpStoreInsert = 2'd2,  // write the stored time, then insert at it
-    OpStoreFar    = 2'd3   // write the stored time, then insert into level 1
-  } time_op_e;
-
-  typedef struct packed {
-    time_op_e               op;
-    logic [FlowW-1:0] flow;
-    logic [StampW-1:0]      stamp;
-    logic [ClassW-1:0]      cls;
-  } time_op_t;
-
-  typedef struct packed {
-    logic [StampW-1:0] stamp;
-    logic [ClassW-1:0] cls;
-  } time_word_t;
-
-  function automatic logic [TimeBankW-1:0] time_bank(logic [FlowW-1:0] flow);
-    logic [TimeBankW-1:0] fold;
-    fold = '0;
-    for (int i = 0; i < FlowW; i += TimeBankW) fold = fold ^ TimeBankW'(flow >> i);
-    return fold;
-  endfunction
 
   // Delay from now to a stored or next time, at least one cycle
   function automatic logic [DelayW-1:0] delay_to(logic [StampW-1:0] stamp,
@@ -185,9 +150,13 @@ module rcc_tx_pacer
   logic [ClassW-1:0] done_insert_cls;
   logic [StampW-1:0] done_insert_stamp;
   logic wake_event;
-  logic wake_op_valid;
-  time_op_t wake_op;
-  time_op_t done_op;
+  logic [1:0] op_valid;
+  logic [1:0] op_read;
+  logic [1:0] op_far;
+  logic [1:0] op_insert;
+  logic [1:0][FlowW-1:0] op_flow;
+  logic [1:0][StampW-1:0] op_stamp;
+  logic [1:0][ClassW-1:0] op_cls;
 
   always_comb begin
     done_insert = 1'b0;
@@ -214,29 +183,24 @@ module rcc_tx_pacer
           (delay_to(done_insert_stamp, now_stamp) < level0_room[done_insert_cls]));
 
     // A far insert stores its time first, because the cascade reads it there.
-    done_op.op = OpStore;
-    done_op.flow = done_flow;
-    done_op.stamp = done_q.time_next;
-    done_op.cls = done_q.cls;
-    if (done_far) begin
-      done_op.op = OpStoreFar;
-      done_op.stamp = done_insert_stamp;
-      done_op.cls = done_insert_cls;
-    end
+    op_valid[0] = done_valid_q && (done_store || done_far);
+    op_read[0] = 1'b0;
+    op_far[0] = done_far;
+    op_insert[0] = 1'b0;
+    op_flow[0] = done_flow;
+    op_stamp[0] = done_far ? done_insert_stamp : done_q.time_next;
+    op_cls[0] = done_far ? done_insert_cls : done_q.cls;
 
+    // A restart on a listed flow stores its time only. The entry keeps its
+    // place, and a later cascade reads the new time.
     wake_event = wake_valid_q && !same_flow;
-    wake_op.flow = wake_flow;
-    wake_op.stamp = now_stamp;
-    wake_op.cls = wake_q.cls;
-    wake_op.op = OpStore;
-    wake_op_valid = 1'b0;
-    if (wake_event && wake_idle) begin
-      wake_op_valid = 1'b1;
-      wake_op.op = wake_q.restart ? OpStoreInsert : OpRead;
-    end else if (wake_event && wake_listed && wake_q.restart) begin
-      // The entry keeps its place. The new time is read by a later cascade.
-      wake_op_valid = 1'b1;
-    end
+    op_valid[1] = wake_event && (wake_idle || (wake_listed && wake_q.restart));
+    op_read[1] = wake_idle && !wake_q.restart;
+    op_far[1] = 1'b0;
+    op_insert[1] = wake_idle && wake_q.restart;
+    op_flow[1] = wake_flow;
+    op_stamp[1] = now_stamp;
+    op_cls[1] = wake_q.cls;
   end
 
   // Pipeline entry for a pop
@@ -294,202 +258,59 @@ module rcc_tx_pacer
   end
 
   // TIME RAM
-  // Stores and reads of one bank stay in order in its queue, so a wake reads
-  // the time stored by the sleep before it.
-  logic [TimeBanks-1:0] tq_push_first;
-  logic [TimeBanks-1:0] tq_push_second;
-  logic [TimeBanks-1:0] tq_pop;
-  logic [TimeBanks-1:0] tq_empty;
-  time_op_t [TimeBanks-1:0] tq_head;
-  logic [TimeBanks-1:0][TimeCountW-1:0] tq_count;
-  logic [TimeBanks-1:0] time_req;
-  logic [TimeBanks-1:0] time_we;
-  logic [TimeBanks-1:0][TimeRowW-1:0] time_addr;
-  time_word_t [TimeBanks-1:0] time_wdata;
-  time_word_t [TimeBanks-1:0] time_rdata;
-  logic [TimeBankW-1:0] insert_priority_q;
-  logic [TimeBanks-1:0] want_insert;
-  logic [TimeBanks-1:0] grant_insert;
-  logic [TimeBanks-1:0] want_far;
-  logic [TimeBanks-1:0] head_near;
-  logic [TimeBanks-1:0] grant_far;
-  logic [TimeBankW-1:0] far_priority_q;
-  logic init_done_q;
-  logic [TimeRowW-1:0] init_row_q;
+  logic init_done;
   logic time_busy;
+  logic l1_hold;
   logic [TimeBanks-1:0] walk_req;
   logic [TimeBanks-1:0][TimeRowW-1:0] walk_row;
   logic [TimeBanks-1:0] time_crowded;
   logic [TimeBanks-1:0][StampW-1:0] time_rstamp;
   logic [TimeBanks-1:0][ClassW-1:0] time_rcls;
-  logic l1_hold;
-
-  always_comb begin
-    for (int j = 0; j < TimeBanks; j++) begin
-      tq_push_first[j] = done_valid_q && (done_store || done_far) &&
-          (time_bank(done_flow) == TimeBankW'(j));
-      tq_push_second[j] = wake_op_valid && (time_bank(wake_flow) == TimeBankW'(j));
-    end
-  end
-
-  for (genvar j = 0; j < TimeBanks; j++) begin : g_time_bank
-    rcc_fifo_dual_push #(
-        .T    (time_op_t),
-        .Depth(TimeQueueDepth)
-    ) u_time_queue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_first_i (tq_push_first[j]),
-        .data_first_i (done_op),
-        .push_second_i(tq_push_second[j]),
-        .data_second_i(wake_op),
-        .pop_i        (tq_pop[j]),
-        .data_o       (tq_head[j]),
-        .empty_o      (tq_empty[j]),
-        .count_o      (tq_count[j])
-    );
-
-    rcc_ram_sp #(
-        .Depth(TimeRows),
-        .Width(TimeDataW)
-    ) u_time_ram (
-        .clk    (clk),
-        .req_i  (time_req[j]),
-        .we_i   (time_we[j]),
-        .addr_i (time_addr[j]),
-        .wdata_i(time_wdata[j]),
-        .rdata_o(time_rdata[j])
-    );
-  end
-
-  // Plain stores issue in every bank at once. One insert-making op issues
-  // per cycle over all banks, so wake inserts reach the wheel one at a time.
-  always_comb begin
-    for (int j = 0; j < TimeBanks; j++) begin
-      // A far store that waited until its time came near goes to level 0
-      // when that has room for it.
-      head_near[j] = is_near(tq_head[j].stamp, now_stamp) &&
-          (delay_to(tq_head[j].stamp, now_stamp) < level0_room[tq_head[j].cls]);
-      // Only an op that may end in level 1 waits for room there.
-      want_insert[j] = init_done_q && !tq_empty[j] && !walk_req[j]
-          && (((tq_head[j].op == OpRead) && !l1_hold)
-              || ((tq_head[j].op == OpStoreInsert) && (head_near[j] || !l1_hold))
-              || ((tq_head[j].op == OpStoreFar) && head_near[j]));
-      want_far[j] = init_done_q && !tq_empty[j] && !walk_req[j] && !l1_hold
-          && (tq_head[j].op == OpStoreFar) && !head_near[j];
-    end
-    grant_insert = '0;
-    for (int k = TimeBanks - 1; k >= 0; k--) begin
-      if (want_insert[TimeBankW'(insert_priority_q+TimeBankW'(k))]) begin
-        grant_insert = '0;
-        grant_insert[TimeBankW'(insert_priority_q+TimeBankW'(k))] = 1'b1;
-      end
-    end
-    grant_far = '0;
-    for (int k = TimeBanks - 1; k >= 0; k--) begin
-      if (want_far[TimeBankW'(far_priority_q+TimeBankW'(k))]) begin
-        grant_far = '0;
-        grant_far[TimeBankW'(far_priority_q+TimeBankW'(k))] = 1'b1;
-      end
-    end
-    time_busy = 1'b0;
-    for (int j = 0; j < TimeBanks; j++) begin
-      tq_pop[j] = init_done_q && !tq_empty[j] && !walk_req[j]
-          && ((tq_head[j].op == OpStore) || grant_insert[j] || grant_far[j]);
-      time_req[j] = tq_pop[j] || walk_req[j] || !init_done_q;
-      time_we[j] = !init_done_q || (!walk_req[j] && (tq_head[j].op != OpRead));
-      time_addr[j] = !init_done_q ? init_row_q
-                   : walk_req[j] ? walk_row[j] : tq_head[j].flow[FlowW-1:TimeBankW];
-      time_wdata[j].stamp = init_done_q ? tq_head[j].stamp : '0;
-      time_wdata[j].cls = init_done_q ? tq_head[j].cls : '0;
-      if (tq_count[j] >= TimeCountW'(TimeQueueBusy)) time_busy = 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < TimeBanks; j++) begin
-      time_crowded[j] = (tq_count[j] >= TimeCountW'(CrowdedLevel));
-      time_rstamp[j] = time_rdata[j].stamp;
-      time_rcls[j] = time_rdata[j].cls;
-    end
-  end
-
-  // INIT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-      init_row_q <= '0;
-      insert_priority_q <= '0;
-      far_priority_q <= '0;
-    end else begin
-      if (!init_done_q) begin
-        init_row_q <= init_row_q + 1'b1;
-        if (init_row_q == TimeRowW'(TimeRows - 1)) init_done_q <= 1'b1;
-      end
-      if (grant_insert != '0) insert_priority_q <= insert_priority_q + 1'b1;
-      if (grant_far != '0) far_priority_q <= far_priority_q + 1'b1;
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // Insert-making ops wait out the RAM read latency, stores included, so
-  // both kinds leave in issue order.
-  logic [ReadDelay-1:0] wake_pipe_valid_q;
-  logic [ReadDelay-1:0] wake_pipe_read_q;
-  logic [ReadDelay-1:0][TimeBankW-1:0] wake_pipe_bank_q;
-  logic [ReadDelay-1:0][FlowW-1:0] wake_pipe_flow_q;
-  time_word_t [ReadDelay-1:0] wake_pipe_word_q;
-  time_op_t granted_op;
-
-  // A far store goes to level 1 in the cycle its time is written.
+  logic time_far_valid;
   logic [FlowW-1:0] far_flow;
   logic [StampW-1:0] far_stamp;
+  logic wake_ins_valid;
+  logic [FlowW-1:0] wake_ins_flow;
+  logic [StampW-1:0] wake_ins_stamp;
+  logic [ClassW-1:0] wake_ins_cls;
 
-  always_comb begin
-    far_flow  = tq_head[0].flow;
-    far_stamp = tq_head[0].stamp;
-    for (int j = 0; j < TimeBanks; j++) begin
-      if (grant_far[j]) begin
-        far_flow  = tq_head[j].flow;
-        far_stamp = tq_head[j].stamp;
-      end
-    end
-  end
+  rcc_tx_pacer_time #(
+      .Cfg      (Cfg),
+      .FlowW    (FlowW),
+      .DelayW   (DelayW),
+      .TimeBanks(TimeBanks),
+      .TimeRowW (TimeRowW),
+      .Reach    (Reach)
+  ) u_time (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now_stamp_i(now_stamp),
+      .init_done_o(init_done),
+      .busy_o     (time_busy),
+      .op_valid_i (op_valid),
+      .op_read_i  (op_read),
+      .op_far_i   (op_far),
+      .op_insert_i(op_insert),
+      .op_flow_i  (op_flow),
+      .op_stamp_i (op_stamp),
+      .op_cls_i   (op_cls),
+      .room_i     (level0_room),
+      .l1_hold_i  (l1_hold),
+      .walk_req_i (walk_req),
+      .walk_row_i (walk_row),
+      .crowded_o  (time_crowded),
+      .rd_stamp_o (time_rstamp),
+      .rd_cls_o   (time_rcls),
+      .far_valid_o(time_far_valid),
+      .far_flow_o (far_flow),
+      .far_stamp_o(far_stamp),
+      .ins_valid_o(wake_ins_valid),
+      .ins_flow_o (wake_ins_flow),
+      .ins_stamp_o(wake_ins_stamp),
+      .ins_cls_o  (wake_ins_cls)
+  );
 
-  always_comb begin
-    granted_op = tq_head[0];
-    for (int j = 0; j < TimeBanks; j++) begin
-      if (grant_insert[j]) granted_op = tq_head[j];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_pipe_valid_q <= '0;
-    end else begin
-      wake_pipe_valid_q[0] <= (grant_insert != '0);
-      for (int j = 1; j < ReadDelay; j++) wake_pipe_valid_q[j] <= wake_pipe_valid_q[j-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wake_pipe_read_q[0] <= (granted_op.op == OpRead);
-    wake_pipe_bank_q[0] <= time_bank(granted_op.flow);
-    wake_pipe_flow_q[0] <= granted_op.flow;
-    wake_pipe_word_q[0].stamp <= granted_op.stamp;
-    wake_pipe_word_q[0].cls <= granted_op.cls;
-    for (int j = 1; j < ReadDelay; j++) begin
-      wake_pipe_read_q[j] <= wake_pipe_read_q[j-1];
-      wake_pipe_bank_q[j] <= wake_pipe_bank_q[j-1];
-      wake_pipe_flow_q[j] <= wake_pipe_flow_q[j-1];
-      wake_pipe_word_q[j] <= wake_pipe_word_q[j-1];
-    end
-  end
-
-  time_word_t wake_word;
-  assign wake_word = wake_pipe_read_q[ReadDelay-1] ? time_rdata[wake_pipe_bank_q[ReadDelay-1]]
-                                                   : wake_pipe_word_q[ReadDelay-1];
+  assign init_done_o = init_done;
 
   // INSERT REQUESTS
   logic done_insert_q;
@@ -518,7 +339,6 @@ module rcc_tx_pacer
   logic ins_busy;
 
   // Pacer inserts take the level-0 ports first, cascaded flows the free ones.
-  logic wake_ins_valid;
   logic wake_ins_near;
   logic [1:0] casc_valid;
   logic [1:0] casc_ready;
@@ -527,13 +347,10 @@ module rcc_tx_pacer
   logic [1:0][DelayW-1:0] casc_delay;
   logic far_valid;
 
-  assign wake_ins_valid = wake_pipe_valid_q[ReadDelay-1];
-  assign wake_ins_near = is_near(
-      wake_word.stamp, now_stamp
-  ) && (delay_to(
-      wake_word.stamp, now_stamp
-  ) <= level0_room[wake_word.cls]);
+  assign wake_ins_near = is_near(wake_ins_stamp, now_stamp)
+      && (delay_to(wake_ins_stamp, now_stamp) <= level0_room[wake_ins_cls]);
   assign far_valid = wake_ins_valid && !wake_ins_near;
+
   assign casc_ready[0] = !done_insert_q && !ins_busy;
   assign casc_ready[1] = !(wake_ins_valid && wake_ins_near) && !ins_busy;
 
@@ -549,9 +366,9 @@ module rcc_tx_pacer
       ins_delay[0] = casc_delay[0];
     end
     ins_valid[1] = wake_ins_valid && wake_ins_near;
-    ins_flow[1]  = wake_pipe_flow_q[ReadDelay-1];
-    ins_cls[1]   = wake_word.cls;
-    ins_delay[1] = delay_to(wake_word.stamp, now_stamp);
+    ins_flow[1]  = wake_ins_flow;
+    ins_cls[1]   = wake_ins_cls;
+    ins_delay[1] = delay_to(wake_ins_stamp, now_stamp);
     if (!(wake_ins_valid && wake_ins_near)) begin
       ins_valid[1] = casc_valid[1] && casc_ready[1];
       ins_flow[1]  = casc_flow[1];
@@ -573,10 +390,10 @@ module rcc_tx_pacer
       .clk           (clk),
       .rst_n         (rst_n),
       .now_stamp_i   (now_stamp),
-      .init_done_i   (init_done_q),
-      .ins_valid_i   ({grant_far != '0, far_valid}),
-      .ins_flow_i    ({far_flow, wake_pipe_flow_q[ReadDelay-1]}),
-      .ins_stamp_i   ({far_stamp, wake_word.stamp}),
+      .init_done_i   (init_done),
+      .ins_valid_i   ({time_far_valid, far_valid}),
+      .ins_flow_i    ({far_flow, wake_ins_flow}),
+      .ins_stamp_i   ({far_stamp, wake_ins_stamp}),
       .ins_hold_o    (l1_hold),
       .room_i        (level0_room),
       .time_req_o    (walk_req),
@@ -637,7 +454,7 @@ module rcc_tx_pacer
 
   // Pops stop while the insert or time queues fill, so the stores and inserts
   // of every flow still in the pipeline find room.
-  assign hold_pops = ins_busy || time_busy || !init_done_q;
+  assign hold_pops = ins_busy || time_busy || !init_done;
 
   rcc_ready_list #(
       .Cfg      (Cfg),
@@ -693,7 +510,7 @@ module rcc_tx_pacer
   else $error("rcc_tx_pacer: popped flow has no scheduled bit");
 
   property no_input_in_init_p;
-    @(posedge clk) disable iff (!rst_n) !init_done_q |-> !wake_valid_i && !done_valid_i;
+    @(posedge clk) disable iff (!rst_n) !init_done |-> !wake_valid_i && !done_valid_i;
   endproperty
   assert property (no_input_in_init_p)
   else $error("rcc_tx_pacer: wake or done before init done");

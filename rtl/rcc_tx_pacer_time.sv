@@ -1,0 +1,342 @@
+// Stored next times of the transmit pacer: banked time RAM and its op queues.
+module rcc_tx_pacer_time
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter int unsigned FlowW = $clog2(Cfg.num_flows),
+    parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
+    parameter int unsigned TimeBanks = 4,
+    parameter int unsigned TimeRowW = FlowW - $clog2(TimeBanks),
+    parameter int unsigned Reach = 960  // longest delay sent to level 0
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [StampW-1:0] now_stamp_i,
+    output logic              init_done_o,
+    output logic              busy_o,
+
+    // Ops of the done and the wake side, in that order within a cycle
+    input logic [1:0]             op_valid_i,
+    input logic [1:0]             op_read_i,   // read the stored time, then insert
+    input logic [1:0]             op_far_i,    // write the stored time, then insert far
+    input logic [1:0]             op_insert_i, // write the stored time, then insert at it
+    input logic [1:0][ FlowW-1:0] op_flow_i,
+    input logic [1:0][StampW-1:0] op_stamp_i,
+    input logic [1:0][ClassW-1:0] op_cls_i,
+
+    input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
+    input logic                                   l1_hold_i,
+
+    // Reads of the level-1 walkers, ahead of the ops
+    input  logic [TimeBanks-1:0]               walk_req_i,
+    input  logic [TimeBanks-1:0][TimeRowW-1:0] walk_row_i,
+    output logic [TimeBanks-1:0]               crowded_o,
+    output logic [TimeBanks-1:0][  StampW-1:0] rd_stamp_o,
+    output logic [TimeBanks-1:0][  ClassW-1:0] rd_cls_o,
+
+    // Far stores for level 1, in the cycle their time is written
+    output logic              far_valid_o,
+    output logic [ FlowW-1:0] far_flow_o,
+    output logic [StampW-1:0] far_stamp_o,
+
+    // Insert-making ops, RamLatency cycles after they issue
+    output logic              ins_valid_o,
+    output logic [ FlowW-1:0] ins_flow_o,
+    output logic [StampW-1:0] ins_stamp_o,
+    output logic [ClassW-1:0] ins_cls_o
+);
+
+  // PARAMETERS
+  localparam int unsigned TimeBankW = $clog2(TimeBanks);
+  localparam int unsigned TimeRows = Cfg.num_flows / TimeBanks;
+  localparam int unsigned TimeDataW = StampW + ClassW;
+  localparam int unsigned L0Slots = Cfg.l0_slots;
+  // A RAM request made in a cycle has its data RamLatency cycles later.
+  localparam int unsigned ReadDelay = RamLatency;
+  // Every flow in the pipeline can still add one store after pops stop.
+  localparam int unsigned TimeQueueDepth = 32;
+  localparam int unsigned TimeQueueBusy = 8;
+  localparam int unsigned TimeCountW = $clog2(TimeQueueDepth + 1);
+  localparam int unsigned CrowdedLevel = 4;
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+  // Spacings are clamped to a quarter of the stamp range, so a time further
+  // ahead is a past time read across the wrap and is due now.
+  localparam logic [StampW-1:0] FutureLimit = StampW'((64'd1 << (Cfg.stamp_w - 2)) + 64'd1);
+
+  typedef enum logic [1:0] {
+    OpStore       = 2'd0,  // write the stored time
+    OpRead        = 2'd1,  // read the stored time, then insert
+    OpStoreInsert = 2'd2,  // write the stored time, then insert at it
+    OpStoreFar    = 2'd3   // write the stored time, then insert into level 1
+  } time_op_e;
+
+  typedef struct packed {
+    time_op_e          op;
+    logic [FlowW-1:0]  flow;
+    logic [StampW-1:0] stamp;
+    logic [ClassW-1:0] cls;
+  } time_op_t;
+
+  typedef struct packed {
+    logic [StampW-1:0] stamp;
+    logic [ClassW-1:0] cls;
+  } time_word_t;
+
+  function automatic logic [TimeBankW-1:0] time_bank(logic [FlowW-1:0] flow);
+    logic [TimeBankW-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < FlowW; i += TimeBankW) fold = fold ^ TimeBankW'(flow >> i);
+    return fold;
+  endfunction
+
+  // Delay from now to a stored time, at least one cycle
+  function automatic logic [DelayW-1:0] delay_to(logic [StampW-1:0] stamp,
+                                                 logic [StampW-1:0] now_stamp);
+    logic [StampW-1:0] diff;
+    diff = (stamp - now_stamp) & StampMask;
+    if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
+    if (diff >= StampW'(L0Slots)) return DelayW'(L0Slots);
+    return DelayW'(diff);
+  endfunction
+
+  function automatic logic is_near(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
+    logic [StampW-1:0] diff;
+    diff = (stamp - now_stamp) & StampMask;
+    return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
+  endfunction
+
+  // OP QUEUES
+  // Stores and reads of one bank stay in order in its queue, so a wake reads
+  // the time stored by the sleep before it.
+  time_op_t [1:0] op_in;
+  logic [TimeBanks-1:0] tq_push_first;
+  logic [TimeBanks-1:0] tq_push_second;
+  logic [TimeBanks-1:0] tq_pop;
+  logic [TimeBanks-1:0] tq_empty;
+  time_op_t [TimeBanks-1:0] tq_head;
+  logic [TimeBanks-1:0][TimeCountW-1:0] tq_count;
+  logic [TimeBanks-1:0] time_req;
+  logic [TimeBanks-1:0] time_we;
+  logic [TimeBanks-1:0][TimeRowW-1:0] time_addr;
+  time_word_t [TimeBanks-1:0] time_wdata;
+  time_word_t [TimeBanks-1:0] time_rdata;
+  logic [TimeBankW-1:0] insert_priority_q;
+  logic [TimeBanks-1:0] want_insert;
+  logic [TimeBanks-1:0] grant_insert;
+  logic [TimeBanks-1:0] want_far;
+  logic [TimeBanks-1:0] head_near;
+  logic [TimeBanks-1:0] grant_far;
+  logic [TimeBankW-1:0] far_priority_q;
+  logic init_done_q;
+  logic [TimeRowW-1:0] init_row_q;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      op_in[i].op = op_far_i[i] ? OpStoreFar : op_read_i[i] ? OpRead
+                  : op_insert_i[i] ? OpStoreInsert : OpStore;
+      op_in[i].flow = op_flow_i[i];
+      op_in[i].stamp = op_stamp_i[i];
+      op_in[i].cls = op_cls_i[i];
+    end
+    for (int j = 0; j < TimeBanks; j++) begin
+      tq_push_first[j] = op_valid_i[0] && (time_bank(op_flow_i[0]) == TimeBankW'(j));
+      tq_push_second[j] = op_valid_i[1] && (time_bank(op_flow_i[1]) == TimeBankW'(j));
+    end
+  end
+
+  for (genvar j = 0; j < TimeBanks; j++) begin : g_time_bank
+    rcc_fifo_dual_push #(
+        .T    (time_op_t),
+        .Depth(TimeQueueDepth)
+    ) u_time_queue (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_first_i (tq_push_first[j]),
+        .data_first_i (op_in[0]),
+        .push_second_i(tq_push_second[j]),
+        .data_second_i(op_in[1]),
+        .pop_i        (tq_pop[j]),
+        .data_o       (tq_head[j]),
+        .empty_o      (tq_empty[j]),
+        .count_o      (tq_count[j])
+    );
+
+    rcc_ram_sp #(
+        .Depth(TimeRows),
+        .Width(TimeDataW)
+    ) u_time_ram (
+        .clk    (clk),
+        .req_i  (time_req[j]),
+        .we_i   (time_we[j]),
+        .addr_i (time_addr[j]),
+        .wdata_i(time_wdata[j]),
+        .rdata_o(time_rdata[j])
+    );
+  end
+
+  // ISSUE
+  // Plain stores issue in every bank at once. One insert-making op and one
+  // far store issue per cycle over all banks, so wake inserts reach the
+  // wheel one at a time.
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      // A far store that waited until its time came near goes to level 0
+      // when that has room for it.
+      head_near[j] = is_near(tq_head[j].stamp, now_stamp_i) &&
+          (delay_to(tq_head[j].stamp, now_stamp_i) < room_i[tq_head[j].cls]);
+      // Only an op that may end in level 1 waits for room there.
+      want_insert[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
+          && (((tq_head[j].op == OpRead) && !l1_hold_i)
+              || ((tq_head[j].op == OpStoreInsert) && (head_near[j] || !l1_hold_i))
+              || ((tq_head[j].op == OpStoreFar) && head_near[j]));
+      want_far[j] = init_done_q && !tq_empty[j] && !walk_req_i[j] && !l1_hold_i
+          && (tq_head[j].op == OpStoreFar) && !head_near[j];
+    end
+    grant_insert = '0;
+    for (int k = TimeBanks - 1; k >= 0; k--) begin
+      if (want_insert[TimeBankW'(insert_priority_q+TimeBankW'(k))]) begin
+        grant_insert = '0;
+        grant_insert[TimeBankW'(insert_priority_q+TimeBankW'(k))] = 1'b1;
+      end
+    end
+    grant_far = '0;
+    for (int k = TimeBanks - 1; k >= 0; k--) begin
+      if (want_far[TimeBankW'(far_priority_q+TimeBankW'(k))]) begin
+        grant_far = '0;
+        grant_far[TimeBankW'(far_priority_q+TimeBankW'(k))] = 1'b1;
+      end
+    end
+    busy_o = 1'b0;
+    for (int j = 0; j < TimeBanks; j++) begin
+      tq_pop[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
+          && ((tq_head[j].op == OpStore) || grant_insert[j] || grant_far[j]);
+      time_req[j] = tq_pop[j] || walk_req_i[j] || !init_done_q;
+      time_we[j] = !init_done_q || (!walk_req_i[j] && (tq_head[j].op != OpRead));
+      time_addr[j] = !init_done_q ? init_row_q
+                   : walk_req_i[j] ? walk_row_i[j] : tq_head[j].flow[FlowW-1:TimeBankW];
+      time_wdata[j].stamp = init_done_q ? tq_head[j].stamp : '0;
+      time_wdata[j].cls = init_done_q ? tq_head[j].cls : '0;
+      if (tq_count[j] >= TimeCountW'(TimeQueueBusy)) busy_o = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      crowded_o[j]  = (tq_count[j] >= TimeCountW'(CrowdedLevel));
+      rd_stamp_o[j] = time_rdata[j].stamp;
+      rd_cls_o[j]   = time_rdata[j].cls;
+    end
+  end
+
+  // INIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_row_q <= '0;
+      insert_priority_q <= '0;
+      far_priority_q <= '0;
+    end else begin
+      if (!init_done_q) begin
+        init_row_q <= init_row_q + 1'b1;
+        if (init_row_q == TimeRowW'(TimeRows - 1)) init_done_q <= 1'b1;
+      end
+      if (grant_insert != '0) insert_priority_q <= insert_priority_q + 1'b1;
+      if (grant_far != '0) far_priority_q <= far_priority_q + 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // FAR STORES
+  always_comb begin
+    far_valid_o = (grant_far != '0);
+    far_flow_o  = tq_head[0].flow;
+    far_stamp_o = tq_head[0].stamp;
+    for (int j = 0; j < TimeBanks; j++) begin
+      if (grant_far[j]) begin
+        far_flow_o  = tq_head[j].flow;
+        far_stamp_o = tq_head[j].stamp;
+      end
+    end
+  end
+
+  // INSERT PIPELINE
+  // Insert-making ops wait out the RAM read latency, stores included, so
+  // both kinds leave in issue order.
+  logic [ReadDelay-1:0] wake_pipe_valid_q;
+  logic [ReadDelay-1:0] wake_pipe_read_q;
+  logic [ReadDelay-1:0][TimeBankW-1:0] wake_pipe_bank_q;
+  logic [ReadDelay-1:0][FlowW-1:0] wake_pipe_flow_q;
+  time_word_t [ReadDelay-1:0] wake_pipe_word_q;
+  time_op_t granted_op;
+  time_word_t wake_word;
+
+  always_comb begin
+    granted_op = tq_head[0];
+    for (int j = 0; j < TimeBanks; j++) begin
+      if (grant_insert[j]) granted_op = tq_head[j];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_pipe_valid_q <= '0;
+    end else begin
+      wake_pipe_valid_q[0] <= (grant_insert != '0);
+      for (int j = 1; j < ReadDelay; j++) wake_pipe_valid_q[j] <= wake_pipe_valid_q[j-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wake_pipe_read_q[0] <= (granted_op.op == OpRead);
+    wake_pipe_bank_q[0] <= time_bank(granted_op.flow);
+    wake_pipe_flow_q[0] <= granted_op.flow;
+    wake_pipe_word_q[0].stamp <= granted_op.stamp;
+    wake_pipe_word_q[0].cls <= granted_op.cls;
+    for (int j = 1; j < ReadDelay; j++) begin
+      wake_pipe_read_q[j] <= wake_pipe_read_q[j-1];
+      wake_pipe_bank_q[j] <= wake_pipe_bank_q[j-1];
+      wake_pipe_flow_q[j] <= wake_pipe_flow_q[j-1];
+      wake_pipe_word_q[j] <= wake_pipe_word_q[j-1];
+    end
+  end
+
+  assign wake_word = wake_pipe_read_q[ReadDelay-1] ? time_rdata[wake_pipe_bank_q[ReadDelay-1]]
+                                                   : wake_pipe_word_q[ReadDelay-1];
+  assign ins_valid_o = wake_pipe_valid_q[ReadDelay-1];
+  assign ins_flow_o = wake_pipe_flow_q[ReadDelay-1];
+  assign ins_stamp_o = wake_word.stamp;
+  assign ins_cls_o = wake_word.cls;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property one_grant_p;
+    @(posedge clk) disable iff (!rst_n) $onehot0(grant_insert) && $onehot0(grant_far);
+  endproperty
+  assert property (one_grant_p)
+  else $error("rcc_tx_pacer_time: two grants of one kind in a cycle");
+
+  property op_kind_p;
+    @(posedge clk) disable iff (!rst_n)
+      (op_valid_i & ((op_read_i & op_far_i) | (op_read_i & op_insert_i) | (op_far_i & op_insert_i)))
+      == '0;
+  endproperty
+  assert property (op_kind_p)
+  else $error("rcc_tx_pacer_time: op of two kinds");
+
+  property no_op_in_init_p;
+    @(posedge clk) disable iff (!rst_n) !init_done_q |-> (op_valid_i == '0) && (walk_req_i == '0);
+  endproperty
+  assert property (no_op_in_init_p)
+  else $error("rcc_tx_pacer_time: op or walker read before init done");
+
+  // A walker read and an op never meet in one bank.
+  property walk_first_p;
+    @(posedge clk) disable iff (!rst_n) (walk_req_i & tq_pop) == '0;
+  endproperty
+  assert property (walk_first_p)
+  else $error("rcc_tx_pacer_time: op issued in a bank the walkers read");
+`endif
+
+endmodule
