@@ -14,6 +14,7 @@ rtl/rcc_ctx_wbuf.sv
 rtl/rcc_fb_modify.sv
 rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0.sv
+rtl/rcc_wheel_l1_walk.sv
 rtl/rcc_wheel_l1.sv
 rtl/rcc_ready_list.sv
 rtl/rcc_tx_pacer_time.sv

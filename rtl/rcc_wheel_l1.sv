@@ -42,22 +42,18 @@ module rcc_wheel_l1
   localparam int unsigned Slots = Cfg.l1_slots;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned Shift = Cfg.l1_slot_shift;
-  localparam int unsigned Stripes = 4;
+  // Eight lists per slot give the walkers enough independent chains to find
+  // two free time RAM banks in most cycles.
+  localparam int unsigned Stripes = 8;
   localparam int unsigned StripeW = $clog2(Stripes);
-  localparam int unsigned Walkers = Stripes + 1;  // the last one walks the overflow list
-  localparam int unsigned WalkerW = $clog2(Walkers);
-  localparam int unsigned OverWalker = Stripes;
   localparam int unsigned BankW = $clog2(TimeBanks);
   localparam int unsigned LinkRows = Cfg.num_flows / TimeBanks;
-  localparam int unsigned Lanes = 2;
   localparam int unsigned ReadDelay = RamLatency;
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   // The pacer stops far inserts here. Two more can still come out of its
   // time RAM pipeline, and one re-append per cycle may join them.
   localparam int unsigned QueueHoldLevel = 4;
-  localparam int unsigned OutDepth = 8;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned SumW = StampW + 2;
   localparam logic [SumW-1:0] SpanLimit = SumW'((64'(Slots) + 64'd1) << Shift);
   localparam logic [StampW-1:0] StampMask =
@@ -75,12 +71,6 @@ module rcc_wheel_l1
     logic                   over;
     logic [SlotW-1:0]       slot;
   } queue_entry_t;
-
-  typedef struct packed {
-    logic [FlowW-1:0] flow;
-    logic [StampW-1:0] stamp;
-    logic [ClassW-1:0] cls;
-  } out_entry_t;
 
   function automatic logic [BankW-1:0] bank_of_flow(logic [FlowW-1:0] flow);
     logic [BankW-1:0] fold;
@@ -101,15 +91,6 @@ module rcc_wheel_l1
     if ((diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach))) return KindNear;
     if (ahead < SpanLimit) return KindSlot;
     return KindOver;
-  endfunction
-
-  function automatic logic [DelayW-1:0] delay_of(logic [StampW-1:0] stamp,
-                                                 logic [StampW-1:0] now_stamp);
-    logic [StampW-1:0] diff;
-    diff = (stamp - now_stamp) & StampMask;
-    if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
-    if (diff > StampW'(Reach)) return DelayW'(Reach);
-    return DelayW'(diff);
   endfunction
 
   function automatic logic [SlotW-1:0] slot_of(logic [StampW-1:0] stamp);
@@ -133,16 +114,9 @@ module rcc_wheel_l1
   logic [ReadDelay-1:0] ip_fwd_q;
   logic [ReadDelay-1:0][FlowW-1:0] ip_link_q;
 
-  // Walkers and their read lanes
-  logic [Walkers-1:0] walk_busy_q;
-  logic [Walkers-1:0] walk_pend_q;
-  logic [Walkers-1:0][FlowW-1:0] walk_cur_q;
+  // Stripes whose head is being read for a walk, and busy walkers
   logic [ReadDelay-1:0][Stripes-1:0] load_q;
-  logic [Lanes-1:0][ReadDelay-1:0] lane_valid_q;
-  logic [Lanes-1:0][ReadDelay-1:0][WalkerW-1:0] lane_walker_q;
-  logic [Lanes-1:0][ReadDelay-1:0][FlowW-1:0] lane_flow_q;
-  logic [Lanes-1:0][ReadDelay-1:0][BankW-1:0] lane_bank_q;
-  logic [WalkerW-1:0] walk_rr_q;
+  logic [Stripes:0] walk_busy;
 
   // RAMS
   logic [Stripes-1:0] head_req;
@@ -213,7 +187,7 @@ module rcc_wheel_l1
   always_comb begin
     stripes_idle = 1'b1;
     for (int p = 0; p < Stripes; p++) begin
-      if (walk_busy_q[p]) stripes_idle = 1'b0;
+      if (walk_busy[p]) stripes_idle = 1'b0;
       for (int j = 0; j < ReadDelay; j++) begin
         if (load_q[j][p]) stripes_idle = 1'b0;
       end
@@ -227,67 +201,60 @@ module rcc_wheel_l1
   assign start_due = init_done_i && time_ok && stripes_idle;
   assign drained = queue_empty && (ip_valid_q == '0);
   assign start = start_due && drained;
-  assign over_start = start && (next_slot_q == '0) && over_valid_q && !walk_busy_q[OverWalker];
+  assign over_start = start && (next_slot_q == '0) && over_valid_q && !walk_busy[Stripes];
   assign ins_hold_o = (queue_count >= QueueCountW'(QueueHoldLevel)) || start_due;
 
-  // OUTPUT QUEUES
-  // Lane group 0 takes stripes 0 and 1 and the overflow walk, group 1 the others.
-  function automatic logic group_of(logic [WalkerW-1:0] walker);
-    return (walker == WalkerW'(2)) || (walker == WalkerW'(3));
-  endfunction
+  // WALKERS
+  logic reappend_ok;
+  logic [1:0] issue_valid;
+  logic [1:0][FlowW-1:0] issue_flow;
+  logic [1:0][BankW-1:0] issue_bank;
+  logic reappend_valid;
+  logic [FlowW-1:0] reappend_flow;
+  logic [StampW-1:0] reappend_stamp;
+  logic w_valid;
+  logic [FlowW-1:0] w_flow;
+  logic [FlowW-1:0] w_link;
+  logic [BankW-1:0] w_bank;
 
-  logic [1:0][1:0] out_push;
-  out_entry_t [1:0][1:0] out_data;
-  logic [1:0] out_pop;
-  logic [1:0] out_empty;
-  out_entry_t [1:0] out_head;
-  logic [1:0][OutCountW-1:0] out_count;
-  kind_e [1:0] out_kind;
-  logic [1:0] reappend;
+  assign reappend_ok = !ins_hold_o && (ins_valid_i != 2'b11);
 
-  for (genvar g = 0; g < 2; g++) begin : g_out_queue
-    rcc_fifo_dual_push #(
-        .T    (out_entry_t),
-        .Depth(OutDepth)
-    ) u_out_queue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_first_i (out_push[g][0]),
-        .data_first_i (out_data[g][0]),
-        .push_second_i(out_push[g][1]),
-        .data_second_i(out_data[g][1]),
-        .pop_i        (out_pop[g]),
-        .data_o       (out_head[g]),
-        .empty_o      (out_empty[g]),
-        .count_o      (out_count[g])
-    );
-  end
-
-  // Heads that level 0 takes go there, others back into this wheel, one per
-  // cycle. A near time of a class whose level-0 cursor lags too far goes to
-  // the next slot to cascade and is tried again then.
-  logic [1:0] out_fits;
-
-  always_comb begin
-    for (int g = 0; g < 2; g++) begin
-      out_kind[g] = kind_of(out_head[g].stamp, now_stamp_i);
-      out_delay_o[g] = delay_of(out_head[g].stamp, now_stamp_i);
-      out_fits[g] = (out_kind[g] == KindNear)
-          && (out_delay_o[g] <= room_i[ClassW'(32'(out_head[g].cls) % Cfg.num_classes)]);
-      out_valid_o[g] = !out_empty[g] && out_fits[g];
-      out_flow_o[g] = out_head[g].flow;
-      out_cls_o[g] = out_head[g].cls;
-    end
-    reappend = '0;
-    if (!out_empty[0] && !out_fits[0] && !ins_hold_o && (ins_valid_i != 2'b11)) begin
-      reappend[0] = 1'b1;
-    end else if (!out_empty[1] && !out_fits[1] && !ins_hold_o && (ins_valid_i != 2'b11)) begin
-      reappend[1] = 1'b1;
-    end
-    for (int g = 0; g < 2; g++) begin
-      out_pop[g] = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
-    end
-  end
+  rcc_wheel_l1_walk #(
+      .Cfg      (Cfg),
+      .FlowW    (FlowW),
+      .DelayW   (DelayW),
+      .TimeBanks(TimeBanks),
+      .Stripes  (Stripes),
+      .Reach    (Reach)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now_stamp_i     (now_stamp_i),
+      .load_i          (load_q[ReadDelay-1]),
+      .head_i          (head_rdata),
+      .over_start_i    (over_start),
+      .over_head_i     (over_head_q),
+      .busy_o          (walk_busy),
+      .write_valid_i   (w_valid),
+      .write_bank_i    (w_bank),
+      .time_crowded_i  (time_crowded_i),
+      .issue_valid_o   (issue_valid),
+      .issue_flow_o    (issue_flow),
+      .issue_bank_o    (issue_bank),
+      .link_i          (link_rdata),
+      .time_stamp_i    (time_stamp_i),
+      .time_cls_i      (time_cls_i),
+      .room_i          (room_i),
+      .reappend_ok_i   (reappend_ok),
+      .reappend_valid_o(reappend_valid),
+      .reappend_flow_o (reappend_flow),
+      .reappend_stamp_o(reappend_stamp),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_flow_o      (out_flow_o),
+      .out_cls_o       (out_cls_o),
+      .out_delay_o     (out_delay_o)
+  );
 
   // INSERT QUEUE
   // Up to two of the far inserts and a re-append enter per cycle, the
@@ -299,9 +266,6 @@ module rcc_wheel_l1
   logic push_first;
   logic push_second;
   logic queue_pop;
-  out_entry_t reappend_entry;
-
-  assign reappend_entry = reappend[1] ? out_head[1] : out_head[0];
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -310,11 +274,11 @@ module rcc_wheel_l1
       source[i].slot = (kind_of(ins_stamp_i[i], now_stamp_i) == KindNear) ? next_slot_q :
           slot_of(ins_stamp_i[i]);
     end
-    source[2].flow = reappend_entry.flow;
-    source[2].over = (kind_of(reappend_entry.stamp, now_stamp_i) == KindOver);
-    source[2].slot = (kind_of(reappend_entry.stamp, now_stamp_i) == KindNear) ? next_slot_q :
-        slot_of(reappend_entry.stamp);
-    source_valid = {reappend != '0, ins_valid_i};
+    source[2].flow = reappend_flow;
+    source[2].over = (kind_of(reappend_stamp, now_stamp_i) == KindOver);
+    source[2].slot = (kind_of(reappend_stamp, now_stamp_i) == KindNear) ? next_slot_q :
+        slot_of(reappend_stamp);
+    source_valid = {reappend_valid, ins_valid_i};
     push_first = 1'b0;
     push_second = 1'b0;
     queue_first = source[0];
@@ -329,10 +293,6 @@ module rcc_wheel_l1
       end
     end
   end
-
-  // Re-appended flows keep their class in the time RAM.
-  logic unused_reappend_cls;
-  assign unused_reappend_cls = ^reappend_entry.cls;
 
   rcc_fifo_dual_push #(
       .T    (queue_entry_t),
@@ -389,127 +349,11 @@ module rcc_wheel_l1
 
   // Write stage: the new head, and the flow's link to the old head or to
   // itself at the end of a list.
-  logic w_valid;
-  logic [FlowW-1:0] w_flow;
-  logic [FlowW-1:0] w_link;
-  logic [BankW-1:0] w_bank;
-
   assign w_valid = ip_valid_q[WriteStage];
   assign w_flow = ip_flow_q[WriteStage];
   assign w_bank = bank_of_flow(w_flow);
   assign w_link = (ip_read_q[WriteStage] && !ip_fwd_q[WriteStage])
       ? head_rdata[ip_stripe_q[WriteStage]] : ip_link_q[WriteStage];
-
-  // WALKERS
-  // Each walker follows one list, one step per read latency. A step reads
-  // the link and the stored time of its flow in the bank of that flow. Two
-  // steps issue per cycle, in banks free of link writes and not crowded by
-  // the pacer's own time RAM ops.
-  logic [Walkers-1:0] avail;
-  logic [Walkers-1:0][FlowW-1:0] avail_flow;
-  logic [Walkers-1:0] ended;
-  logic [Lanes-1:0] ret_valid;
-  logic [Lanes-1:0][WalkerW-1:0] ret_walker;
-  logic [Lanes-1:0][FlowW-1:0] ret_flow;
-  logic [Lanes-1:0][FlowW-1:0] ret_next;
-  logic [Lanes-1:0] issue_valid;
-  logic [Lanes-1:0][WalkerW-1:0] issue_walker;
-  logic [Lanes-1:0][FlowW-1:0] issue_flow;
-  logic [Lanes-1:0][BankW-1:0] issue_bank;
-  logic [Walkers-1:0] issued;
-
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      ret_valid[l]  = lane_valid_q[l][ReadDelay-1];
-      ret_walker[l] = lane_walker_q[l][ReadDelay-1];
-      ret_flow[l]   = lane_flow_q[l][ReadDelay-1];
-      ret_next[l]   = link_rdata[lane_bank_q[l][ReadDelay-1]];
-    end
-    for (int w = 0; w < Walkers; w++) begin
-      avail[w] = walk_busy_q[w] && !walk_pend_q[w];
-      avail_flow[w] = walk_cur_q[w];
-      ended[w] = 1'b0;
-      if (w < Stripes) begin
-        if (load_q[ReadDelay-1][w]) begin
-          avail[w] = 1'b1;
-          avail_flow[w] = head_rdata[w];
-        end
-      end
-      for (int l = 0; l < Lanes; l++) begin
-        if (ret_valid[l] && (ret_walker[l] == WalkerW'(w))) begin
-          avail[w] = (ret_next[l] != ret_flow[l]);
-          avail_flow[w] = ret_next[l];
-          ended[w] = (ret_next[l] == ret_flow[l]);
-        end
-      end
-    end
-    if (over_start) begin
-      avail[OverWalker] = 1'b1;
-      avail_flow[OverWalker] = over_head_q;
-    end
-  end
-
-  always_comb begin
-    logic [TimeBanks-1:0] bank_taken;
-    logic [1:0][OutCountW+1:0] group_load;
-    logic [WalkerW-1:0] w;
-    logic group;
-    logic [BankW-1:0] bank;
-    logic [Lanes-1:0] lane_used;
-    bank_taken = time_crowded_i;
-    if (w_valid) bank_taken[w_bank] = 1'b1;
-    for (int g = 0; g < 2; g++) group_load[g] = (OutCountW + 2)'(out_count[g]);
-    for (int l = 0; l < Lanes; l++) begin
-      for (int j = 0; j < ReadDelay; j++) begin
-        if (lane_valid_q[l][j]) begin
-          group = group_of(lane_walker_q[l][j]);
-          group_load[group] = group_load[group] + 1'b1;
-        end
-      end
-    end
-    issue_valid = '0;
-    issue_walker = '0;
-    issue_flow = '0;
-    issue_bank = '0;
-    issued = '0;
-    lane_used = '0;
-    for (int k = 0; k < Walkers; k++) begin
-      w = WalkerW'((32'(walk_rr_q) + 32'(k)) % Walkers);
-      group = group_of(w);
-      bank = bank_of_flow(avail_flow[w]);
-      if (avail[w] && !bank_taken[bank] && (lane_used != '1)
-          && (group_load[group] < (OutCountW + 2)'(OutDepth))) begin
-        if (!lane_used[0]) begin
-          issue_valid[0] = 1'b1;
-          issue_walker[0] = w;
-          issue_flow[0] = avail_flow[w];
-          issue_bank[0] = bank;
-          lane_used[0] = 1'b1;
-        end else begin
-          issue_valid[1] = 1'b1;
-          issue_walker[1] = w;
-          issue_flow[1] = avail_flow[w];
-          issue_bank[1] = bank;
-          lane_used[1] = 1'b1;
-        end
-        issued[w] = 1'b1;
-        bank_taken[bank] = 1'b1;
-        group_load[group] = group_load[group] + 1'b1;
-      end
-    end
-  end
-
-  // Returned steps enter the output queue of their group.
-  always_comb begin
-    for (int g = 0; g < 2; g++) begin
-      for (int l = 0; l < Lanes; l++) begin
-        out_push[g][l] = ret_valid[l] && (group_of(ret_walker[l]) == g[0]);
-        out_data[g][l].flow = ret_flow[l];
-        out_data[g][l].stamp = time_stamp_i[bank_of_flow(ret_flow[l])];
-        out_data[g][l].cls = time_cls_i[bank_of_flow(ret_flow[l])];
-      end
-    end
-  end
 
   // RAM PORTS
   always_comb begin
@@ -541,7 +385,7 @@ module rcc_wheel_l1
         link_req[b] = 1'b1;
         link_we[b]  = 1'b1;
       end
-      for (int l = 0; l < Lanes; l++) begin
+      for (int l = 0; l < 2; l++) begin
         if (issue_valid[l] && (issue_bank[l] == BankW'(b))) begin
           link_req[b]   = 1'b1;
           link_addr[b]  = issue_flow[l][FlowW-1:BankW];
@@ -555,16 +399,12 @@ module rcc_wheel_l1
   // SEQUENTIAL STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occ_q <= '0;
+      for (int k = 0; k < Slots; k++) occ_q[k] <= '0;
       next_slot_q <= '0;
       stripe_rr_q <= '0;
       over_valid_q <= 1'b0;
       ip_valid_q <= '0;
-      walk_busy_q <= '0;
-      walk_pend_q <= '0;
       load_q <= '0;
-      lane_valid_q <= '0;
-      walk_rr_q <= '0;
     end else begin
       // The engine follows the clock until the RAMs are ready.
       if (!init_done_i) next_slot_q <= now_slot + 1'b1;
@@ -586,25 +426,6 @@ module rcc_wheel_l1
       load_q[0] <= '0;
       if (start) load_q[0] <= occ_q[next_slot_q];
       for (int j = 1; j < ReadDelay; j++) load_q[j] <= load_q[j-1];
-
-      for (int w = 0; w < Walkers; w++) begin
-        if (issued[w]) begin
-          walk_busy_q[w] <= 1'b1;
-          walk_pend_q[w] <= 1'b1;
-        end else if (avail[w]) begin
-          walk_busy_q[w] <= 1'b1;
-          walk_pend_q[w] <= 1'b0;
-        end else if (ended[w]) begin
-          walk_busy_q[w] <= 1'b0;
-          walk_pend_q[w] <= 1'b0;
-        end
-      end
-
-      for (int l = 0; l < Lanes; l++) begin
-        lane_valid_q[l][0] <= issue_valid[l];
-        for (int j = 1; j < ReadDelay; j++) lane_valid_q[l][j] <= lane_valid_q[l][j-1];
-      end
-      if (issued != '0) walk_rr_q <= WalkerW'((32'(walk_rr_q) + 1) % Walkers);
     end
   end
 
@@ -625,19 +446,6 @@ module rcc_wheel_l1
       ip_read_q[j] <= ip_read_q[j-1];
       ip_fwd_q[j] <= ip_fwd_q[j-1];
       ip_link_q[j] <= ip_link_q[j-1];
-    end
-    for (int w = 0; w < Walkers; w++) begin
-      if (avail[w]) walk_cur_q[w] <= avail_flow[w];
-    end
-    for (int l = 0; l < Lanes; l++) begin
-      lane_walker_q[l][0] <= issue_walker[l];
-      lane_flow_q[l][0]   <= issue_flow[l];
-      lane_bank_q[l][0]   <= issue_bank[l];
-      for (int j = 1; j < ReadDelay; j++) begin
-        lane_walker_q[l][j] <= lane_walker_q[l][j-1];
-        lane_flow_q[l][j]   <= lane_flow_q[l][j-1];
-        lane_bank_q[l][j]   <= lane_bank_q[l][j-1];
-      end
     end
   end
 
@@ -666,20 +474,6 @@ module rcc_wheel_l1
   assert property (slot_open_p)
   else $error("rcc_wheel_l1: insert into a slot already cascaded");
 
-  for (genvar g = 0; g < 2; g++) begin : g_out_checks
-    property out_room_p;
-      @(posedge clk) disable iff (!rst_n)
-        (32'(out_count[g]) + 32'(out_push[g][0]) + 32'(out_push[g][1])) <= OutDepth + 32'(out_pop[g]);
-    endproperty
-    assert property (out_room_p)
-    else $error("rcc_wheel_l1: output queue %0d overflow", g);
-  end
-
-  property lanes_distinct_p;
-    @(posedge clk) disable iff (!rst_n) (issue_valid == 2'b11) |-> (issue_bank[0] != issue_bank[1]);
-  endproperty
-  assert property (lanes_distinct_p)
-  else $error("rcc_wheel_l1: two walker steps in one bank");
 `endif
 
 endmodule

@@ -1,0 +1,356 @@
+// Cascade walkers of the level-1 wheel: list walks, time reads and the queues to level 0.
+module rcc_wheel_l1_walk
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter int unsigned FlowW = $clog2(Cfg.num_flows),
+    parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
+    parameter int unsigned TimeBanks = 4,
+    parameter int unsigned Stripes = 8,
+    parameter int unsigned Reach = 960  // longest delay sent to level 0
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [StampW-1:0] now_stamp_i,
+
+    // List heads: the head RAMs of a started slot, and the overflow list
+    input logic [Stripes-1:0]            load_i,
+    input logic [Stripes-1:0][FlowW-1:0] head_i,
+    input logic                          over_start_i,
+    input logic [  FlowW-1:0]            over_head_i,
+    output logic [Stripes:0]             busy_o,
+
+    // Steps: link and time reads in the flow's bank
+    input  logic                                     write_valid_i,
+    input  logic [$clog2(TimeBanks)-1:0]             write_bank_i,
+    input  logic [         TimeBanks-1:0]            time_crowded_i,
+    output logic [                   1:0]            issue_valid_o,
+    output logic [                   1:0][FlowW-1:0] issue_flow_o,
+    output logic [                   1:0][$clog2(TimeBanks)-1:0] issue_bank_o,
+    input  logic [         TimeBanks-1:0][FlowW-1:0] link_i,
+    input  logic [         TimeBanks-1:0][StampW-1:0] time_stamp_i,
+    input  logic [         TimeBanks-1:0][ClassW-1:0] time_cls_i,
+
+    // Heads that level 0 cannot take yet go back into the wheel
+    input  logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
+    input  logic                                   reappend_ok_i,
+    output logic                                   reappend_valid_o,
+    output logic [                 FlowW-1:0]      reappend_flow_o,
+    output logic [                StampW-1:0]      reappend_stamp_o,
+
+    // Cascaded flows for level 0, one per lane and cycle
+    output logic [1:0]             out_valid_o,
+    input  logic [1:0]             out_ready_i,
+    output logic [1:0][ FlowW-1:0] out_flow_o,
+    output logic [1:0][ClassW-1:0] out_cls_o,
+    output logic [1:0][DelayW-1:0] out_delay_o
+);
+
+  // PARAMETERS
+  localparam int unsigned Walkers = Stripes + 1;  // the last one walks the overflow list
+  localparam int unsigned WalkerW = $clog2(Walkers);
+  localparam int unsigned OverWalker = Stripes;
+  localparam int unsigned BankW = $clog2(TimeBanks);
+  localparam int unsigned Lanes = 2;
+  localparam int unsigned ReadDelay = RamLatency;
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+  localparam logic [StampW-1:0] FutureLimit = StampW'((64'd1 << (Cfg.stamp_w - 2)) + 64'd1);
+
+  typedef struct packed {
+    logic [FlowW-1:0]  flow;
+    logic [StampW-1:0] stamp;
+    logic [ClassW-1:0] cls;
+  } out_entry_t;
+
+  function automatic logic [BankW-1:0] bank_of_flow(logic [FlowW-1:0] flow);
+    logic [BankW-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < FlowW; i += BankW) fold = fold ^ BankW'(flow >> i);
+    return fold;
+  endfunction
+
+  // Level 0 takes a time up to Reach cycles ahead, and a time beyond the
+  // spacing clamp, which is a past time read across the wrap.
+  function automatic logic is_near(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
+    logic [StampW-1:0] diff;
+    diff = (stamp - now_stamp) & StampMask;
+    return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
+  endfunction
+
+  function automatic logic [DelayW-1:0] delay_of(logic [StampW-1:0] stamp,
+                                                 logic [StampW-1:0] now_stamp);
+    logic [StampW-1:0] diff;
+    diff = (stamp - now_stamp) & StampMask;
+    if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
+    if (diff > StampW'(Reach)) return DelayW'(Reach);
+    return DelayW'(diff);
+  endfunction
+
+  // STATE
+  logic [Walkers-1:0] walk_busy_q;
+  logic [Walkers-1:0] walk_pend_q;
+  logic [Walkers-1:0][FlowW-1:0] walk_cur_q;
+  logic [Lanes-1:0][ReadDelay-1:0] lane_valid_q;
+  logic [Lanes-1:0][ReadDelay-1:0][WalkerW-1:0] lane_walker_q;
+  logic [Lanes-1:0][ReadDelay-1:0][FlowW-1:0] lane_flow_q;
+  logic [Lanes-1:0][ReadDelay-1:0][BankW-1:0] lane_bank_q;
+  logic [WalkerW-1:0] walk_rr_q;
+
+  assign busy_o = walk_busy_q;
+
+  // OUTPUT QUEUES
+  // Lane group 0 takes the lower half of the stripes and the overflow walk,
+  // group 1 the upper half.
+  function automatic logic group_of(logic [WalkerW-1:0] walker);
+    return (walker >= WalkerW'(Stripes / 2)) && (walker < WalkerW'(Stripes));
+  endfunction
+
+  logic [1:0][1:0] out_push;
+  out_entry_t [1:0][1:0] out_data;
+  logic [1:0] out_pop;
+  logic [1:0] out_empty;
+  out_entry_t [1:0] out_head;
+  logic [1:0][OutCountW-1:0] out_count;
+  logic [1:0] reappend;
+
+  for (genvar g = 0; g < 2; g++) begin : g_out_queue
+    rcc_fifo_dual_push #(
+        .T    (out_entry_t),
+        .Depth(OutDepth)
+    ) u_out_queue (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_first_i (out_push[g][0]),
+        .data_first_i (out_data[g][0]),
+        .push_second_i(out_push[g][1]),
+        .data_second_i(out_data[g][1]),
+        .pop_i        (out_pop[g]),
+        .data_o       (out_head[g]),
+        .empty_o      (out_empty[g]),
+        .count_o      (out_count[g])
+    );
+  end
+
+  // Heads that level 0 takes go there, others back into this wheel, one per
+  // cycle. A near time of a class whose level-0 cursor lags too far goes to
+  // the next slot to cascade and is tried again then.
+  logic [1:0] out_fits;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      out_delay_o[g] = delay_of(out_head[g].stamp, now_stamp_i);
+      out_fits[g] = is_near(out_head[g].stamp, now_stamp_i)
+          && (out_delay_o[g] <= room_i[ClassW'(32'(out_head[g].cls) % Cfg.num_classes)]);
+      out_valid_o[g] = !out_empty[g] && out_fits[g];
+      out_flow_o[g] = out_head[g].flow;
+      out_cls_o[g] = out_head[g].cls;
+    end
+    reappend = '0;
+    if (!out_empty[0] && !out_fits[0] && reappend_ok_i) begin
+      reappend[0] = 1'b1;
+    end else if (!out_empty[1] && !out_fits[1] && reappend_ok_i) begin
+      reappend[1] = 1'b1;
+    end
+    for (int g = 0; g < 2; g++) begin
+      out_pop[g] = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
+    end
+  end
+
+  assign reappend_valid_o = (reappend != '0);
+  assign reappend_flow_o = reappend[1] ? out_head[1].flow : out_head[0].flow;
+  assign reappend_stamp_o = reappend[1] ? out_head[1].stamp : out_head[0].stamp;
+
+  // Re-appended flows keep their class in the time RAM.
+  logic unused_reappend_cls;
+  assign unused_reappend_cls = ^{out_head[0].cls, out_head[1].cls};
+
+  // Each walker follows one list, one step per read latency. A step reads
+  // the link and the stored time of its flow in the bank of that flow. Two
+  // steps issue per cycle, in banks free of link writes and not crowded by
+  // the pacer's own time RAM ops.
+  logic [Walkers-1:0] avail;
+  logic [Walkers-1:0][FlowW-1:0] avail_flow;
+  logic [Walkers-1:0] ended;
+  logic [Lanes-1:0] ret_valid;
+  logic [Lanes-1:0][WalkerW-1:0] ret_walker;
+  logic [Lanes-1:0][FlowW-1:0] ret_flow;
+  logic [Lanes-1:0][FlowW-1:0] ret_next;
+  logic [Lanes-1:0] issue_valid;
+  logic [Lanes-1:0][WalkerW-1:0] issue_walker;
+  logic [Lanes-1:0][FlowW-1:0] issue_flow;
+  logic [Lanes-1:0][BankW-1:0] issue_bank;
+  logic [Walkers-1:0] issued;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      ret_valid[l]  = lane_valid_q[l][ReadDelay-1];
+      ret_walker[l] = lane_walker_q[l][ReadDelay-1];
+      ret_flow[l]   = lane_flow_q[l][ReadDelay-1];
+      ret_next[l]   = link_i[lane_bank_q[l][ReadDelay-1]];
+    end
+    for (int w = 0; w < Walkers; w++) begin
+      avail[w] = walk_busy_q[w] && !walk_pend_q[w];
+      avail_flow[w] = walk_cur_q[w];
+      ended[w] = 1'b0;
+      if (w < Stripes) begin
+        if (load_i[w]) begin
+          avail[w] = 1'b1;
+          avail_flow[w] = head_i[w];
+        end
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        if (ret_valid[l] && (ret_walker[l] == WalkerW'(w))) begin
+          avail[w] = (ret_next[l] != ret_flow[l]);
+          avail_flow[w] = ret_next[l];
+          ended[w] = (ret_next[l] == ret_flow[l]);
+        end
+      end
+    end
+    if (over_start_i) begin
+      avail[OverWalker] = 1'b1;
+      avail_flow[OverWalker] = over_head_i;
+    end
+  end
+
+  always_comb begin
+    logic [TimeBanks-1:0] bank_taken;
+    logic [1:0][OutCountW+1:0] group_load;
+    logic [WalkerW-1:0] w;
+    logic group;
+    logic [BankW-1:0] bank;
+    logic [Lanes-1:0] lane_used;
+    bank_taken = time_crowded_i;
+    if (write_valid_i) bank_taken[write_bank_i] = 1'b1;
+    for (int g = 0; g < 2; g++) group_load[g] = (OutCountW + 2)'(out_count[g]);
+    for (int l = 0; l < Lanes; l++) begin
+      for (int j = 0; j < ReadDelay; j++) begin
+        if (lane_valid_q[l][j]) begin
+          group = group_of(lane_walker_q[l][j]);
+          group_load[group] = group_load[group] + 1'b1;
+        end
+      end
+    end
+    issue_valid = '0;
+    issue_walker = '0;
+    issue_flow = '0;
+    issue_bank = '0;
+    issued = '0;
+    lane_used = '0;
+    for (int k = 0; k < Walkers; k++) begin
+      w = WalkerW'((32'(walk_rr_q) + 32'(k)) % Walkers);
+      group = group_of(w);
+      bank = bank_of_flow(avail_flow[w]);
+      if (avail[w] && !bank_taken[bank] && (lane_used != '1)
+          && (group_load[group] < (OutCountW + 2)'(OutDepth))) begin
+        if (!lane_used[0]) begin
+          issue_valid[0] = 1'b1;
+          issue_walker[0] = w;
+          issue_flow[0] = avail_flow[w];
+          issue_bank[0] = bank;
+          lane_used[0] = 1'b1;
+        end else begin
+          issue_valid[1] = 1'b1;
+          issue_walker[1] = w;
+          issue_flow[1] = avail_flow[w];
+          issue_bank[1] = bank;
+          lane_used[1] = 1'b1;
+        end
+        issued[w] = 1'b1;
+        bank_taken[bank] = 1'b1;
+        group_load[group] = group_load[group] + 1'b1;
+      end
+    end
+  end
+
+  // Returned steps enter the output queue of their group.
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        out_push[g][l] = ret_valid[l] && (group_of(ret_walker[l]) == g[0]);
+        out_data[g][l].flow = ret_flow[l];
+        out_data[g][l].stamp = time_stamp_i[bank_of_flow(ret_flow[l])];
+        out_data[g][l].cls = time_cls_i[bank_of_flow(ret_flow[l])];
+      end
+    end
+  end
+
+  assign issue_valid_o = issue_valid;
+  assign issue_flow_o = issue_flow;
+  assign issue_bank_o = issue_bank;
+
+  // SEQUENTIAL STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy_q <= '0;
+      walk_pend_q <= '0;
+      lane_valid_q <= '0;
+      walk_rr_q <= '0;
+    end else begin
+      for (int w = 0; w < Walkers; w++) begin
+        if (issued[w]) begin
+          walk_busy_q[w] <= 1'b1;
+          walk_pend_q[w] <= 1'b1;
+        end else if (avail[w]) begin
+          walk_busy_q[w] <= 1'b1;
+          walk_pend_q[w] <= 1'b0;
+        end else if (ended[w]) begin
+          walk_busy_q[w] <= 1'b0;
+          walk_pend_q[w] <= 1'b0;
+        end
+      end
+
+      for (int l = 0; l < Lanes; l++) begin
+        lane_valid_q[l][0] <= issue_valid[l];
+        for (int j = 1; j < ReadDelay; j++) lane_valid_q[l][j] <= lane_valid_q[l][j-1];
+      end
+      if (issued != '0) walk_rr_q <= WalkerW'((32'(walk_rr_q) + 1) % Walkers);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < Walkers; w++) begin
+      if (avail[w]) walk_cur_q[w] <= avail_flow[w];
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      lane_walker_q[l][0] <= issue_walker[l];
+      lane_flow_q[l][0]   <= issue_flow[l];
+      lane_bank_q[l][0]   <= issue_bank[l];
+      for (int j = 1; j < ReadDelay; j++) begin
+        lane_walker_q[l][j] <= lane_walker_q[l][j-1];
+        lane_flow_q[l][j]   <= lane_flow_q[l][j-1];
+        lane_bank_q[l][j]   <= lane_bank_q[l][j-1];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar g = 0; g < 2; g++) begin : g_out_checks
+    property out_room_p;
+      @(posedge clk) disable iff (!rst_n)
+        (32'(out_count[g]) + 32'(out_push[g][0]) + 32'(out_push[g][1])) <= OutDepth + 32'(out_pop[g]);
+    endproperty
+    assert property (out_room_p)
+    else $error("rcc_wheel_l1_walk: output queue %0d overflow", g);
+  end
+
+  property lanes_distinct_p;
+    @(posedge clk) disable iff (!rst_n) (issue_valid == 2'b11) |-> (issue_bank[0] != issue_bank[1]);
+  endproperty
+  assert property (lanes_distinct_p)
+  else $error("rcc_wheel_l1_walk: two walker steps in one bank");
+
+  // A walk starts only on an idle walker, so no list is walked twice at once.
+  for (genvar p = 0; p < Stripes; p++) begin : g_load_checks
+    property load_idle_p;
+      @(posedge clk) disable iff (!rst_n) load_i[p] |-> !walk_busy_q[p];
+    endproperty
+    assert property (load_idle_p)
+    else $error("rcc_wheel_l1_walk: stripe %0d loaded while its walker is busy", p);
+  end
+`endif
+
+endmodule
