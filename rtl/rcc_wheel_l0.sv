@@ -236,16 +236,11 @@ module rcc_wheel_l0
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
+      logic [2:0] inflight;
+      logic [StripeW-1:0] stripe;
       cursor_slot[c] = cursor_q[c][SlotW-1:0];
       cursor_bank[c] = cursor_slot[c][BankW-1:0];
       occ_here[c] = occ_q[c][cursor_slot[c]];
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      logic [2:0] inflight;
-      logic [StripeW-1:0] stripe;
 
       // The bank executor may be writing this class, or have a read of this
       // very slot in flight whose write the splice must see.
@@ -310,24 +305,12 @@ module rcc_wheel_l0
 
   // EXECUTORS
   // Each bank executor takes the head of its insert queue. An insert whose
-  // slot the cursor may pass in this cycle moves to the first slot of its
-  // bank at or after the furthest place the cursor can reach, so it is late
-  // by at most a bank group and never early. An empty slot is written at
-  // once, and an occupied slot is read and rewritten, with the link of its
-  // old tail appended. Two read-modify-writes start per cycle over all
-  // banks, one for each append port of the link store.
-  //
-  // The executors place inserts from the registered cursor and lag, so the
-  // cursor step of the cycle never reaches them.
-  logic [NumClasses-1:0][WheelW-1:0] cursor_reach;
-
-  always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      cursor_reach[c] = (lag_q[c] >= LagW'(L0Banks - 1)) ? cursor_q[c] + WheelW'(L0Banks)
-                                                         : cursor_q[c] + WheelW'(lag_q[c]) + 1'b1;
-    end
-  end
-
+  // slot the cursor has passed moves to the first slot of its bank at or
+  // after the cursor, so it is late by at most a bank group and never early.
+  // An empty slot is written at once, and an occupied slot is read and
+  // rewritten, with the link of its old tail appended. Two read-modify-writes
+  // start per cycle over all banks, one for each append port of the link
+  // store.
   logic [L0Banks-1:0] head_late;
   logic [L0Banks-1:0] port_busy;
   logic [L0Banks-1:0] want_empty;
@@ -342,7 +325,7 @@ module rcc_wheel_l0
       logic [WheelW-1:0] cursor;
       logic [ BankW-1:0] to_bank;
       cls = queue_head[b].cls;
-      cursor = cursor_reach[cls];
+      cursor = cursor_next[cls];
       to_bank = BankW'(b) - cursor[BankW-1:0];
       head_late[b] = time_before(queue_head[b].slot_time, cursor);
       head_slot[b] = queue_head[b].slot_time[SlotW-1:0];
@@ -556,13 +539,6 @@ module rcc_wheel_l0
   end
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
-    // The executors place inserts from the furthest cursor of the cycle.
-    property cursor_reach_p;
-      @(posedge clk) disable iff (!rst_n) !time_before(cursor_reach[c], cursor_next[c]);
-    endproperty
-    assert property (cursor_reach_p)
-    else $error("rcc_wheel_l0: class %0d cursor passed its reach", c);
-
     // The cursor only skips slots whose time has come, so it never runs
     // ahead of the current time.
     property skip_due_p;
