@@ -1949,3 +1949,11 @@ is released before its time. A restart wake of a flow whose old entry sits in
 level 1 or the overflow list makes it due when its slot is cascaded or the
 list is walked, so the first pass after such a SETUP comes within 2^21
 cycles.
+
+Level-1 slot k+1 is cascaded into level 0 while slot k is served, from 64
+cycles into slot k. Each slot holds eight lists, and the cascade follows them
+at up to two flows per cycle. With every flow of the full build listed
+through level 1 at intervals of 16,700 cycles and pops free to take one flow
+per cycle, a flow is popped no later than 16 cycles after its time (`make
+test`, test_tx_pacer.test_all_flows_level1, where the flows are set up one
+per two cycles).
