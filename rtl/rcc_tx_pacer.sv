@@ -337,6 +337,7 @@ module rcc_tx_pacer
   logic [1:0][ClassW-1:0] ins_cls;
   logic [1:0][DelayW-1:0] ins_delay;
   logic ins_busy;
+  logic ins_full;
 
   // Pacer inserts take the level-0 ports first, cascaded flows the free ones.
   logic wake_ins_near;
@@ -439,6 +440,7 @@ module rcc_tx_pacer
       .ins_cls_i      (ins_cls),
       .ins_delay_i    (ins_delay),
       .ins_busy_o     (ins_busy),
+      .ins_full_o     (ins_full),
       .room_o         (level0_room),
       .splice_valid_o (splice_valid),
       .splice_merge_o (splice_merge),
@@ -454,7 +456,7 @@ module rcc_tx_pacer
 
   // Pops stop while the insert or time queues fill, so the stores and inserts
   // of every flow still in the pipeline find room.
-  assign hold_pops = ins_busy || time_busy || !init_done;
+  assign hold_pops = ins_full || time_busy || !init_done;
 
   rcc_ready_list #(
       .Cfg      (Cfg),

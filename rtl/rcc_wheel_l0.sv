@@ -17,6 +17,7 @@ module rcc_wheel_l0
     input  logic [                1:0][ClassW-1:0] ins_cls_i,
     input  logic [                1:0][DelayW-1:0] ins_delay_i,
     output logic                                   ins_busy_o,
+    output logic                                   ins_full_o,
     output logic [Cfg.num_classes-1:0][DelayW-1:0] room_o,
 
     // Expired lists, one per class and cycle
@@ -51,7 +52,11 @@ module rcc_wheel_l0
   localparam int unsigned SpanLast = L0Slots - L0Banks;
   localparam int unsigned InsDepth = 8;
   localparam int unsigned InsCountW = $clog2(InsDepth + 1);
+  // Cascaded flows stop at InsBusyLevel queued inserts. Pops stop only at
+  // InsFullLevel, which leaves room for the inserts of every flow in the
+  // transmit pipeline, so a cascade burst does not hold them.
   localparam int unsigned InsBusyLevel = 8;
+  localparam int unsigned InsFullLevel = 12;
   localparam int unsigned SlotDataW = 2 * FlowW;
   localparam int unsigned RmwPerCycle = 2;  // one per link append port
   // Cycles a cursor is behind the current time. The count saturates, which
@@ -206,6 +211,7 @@ module rcc_wheel_l0
   end
 
   assign ins_busy_o = (queued_total >= (InsCountW + BankW)'(InsBusyLevel));
+  assign ins_full_o = (queued_total >= (InsCountW + BankW)'(InsFullLevel));
 
   // Longest delay each class takes without clamping, shorter while its cursor lags
   always_comb begin
