@@ -20,9 +20,15 @@ module rcc_dec_queue #(
 
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned Rows = Depth / 2;
+  localparam int unsigned RowW = PtrW - 1;
 
   // STORAGE
-  entry_t              mem_q        [Depth];
+  // Even and odd entries sit in separate arrays, so the two oldest are read
+  // one from each and neither array passes the memory size that synthesis
+  // keeps in flops.
+  entry_t              even_q       [Rows];
+  entry_t              odd_q        [Rows];
   logic   [  PtrW-1:0] head_q;
   logic   [  PtrW-1:0] tail_q;
   logic   [CountW-1:0] count_q;
@@ -35,22 +41,31 @@ module rcc_dec_queue #(
   logic                take;
   logic                take_one;
   logic                take_two;
-  logic   [  PtrW-1:0] head_next;
   logic   [CountW-1:0] taken;
 
   assign take      = !out_valid_q || out_ready_i;
   assign take_one  = take && (count_q != '0);
   assign take_two  = take && (count_q >= CountW'(2));
-  assign head_next = head_q + PtrW'(1);
   assign taken     = take_two ? CountW'(2) : CountW'(take_one);
 
+  logic [RowW-1:0] head_row;
+  logic [RowW-1:0] next_row;
+  logic [RowW-1:0] tail_row;
+
+  assign head_row = head_q[PtrW-1:1];
+  assign next_row = head_row + RowW'(head_q[0]);
+  assign tail_row = tail_q[PtrW-1:1];
+
   always_ff @(posedge clk) begin
-    if (push_i) begin
-      mem_q[tail_q] <= data_i;
+    if (push_i && !tail_q[0]) begin
+      even_q[tail_row] <= data_i;
+    end
+    if (push_i && tail_q[0]) begin
+      odd_q[tail_row] <= data_i;
     end
     if (take) begin
-      out_first_q  <= mem_q[head_q];
-      out_second_q <= mem_q[head_next];
+      out_first_q  <= head_q[0] ? odd_q[head_row] : even_q[head_row];
+      out_second_q <= head_q[0] ? even_q[next_row] : odd_q[next_row];
     end
   end
 
