@@ -49,6 +49,7 @@ module rcc_wheel_l1
   localparam int unsigned BankW = $clog2(TimeBanks);
   localparam int unsigned LinkRows = Cfg.num_flows / TimeBanks;
   localparam int unsigned ReadDelay = RamLatency;
+  localparam int unsigned WriteStage = ReadDelay - 1;  // insert pipeline stage that writes
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   // The pacer stops far inserts here. Two more can still come out of its
@@ -206,6 +207,8 @@ module rcc_wheel_l1
 
   // WALKERS
   logic reappend_ok;
+  logic next_write_valid;
+  logic [BankW-1:0] next_write_bank;
   logic [1:0] issue_valid;
   logic [1:0][FlowW-1:0] issue_flow;
   logic [1:0][BankW-1:0] issue_bank;
@@ -218,6 +221,8 @@ module rcc_wheel_l1
   logic [BankW-1:0] w_bank;
 
   assign reappend_ok = !ins_hold_o && (ins_valid_i != 2'b11);
+  assign next_write_valid = ip_valid_q[WriteStage-1];
+  assign next_write_bank = bank_of_flow(ip_flow_q[WriteStage-1]);
 
   rcc_wheel_l1_walk #(
       .Cfg      (Cfg),
@@ -235,8 +240,8 @@ module rcc_wheel_l1
       .over_start_i    (over_start),
       .over_head_i     (over_head_q),
       .busy_o          (walk_busy),
-      .write_valid_i   (w_valid),
-      .write_bank_i    (w_bank),
+      .next_write_valid_i(next_write_valid),
+      .next_write_bank_i (next_write_bank),
       .time_crowded_i  (time_crowded_i),
       .issue_valid_o   (issue_valid),
       .issue_flow_o    (issue_flow),
@@ -315,7 +320,6 @@ module rcc_wheel_l1
   // avoids the head RAM written this cycle. An insert right behind one to
   // the same list takes its flow as the old head, since the RAM read cannot
   // see that write yet.
-  localparam int unsigned WriteStage = ReadDelay - 1;
   logic [StripeW-1:0] issue_stripe;
   logic issue_occ;
   logic issue_fwd;
@@ -464,6 +468,15 @@ module rcc_wheel_l1
   endproperty
   assert property (insert_room_p)
   else $error("rcc_wheel_l1: insert queue overflow");
+
+  // A walker step never reads a link bank that an insert writes.
+  property link_port_p;
+    @(posedge clk) disable iff (!rst_n)
+      w_valid |-> !((issue_valid[0] && (issue_bank[0] == w_bank))
+                    || (issue_valid[1] && (issue_bank[1] == w_bank)));
+  endproperty
+  assert property (link_port_p)
+  else $error("rcc_wheel_l1: walker step and insert write in one link bank");
 
   // A slot insert never targets a slot whose cascade has started.
   property slot_open_p;

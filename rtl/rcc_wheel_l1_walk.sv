@@ -20,9 +20,10 @@ module rcc_wheel_l1_walk
     input logic [  FlowW-1:0]            over_head_i,
     output logic [Stripes:0]             busy_o,
 
-    // Steps: link and time reads in the flow's bank
-    input  logic                                     write_valid_i,
-    input  logic [$clog2(TimeBanks)-1:0]             write_bank_i,
+    // Steps: link and time reads in the flow's bank, a cycle after their
+    // choice, away from the bank of the insert write of that cycle
+    input  logic                                     next_write_valid_i,
+    input  logic [$clog2(TimeBanks)-1:0]             next_write_bank_i,
     input  logic [         TimeBanks-1:0]            time_crowded_i,
     output logic [                   1:0]            issue_valid_o,
     output logic [                   1:0][FlowW-1:0] issue_flow_o,
@@ -98,6 +99,11 @@ module rcc_wheel_l1_walk
   logic [Lanes-1:0][ReadDelay-1:0][FlowW-1:0] lane_flow_q;
   logic [Lanes-1:0][ReadDelay-1:0][BankW-1:0] lane_bank_q;
   logic [WalkerW-1:0] walk_rr_q;
+  // Steps chosen last cycle, reading this cycle
+  logic [Lanes-1:0] req_valid_q;
+  logic [Lanes-1:0][WalkerW-1:0] req_walker_q;
+  logic [Lanes-1:0][FlowW-1:0] req_flow_q;
+  logic [Lanes-1:0][BankW-1:0] req_bank_q;
 
   assign busy_o = walk_busy_q;
 
@@ -223,9 +229,13 @@ module rcc_wheel_l1_walk
     logic [BankW-1:0] bank;
     logic [Lanes-1:0] lane_used;
     bank_taken = time_crowded_i;
-    if (write_valid_i) bank_taken[write_bank_i] = 1'b1;
+    if (next_write_valid_i) bank_taken[next_write_bank_i] = 1'b1;
     for (int g = 0; g < 2; g++) group_load[g] = (OutCountW + 2)'(out_count[g]);
     for (int l = 0; l < Lanes; l++) begin
+      if (req_valid_q[l]) begin
+        group = group_of(req_walker_q[l]);
+        group_load[group] = group_load[group] + 1'b1;
+      end
       for (int j = 0; j < ReadDelay; j++) begin
         if (lane_valid_q[l][j]) begin
           group = group_of(lane_walker_q[l][j]);
@@ -277,9 +287,9 @@ module rcc_wheel_l1_walk
     end
   end
 
-  assign issue_valid_o = issue_valid;
-  assign issue_flow_o = issue_flow;
-  assign issue_bank_o = issue_bank;
+  assign issue_valid_o = req_valid_q;
+  assign issue_flow_o = req_flow_q;
+  assign issue_bank_o = req_bank_q;
 
   // SEQUENTIAL STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,6 +298,7 @@ module rcc_wheel_l1_walk
       walk_pend_q <= '0;
       lane_valid_q <= '0;
       walk_rr_q <= '0;
+      req_valid_q <= '0;
     end else begin
       for (int w = 0; w < Walkers; w++) begin
         if (issued[w]) begin
@@ -303,7 +314,8 @@ module rcc_wheel_l1_walk
       end
 
       for (int l = 0; l < Lanes; l++) begin
-        lane_valid_q[l][0] <= issue_valid[l];
+        req_valid_q[l] <= issue_valid[l];
+        lane_valid_q[l][0] <= req_valid_q[l];
         for (int j = 1; j < ReadDelay; j++) lane_valid_q[l][j] <= lane_valid_q[l][j-1];
       end
       if (issued != '0) walk_rr_q <= WalkerW'((32'(walk_rr_q) + 1) % Walkers);
@@ -315,9 +327,12 @@ module rcc_wheel_l1_walk
       if (avail[w]) walk_cur_q[w] <= avail_flow[w];
     end
     for (int l = 0; l < Lanes; l++) begin
-      lane_walker_q[l][0] <= issue_walker[l];
-      lane_flow_q[l][0]   <= issue_flow[l];
-      lane_bank_q[l][0]   <= issue_bank[l];
+      req_walker_q[l] <= issue_walker[l];
+      req_flow_q[l] <= issue_flow[l];
+      req_bank_q[l] <= issue_bank[l];
+      lane_walker_q[l][0] <= req_walker_q[l];
+      lane_flow_q[l][0]   <= req_flow_q[l];
+      lane_bank_q[l][0]   <= req_bank_q[l];
       for (int j = 1; j < ReadDelay; j++) begin
         lane_walker_q[l][j] <= lane_walker_q[l][j-1];
         lane_flow_q[l][j]   <= lane_flow_q[l][j-1];
