@@ -43,10 +43,10 @@ module rcc_dec_queue #(
   logic                take_two;
   logic   [CountW-1:0] taken;
 
-  assign take      = !out_valid_q || out_ready_i;
-  assign take_one  = take && (count_q != '0);
-  assign take_two  = take && (count_q >= CountW'(2));
-  assign taken     = take_two ? CountW'(2) : CountW'(take_one);
+  assign take     = !out_valid_q || out_ready_i;
+  assign take_one = take && (count_q != '0);
+  assign take_two = take && (count_q >= CountW'(2));
+  assign taken    = take_two ? CountW'(2) : CountW'(take_one);
 
   logic [RowW-1:0] head_row;
   logic [RowW-1:0] next_row;

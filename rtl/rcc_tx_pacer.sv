@@ -348,8 +348,11 @@ module rcc_tx_pacer
   logic [1:0][DelayW-1:0] casc_delay;
   logic far_valid;
 
-  assign wake_ins_near = is_near(wake_ins_stamp, now_stamp)
-      && (delay_to(wake_ins_stamp, now_stamp) <= level0_room[wake_ins_cls]);
+  assign wake_ins_near = is_near(
+      wake_ins_stamp, now_stamp
+  ) && (delay_to(
+      wake_ins_stamp, now_stamp
+  ) <= level0_room[wake_ins_cls]);
   assign far_valid = wake_ins_valid && !wake_ins_near;
 
   assign casc_ready[0] = !done_insert_q && !ins_busy;

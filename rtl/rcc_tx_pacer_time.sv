@@ -17,9 +17,9 @@ module rcc_tx_pacer_time
 
     // Ops of the done and the wake side, in that order within a cycle
     input logic [1:0]             op_valid_i,
-    input logic [1:0]             op_read_i,   // read the stored time, then insert
-    input logic [1:0]             op_far_i,    // write the stored time, then insert far
-    input logic [1:0]             op_insert_i, // write the stored time, then insert at it
+    input logic [1:0]             op_read_i,    // read the stored time, then insert
+    input logic [1:0]             op_far_i,     // write the stored time, then insert far
+    input logic [1:0]             op_insert_i,  // write the stored time, then insert at it
     input logic [1:0][ FlowW-1:0] op_flow_i,
     input logic [1:0][StampW-1:0] op_stamp_i,
     input logic [1:0][ClassW-1:0] op_cls_i,
@@ -72,10 +72,10 @@ module rcc_tx_pacer_time
   } time_op_e;
 
   typedef struct packed {
-    time_op_e          op;
-    logic [FlowW-1:0]  flow;
-    logic [StampW-1:0] stamp;
-    logic [ClassW-1:0] cls;
+    time_op_e               op;
+    logic [FlowW-1:0] flow;
+    logic [StampW-1:0]      stamp;
+    logic [ClassW-1:0]      cls;
   } time_op_t;
 
   typedef struct packed {
@@ -140,7 +140,7 @@ module rcc_tx_pacer_time
       op_in[i].cls = op_cls_i[i];
     end
     for (int j = 0; j < TimeBanks; j++) begin
-      tq_push_first[j] = op_valid_i[0] && (time_bank(op_flow_i[0]) == TimeBankW'(j));
+      tq_push_first[j]  = op_valid_i[0] && (time_bank(op_flow_i[0]) == TimeBankW'(j));
       tq_push_second[j] = op_valid_i[1] && (time_bank(op_flow_i[1]) == TimeBankW'(j));
     end
   end
@@ -312,7 +312,11 @@ module rcc_tx_pacer_time
   // ASSERTIONS
 `ifndef SYNTHESIS
   property one_grant_p;
-    @(posedge clk) disable iff (!rst_n) $onehot0(grant_insert) && $onehot0(grant_far);
+    @(posedge clk) disable iff (!rst_n) $onehot0(
+        grant_insert
+    ) && $onehot0(
+        grant_far
+    );
   endproperty
   assert property (one_grant_p)
   else $error("rcc_tx_pacer_time: two grants of one kind in a cycle");

@@ -14,30 +14,30 @@ module rcc_wheel_l1_walk
     input logic [StampW-1:0] now_stamp_i,
 
     // List heads: the head RAMs of a started slot, and the overflow list
-    input logic [Stripes-1:0]            load_i,
-    input logic [Stripes-1:0][FlowW-1:0] head_i,
-    input logic                          over_start_i,
-    input logic [  FlowW-1:0]            over_head_i,
-    output logic [Stripes:0]             busy_o,
+    input  logic [Stripes-1:0]            load_i,
+    input  logic [Stripes-1:0][FlowW-1:0] head_i,
+    input  logic                          over_start_i,
+    input  logic [  FlowW-1:0]            over_head_i,
+    output logic [  Stripes:0]            busy_o,
 
     // Steps: link and time reads in the flow's bank, a cycle after their
     // choice, away from the bank of the insert write of that cycle
-    input  logic                                     next_write_valid_i,
-    input  logic [$clog2(TimeBanks)-1:0]             next_write_bank_i,
-    input  logic [         TimeBanks-1:0]            time_crowded_i,
-    output logic [                   1:0]            issue_valid_o,
-    output logic [                   1:0][FlowW-1:0] issue_flow_o,
-    output logic [                   1:0][$clog2(TimeBanks)-1:0] issue_bank_o,
-    input  logic [         TimeBanks-1:0][FlowW-1:0] link_i,
-    input  logic [         TimeBanks-1:0][StampW-1:0] time_stamp_i,
-    input  logic [         TimeBanks-1:0][ClassW-1:0] time_cls_i,
+    input  logic                                                next_write_valid_i,
+    input  logic [$clog2(TimeBanks)-1:0]                        next_write_bank_i,
+    input  logic [        TimeBanks-1:0]                        time_crowded_i,
+    output logic [                  1:0]                        issue_valid_o,
+    output logic [                  1:0][            FlowW-1:0] issue_flow_o,
+    output logic [                  1:0][$clog2(TimeBanks)-1:0] issue_bank_o,
+    input  logic [        TimeBanks-1:0][            FlowW-1:0] link_i,
+    input  logic [        TimeBanks-1:0][           StampW-1:0] time_stamp_i,
+    input  logic [        TimeBanks-1:0][           ClassW-1:0] time_cls_i,
 
     // Heads that level 0 cannot take yet go back into the wheel
     input  logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
     input  logic                                   reappend_ok_i,
     output logic                                   reappend_valid_o,
-    output logic [                 FlowW-1:0]      reappend_flow_o,
-    output logic [                StampW-1:0]      reappend_stamp_o,
+    output logic [          FlowW-1:0]             reappend_flow_o,
+    output logic [         StampW-1:0]             reappend_stamp_o,
 
     // Cascaded flows for level 0, one per lane and cycle
     output logic [1:0]             out_valid_o,
@@ -61,7 +61,7 @@ module rcc_wheel_l1_walk
   localparam logic [StampW-1:0] FutureLimit = StampW'((64'd1 << (Cfg.stamp_w - 2)) + 64'd1);
 
   typedef struct packed {
-    logic [FlowW-1:0]  flow;
+    logic [FlowW-1:0] flow;
     logic [StampW-1:0] stamp;
     logic [ClassW-1:0] cls;
   } out_entry_t;
@@ -148,8 +148,8 @@ module rcc_wheel_l1_walk
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       out_delay_o[g] = delay_of(out_head[g].stamp, now_stamp_i);
-      out_fits[g] = is_near(out_head[g].stamp, now_stamp_i)
-          && (out_delay_o[g] <= room_i[ClassW'(32'(out_head[g].cls) % Cfg.num_classes)]);
+      out_fits[g] = is_near(out_head[g].stamp, now_stamp_i) &&
+          (out_delay_o[g] <= room_i[ClassW'(32'(out_head[g].cls)%Cfg.num_classes)]);
       out_valid_o[g] = !out_empty[g] && out_fits[g];
       out_flow_o[g] = out_head[g].flow;
       out_cls_o[g] = out_head[g].cls;
@@ -166,7 +166,7 @@ module rcc_wheel_l1_walk
   end
 
   assign reappend_valid_o = (reappend != '0);
-  assign reappend_flow_o = reappend[1] ? out_head[1].flow : out_head[0].flow;
+  assign reappend_flow_o  = reappend[1] ? out_head[1].flow : out_head[0].flow;
   assign reappend_stamp_o = reappend[1] ? out_head[1].stamp : out_head[0].stamp;
 
   // Re-appended flows keep their class in the time RAM.
@@ -288,8 +288,8 @@ module rcc_wheel_l1_walk
   end
 
   assign issue_valid_o = req_valid_q;
-  assign issue_flow_o = req_flow_q;
-  assign issue_bank_o = req_bank_q;
+  assign issue_flow_o  = req_flow_q;
+  assign issue_bank_o  = req_bank_q;
 
   // SEQUENTIAL STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,8 +331,8 @@ module rcc_wheel_l1_walk
       req_flow_q[l] <= issue_flow[l];
       req_bank_q[l] <= issue_bank[l];
       lane_walker_q[l][0] <= req_walker_q[l];
-      lane_flow_q[l][0]   <= req_flow_q[l];
-      lane_bank_q[l][0]   <= req_bank_q[l];
+      lane_flow_q[l][0] <= req_flow_q[l];
+      lane_bank_q[l][0] <= req_bank_q[l];
       for (int j = 1; j < ReadDelay; j++) begin
         lane_walker_q[l][j] <= lane_walker_q[l][j-1];
         lane_flow_q[l][j]   <= lane_flow_q[l][j-1];
