@@ -1142,7 +1142,7 @@ Timing bounds
   within 2^21 cycles if it was in level 1 or the overflow list.
 - A flow listed for a time already due can become poppable up to 3 cycles
   after that time, and the flows of one slot become poppable from 3 cycles
-  after the slot's time at one flow per 2 cycles.
+  after the slot's time at one flow per 3 cycles.
 - A pass made late by a crowded slot changes no rate. Over 1,000 packets a
   flow's rate stays within 0.5% of its programmed rate while up to 64 flows
   share a slot.

@@ -72,6 +72,9 @@ module rcc_ready_list
   // STRIPES
   logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][FlowW-1:0] seg_head_q;
   logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][FlowW-1:0] seg_tail_q;
+  // Banks of each head, kept beside it so that readiness needs no fold
+  logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][CtxBankW-1:0] seg_ctx_bank_q;
+  logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][LinkBankW-1:0] seg_link_bank_q;
   logic [NumClasses-1:0][Stripes-1:0][SegPtrW-1:0] seg_front_q;
   logic [NumClasses-1:0][Stripes-1:0][SegCountW-1:0] seg_count_q;
   logic [NumClasses-1:0][StripeW-1:0] rotate_q;
@@ -112,9 +115,13 @@ module rcc_ready_list
   end
 
   // HEADS AND READINESS
+  // A head read from the link store is written into its segment first, and
+  // its stripe can pop again the cycle after, so readiness starts at flops.
   logic [FlowW-1:0] link_data;
   logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] head_now;
   logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] tail_now;
+  logic [NumClasses-1:0][Stripes-1:0][CtxBankW-1:0] head_ctx_bank;
+  logic [NumClasses-1:0][Stripes-1:0][LinkBankW-1:0] head_link_bank;
   logic [NumClasses-1:0][Stripes-1:0] arriving;
   logic [NumClasses-1:0][Stripes-1:0] waiting;
   logic [NumClasses-1:0][Stripes-1:0] last_in_segment;
@@ -136,18 +143,20 @@ module rcc_ready_list
         arriving[c][s] = read_valid_q[ReadDelay-1] && (read_cls_q[ReadDelay-1] == ClassW'(c))
             && (read_stripe_q[ReadDelay-1] == StripeW'(s));
         waiting[c][s] = 1'b0;
-        for (int j = 0; j < ReadDelay - 1; j++) begin
+        for (int j = 0; j < ReadDelay; j++) begin
           if (read_valid_q[j] && (read_cls_q[j] == ClassW'(c))
               && (read_stripe_q[j] == StripeW'(s))) begin
             waiting[c][s] = 1'b1;
           end
         end
-        head_now[c][s] = arriving[c][s] ? link_data : seg_head_q[c][s][seg_front_q[c][s]];
+        head_now[c][s] = seg_head_q[c][s][seg_front_q[c][s]];
         tail_now[c][s] = seg_tail_q[c][s][seg_front_q[c][s]];
+        head_ctx_bank[c][s] = seg_ctx_bank_q[c][s][seg_front_q[c][s]];
+        head_link_bank[c][s] = seg_link_bank_q[c][s][seg_front_q[c][s]];
         last_in_segment[c][s] = (head_now[c][s] == tail_now[c][s]);
         available[c][s] = (seg_count_q[c][s] != '0) && !waiting[c][s] && !hold_i
-            && bank_ok_i[ctx_bank(head_now[c][s])] &&
-            (last_in_segment[c][s] || link_read_ok[link_bank(head_now[c][s])]);
+            && bank_ok_i[head_ctx_bank[c][s]] &&
+            (last_in_segment[c][s] || link_read_ok[head_link_bank[c][s]]);
       end
       cls_ready_o[c] = (available[c] != '0);
       for (int s = 0; s < Stripes; s++) begin
@@ -178,7 +187,7 @@ module rcc_ready_list
   assign pop_flow_o = head_now[pop_cls_i][pop_stripe];
   assign pop_last   = last_in_segment[pop_cls_i][pop_stripe];
   assign pop_read   = pop_valid_i && !pop_last;
-  assign pop_bank   = link_bank(pop_flow_o);
+  assign pop_bank   = head_link_bank[pop_cls_i][pop_stripe];
 
   // A link still in the write buffer is taken from there, the newest first.
   always_comb begin
@@ -318,7 +327,11 @@ module rcc_ready_list
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
-        if (arriving[c][s]) seg_head_q[c][s][seg_front_q[c][s]] <= link_data;
+        if (arriving[c][s]) begin
+          seg_head_q[c][s][seg_front_q[c][s]] <= link_data;
+          seg_ctx_bank_q[c][s][seg_front_q[c][s]] <= ctx_bank(link_data);
+          seg_link_bank_q[c][s][seg_front_q[c][s]] <= link_bank(link_data);
+        end
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
@@ -327,6 +340,14 @@ module rcc_ready_list
       end else if (splice_valid_i[c]) begin
         seg_head_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
             + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_head_i[c];
+        seg_ctx_bank_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
+            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= ctx_bank(
+            splice_head_i[c]
+        );
+        seg_link_bank_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
+            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= link_bank(
+            splice_head_i[c]
+        );
         seg_tail_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
             + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_tail_i[c];
       end
@@ -362,6 +383,17 @@ module rcc_ready_list
   endproperty
   assert property (one_join_p)
   else $error("rcc_ready_list: two lists joined in one cycle");
+
+  // The stored banks are those of the head
+  property pop_banks_p;
+    @(posedge clk) disable iff (!rst_n) pop_valid_i |-> (pop_bank == link_bank(
+        pop_flow_o
+    )) && (head_ctx_bank[pop_cls_i][pop_stripe] == ctx_bank(
+        pop_flow_o
+    ));
+  endproperty
+  assert property (pop_banks_p)
+  else $error("rcc_ready_list: stored bank of a head differs from its flow");
 
   property pop_ready_p;
     @(posedge clk) disable iff (!rst_n) pop_valid_i |-> cls_ready_o[pop_cls_i];
