@@ -21,8 +21,10 @@ rtl/rcc_fb_rate.sv
 rtl/rcc_fb_modify.sv
 rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0.sv
+rtl/rcc_wheel_l1_walk.sv
 rtl/rcc_wheel_l1.sv
 rtl/rcc_ready_list.sv
+rtl/rcc_tx_pacer_time.sv
 rtl/rcc_tx_pacer.sv
 rtl/rcc_tx_credit.sv
 rtl/rcc_tx_elig.sv
