@@ -16,6 +16,7 @@ module rcc_ctx_banks
     input  logic                   fb_rd_valid_i,
     input  logic    [ FlowIdW-1:0] fb_rd_flow_i,
     output logic    [CtxBanks-1:0] bank_block_o,
+    output logic    [CtxBanks-1:0] drain_hold_o,
     output logic                   fb_rd_data_valid_o,
     output fb_ctx_t                fb_rd_fb_o,
     output tx_ctx_t                fb_rd_tx_o,
@@ -52,7 +53,10 @@ module rcc_ctx_banks
   localparam int unsigned Rows = Cfg.num_flows / CtxBanks;
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned WbufDepth = Cfg.wbuf_depth;
+  localparam int unsigned FbDepth = Cfg.fb_wbuf_depth;
   localparam int unsigned CountW = $clog2(WbufDepth + 1);
+  localparam int unsigned FbCountW = $clog2(FbDepth + 1);
+  localparam int unsigned FbDrainLevel = 4;  // buffered FB writes that hold off transmit reads
   localparam int unsigned FreeW = 3;
 
   // Read request to data, which every read port takes from the RAM data
@@ -72,6 +76,9 @@ module rcc_ctx_banks
   end
   if (WbufDepth < 2 || WbufDepth >= (1 << FreeW)) begin : g_wbuf_check
     $error("rcc_ctx_banks: wbuf_depth %0d does not fit the free-entry port", WbufDepth);
+  end
+  if (FbDepth < HoldCycles + 2) begin : g_fb_room_check
+    $error("rcc_ctx_banks: fb_wbuf_depth %0d does not cover the pipeline to the FB write", FbDepth);
   end
   if (HoldCycles >= (1 << PinW)) begin : g_pin_check
     $error("rcc_ctx_banks: pin count does not fit PinW");
@@ -145,55 +152,55 @@ module rcc_ctx_banks
   assign room_bank = bank_of(room_flow_i);
 
   // BANKS
-  logic    [CtxBanks-1:0]             bank_tx_rd;
-  logic    [CtxBanks-1:0]             bank_fb_rd;
-  logic    [CtxBanks-1:0]             bank_read;
-  logic    [CtxBanks-1:0]             fb_drain;
-  logic    [CtxBanks-1:0]             tx_drain;
-  logic    [CtxBanks-1:0]             fb_full;
-  logic    [CtxBanks-1:0][CountW-1:0] fb_resv_q;  // in flight plus buffered
-  logic    [CtxBanks-1:0]             fb_search_hit;
-  fb_ctx_t [CtxBanks-1:0]             fb_search_data;
-  logic    [CtxBanks-1:0]             tx_search_hit;
-  tx_ctx_t [CtxBanks-1:0]             tx_search_data;
-  fb_ctx_t [CtxBanks-1:0]             fb_rdata;
-  tx_ctx_t [CtxBanks-1:0]             tx_rdata;
+  logic    [CtxBanks-1:0]               bank_tx_rd;
+  logic    [CtxBanks-1:0]               bank_fb_rd;
+  logic    [CtxBanks-1:0]               bank_read;
+  logic    [CtxBanks-1:0]               fb_drain;
+  logic    [CtxBanks-1:0]               tx_drain;
+  logic    [CtxBanks-1:0]               fb_full;
+  logic    [CtxBanks-1:0][FbCountW-1:0] fb_resv_q;  // in flight plus buffered
+  logic    [CtxBanks-1:0]               fb_search_hit;
+  fb_ctx_t [CtxBanks-1:0]               fb_search_data;
+  logic    [CtxBanks-1:0]               tx_search_hit;
+  tx_ctx_t [CtxBanks-1:0]               tx_search_data;
+  fb_ctx_t [CtxBanks-1:0]               fb_rdata;
+  tx_ctx_t [CtxBanks-1:0]               tx_rdata;
 
   for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_bank
-    row_t                 read_row;
-    row_t                 search_row_q;
-    logic                 fb_empty;
-    logic                 fb_head_pinned;
-    logic                 fb_drainable;
-    row_t                 fb_head_row;
-    fb_ctx_t              fb_head_data;
-    logic    [CountW-1:0] fb_count;
-    logic                 tx_empty;
-    logic                 tx_push_hit;  // TX writes do not coalesce
-    logic                 tx_head_pinned;
-    logic                 unused_tx_pins;
-    row_t                 tx_head_row;
-    tx_ctx_t              tx_head_data;
-    logic    [CountW-1:0] tx_count;
-    logic                 fb_ram_req;
-    logic                 fb_ram_we;
-    row_t                 fb_ram_addr;
-    fb_ctx_t              fb_ram_wdata;
-    logic                 tx_ram_req;
-    logic                 tx_ram_we;
-    row_t                 tx_ram_addr;
-    tx_ctx_t              tx_ram_wdata;
-    logic                 fb_issue;
-    logic                 fb_release;
-    logic                 fb_idle_drain;
-    logic    [CountW-1:0] fb_resv_read;
-    logic    [CountW-1:0] fb_resv_idle;
-    logic                 fb_base_req;
-    logic                 fb_base_we;
-    row_t                 fb_base_addr;
-    logic                 tx_base_req;
-    logic                 tx_base_we;
-    row_t                 tx_base_addr;
+    row_t                   read_row;
+    row_t                   search_row_q;
+    logic                   fb_empty;
+    logic                   fb_head_pinned;
+    logic                   fb_drainable;
+    row_t                   fb_head_row;
+    fb_ctx_t                fb_head_data;
+    logic    [FbCountW-1:0] fb_count;
+    logic                   tx_empty;
+    logic                   tx_push_hit;  // TX writes do not coalesce
+    logic                   tx_head_pinned;
+    logic                   unused_tx_pins;
+    row_t                   tx_head_row;
+    tx_ctx_t                tx_head_data;
+    logic    [  CountW-1:0] tx_count;
+    logic                   fb_ram_req;
+    logic                   fb_ram_we;
+    row_t                   fb_ram_addr;
+    fb_ctx_t                fb_ram_wdata;
+    logic                   tx_ram_req;
+    logic                   tx_ram_we;
+    row_t                   tx_ram_addr;
+    tx_ctx_t                tx_ram_wdata;
+    logic                   fb_issue;
+    logic                   fb_release;
+    logic                   fb_idle_drain;
+    logic    [FbCountW-1:0] fb_resv_read;
+    logic    [FbCountW-1:0] fb_resv_idle;
+    logic                   fb_base_req;
+    logic                   fb_base_we;
+    row_t                   fb_base_addr;
+    logic                   tx_base_req;
+    logic                   tx_base_we;
+    row_t                   tx_base_addr;
 
     assign bank_tx_rd[bank] = tx_rd_fire && (tx_rd_bank == CtxBankW'(bank));
     assign bank_fb_rd[bank] = fb_rd_fire && (fb_rd_bank == CtxBankW'(bank));
@@ -207,7 +214,7 @@ module rcc_ctx_banks
     assign tx_drain[bank]   = init_done_o && !bank_read[bank] && !tx_empty;
 
     rcc_ctx_wbuf #(
-        .Depth   (WbufDepth),
+        .Depth   (FbDepth),
         .RowW    (RowW),
         .data_t  (fb_ctx_t),
         .Coalesce(1'b1),
@@ -279,10 +286,10 @@ module rcc_ctx_banks
     // Both outcomes of the feedback read are summed ahead of it, because
     // the read is decided late in the cycle.
     assign fb_idle_drain = init_done_o && !bank_tx_rd[bank] && fb_drainable;
-    assign fb_resv_read = fb_resv_q[bank] + CountW'(1) - CountW'(fb_release) -
-        CountW'(fb_follow[bank]);
-    assign fb_resv_idle = fb_resv_q[bank] - CountW'(fb_release) - CountW'(fb_follow[bank]) -
-        CountW'(fb_idle_drain);
+    assign fb_resv_read = fb_resv_q[bank] + FbCountW'(1) - FbCountW'(fb_release) -
+        FbCountW'(fb_follow[bank]);
+    assign fb_resv_idle = fb_resv_q[bank] - FbCountW'(fb_release) - FbCountW'(fb_follow[bank]) -
+        FbCountW'(fb_idle_drain);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -292,7 +299,12 @@ module rcc_ctx_banks
       end
     end
 
-    assign fb_full[bank] = fb_resv_q[bank] >= CountW'(WbufDepth);
+    assign fb_full[bank] = fb_resv_q[bank] >= FbCountW'(FbDepth);
+
+    // A bank whose FB buffer fills is kept from the transmit pops, so that
+    // its writes drain in the cycles that the feedback reads leave free.
+    // Transmit reads have no latency bound, and feedback writes do.
+    assign drain_hold_o[bank] = fb_count >= FbCountW'(FbDrainLevel);
     assign bank_block_o[bank] = !init_done_o || fb_full[bank] ||
         (tx_rd_valid_i && (tx_rd_bank == CtxBankW'(bank)));
 
@@ -463,7 +475,7 @@ module rcc_ctx_banks
 
   for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_bank_check
     a_resv_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) fb_resv_q[bank] <= CountW'(WbufDepth))
+    assert property (@(posedge clk) disable iff (!rst_n) fb_resv_q[bank] <= FbCountW'(FbDepth))
     else $error("rcc_ctx_banks: FB write-buffer reservations beyond its depth");
 
     a_resv_covers_buffer :

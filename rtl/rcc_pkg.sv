@@ -58,6 +58,7 @@ package rcc_pkg;
     int unsigned fbq_depth;
     int unsigned issue_window;
     int unsigned wbuf_depth;
+    int unsigned fb_wbuf_depth;
     int unsigned dec_queue_depth;
     int unsigned req_queue_depth;
   } rcc_cfg_t;
@@ -78,6 +79,7 @@ package rcc_pkg;
       fbq_depth: 2,
       issue_window: 4,
       wbuf_depth: 6,
+      fb_wbuf_depth: 16,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
@@ -98,6 +100,7 @@ package rcc_pkg;
       fbq_depth: 2,
       issue_window: 4,
       wbuf_depth: 6,
+      fb_wbuf_depth: 16,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
@@ -120,6 +123,7 @@ package rcc_pkg;
       fbq_depth: 2,
       issue_window: 4,
       wbuf_depth: 6,
+      fb_wbuf_depth: 16,
       dec_queue_depth: 32,
       req_queue_depth: 4
   };
