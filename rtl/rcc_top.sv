@@ -83,6 +83,8 @@ module rcc_top
   rcc_fb_evt_t     issue_evt;
   logic [CtxBanks-1:0] bank_block;
   logic [CtxBanks-1:0] fb_bank_hold;
+  logic [CtxBanks-1:0] drain_hold;
+  logic [CtxBanks-1:0] tx_bank_hold;
 
   logic            rx_valid;
   logic            rx_ready;
@@ -274,6 +276,7 @@ module rcc_top
       .issue_valid_i     (issue_valid),
       .issue_evt_i       (issue_evt),
       .bank_block_o      (bank_block),
+      .drain_hold_o      (drain_hold),
       .tx_rd_valid_i     (tx_rd_valid),
       .tx_rd_flow_i      (tx_rd_flow),
       .tx_rd_data_valid_o(tx_rd_data_valid),
@@ -316,6 +319,9 @@ module rcc_top
       .done_i      (done)
   );
 
+  // Transmit pops avoid the banks of waiting events and of filling FB write buffers
+  assign tx_bank_hold = fb_bank_hold | drain_hold;
+
   // TRANSMIT ARBITER
   rcc_tx_arbiter #(
       .Cfg          (Cfg),
@@ -338,7 +344,7 @@ module rcc_top
       .pop_flow_i        (pop_flow),
       .done_valid_o      (done_valid),
       .done_o            (done),
-      .fb_bank_hold_i    (fb_bank_hold),
+      .fb_bank_hold_i    (tx_bank_hold),
       .tx_rd_valid_o     (tx_rd_valid),
       .tx_rd_flow_o      (tx_rd_flow),
       .tx_rd_data_valid_i(tx_rd_data_valid),
