@@ -1,0 +1,66 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tb.bench import bank_flows, bench, rate_raw
+from tb.desc import FbType, Mode, pack_fb, seq_add
+from tb.env import figure
+from tb.readback import quiesce
+
+MTU = 4096
+FB_LATENCY_BOUND = 16
+BANK = 5
+SHORT_RUN = 16
+LONG_RUN = 48
+
+
+class LatencyMonitor:
+    """Worst transfer-to-write latency that the context store reports for feedback events."""
+
+    def __init__(self, dut):
+        self.store = dut.u_ctx_store
+        self.worst = 0
+        self.count = 0
+        cocotb.start_soon(self._watch(dut))
+
+    async def _watch(self, dut):
+        while True:
+            await RisingEdge(dut.clk)
+            if self.store.fb_lat_valid_o.value == 1:
+                self.count += 1
+                self.worst = max(self.worst, int(self.store.fb_lat_o.value))
+
+
+async def grant_runs(dut, seed, run, rounds):
+    """GRANTs of distinct pull flows of one bank offered on consecutive cycles."""
+    env, _, _, _ = await bench(dut, seed=seed, budget=100000, receiver=False, ack=False)
+    flows = bank_flows(BANK, run, start=0x0400)
+    for flow in flows:
+        await env.regs.setup(flow, mode=Mode.PULL, cls=0, dest=flow & 0xFF, path=flow & 0xF,
+                             rate=rate_raw(100))
+    monitor = LatencyMonitor(dut)
+    for step in range(rounds):
+        for flow in flows:
+            state = env.model.flow(flow)
+            env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen,
+                                offset=seq_add(state.grant_end, MTU * (step + 1))))
+        await quiesce(env, limit=20000)
+    figure(f"bank_run_{run}_fb_latency_max_cycles", monitor.worst, f"<={FB_LATENCY_BOUND}")
+    if monitor.count < run * rounds:
+        env.scoreboard.error(f"{monitor.count} feedback events measured, {run * rounds} sent")
+    if monitor.worst > FB_LATENCY_BOUND:
+        env.scoreboard.error(f"feedback latency up to {monitor.worst} cycles in runs of {run} "
+                             f"flows of one bank, bound {FB_LATENCY_BOUND}")
+    await env.regs.check_counters(classes=[0])
+    env.finish()
+
+
+@cocotb.test()
+async def test_bank_run_short(dut):
+    """Runs of 16 distinct flows of one bank, one event each on consecutive cycles."""
+    await grant_runs(dut, seed=1101, run=SHORT_RUN, rounds=6)
+
+
+@cocotb.test()
+async def test_bank_run_long(dut):
+    """Runs of 48 distinct flows of one bank on consecutive cycles, above the bank's rate."""
+    await grant_runs(dut, seed=1102, run=LONG_RUN, rounds=2)
