@@ -186,3 +186,19 @@ Findings
        handshake. A blocked event takes its bank after one cycle.
      - test_sender.test_mark_to_interval and test_throughput.test_mark_latency
        at light load. Under full load the bound is not met (known issue).
+   * - SR5
+     - ACKs of a dozen distinct flows of one bank arrive on consecutive
+       cycles. Write-buffer room for six flows per bank, taken at issue and
+       held until the write reaches the RAM 11 cycles later, lets six issue
+       while the rest wait, so the later ones reach FB 18 cycles after their
+       transfer. With more room, a bank read on most cycles by transmit
+       passes and feedback reads kept 11 to 15 writes buffered and still ran
+       out.
+     - high
+     - The FB write buffer has 16 entries per bank, which covers an event
+       from issue to its RAM write. Transmit pops avoid a bank with four or
+       more buffered FB writes, so its free cycles go to the buffer. A bank
+       still takes at most one event of a distinct flow every two cycles,
+       and longer runs above that rate miss the bound (known issue).
+     - test_pull.test_drr_shares and test_bank_runs.test_bank_run_short.
+       test_bank_runs.test_bank_run_long fails (known issue).

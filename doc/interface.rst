@@ -964,7 +964,8 @@ Feedback latency
 ----------------
 
 An event changes FB (the interval included) within 16 cycles of its
-transfer on s_axis_fb or s_axis_req, queueing included. The budget is split
+transfer on s_axis_fb or s_axis_req, queueing included, unless its bank gets
+more events than the write-buffer rules below allow. The budget is split
 between the two units. Ingress issues an event at most 6 cycles after its
 transfer (2 cycles without queueing), and the feedback pipeline writes FB
 exactly 10 cycles after the issue, whatever the event and the load. The write enters the bank's write
@@ -1018,13 +1019,28 @@ A transmit pass whose read comes after the write uses the new values, so a
 decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
 reflects it.
 
-Each bank's FB write buffer has six entries. A flow holds one entry from its
-first event in flight until its buffered write reaches the RAM, and every
-later write of the flow replaces the buffered one. The entry is not written
-to the RAM while an event of its flow is in flight. One flow can therefore be
-hit on every cycle, and an event of a fifth flow of one bank waits until an
-entry of that bank is free. The buffer is written to the RAM only in cycles
-without a read of its bank.
+Each bank's FB write buffer has 16 entries (fb_wbuf_depth), apart from the
+six of its TX write buffer. A flow holds one entry from its first event in
+flight until its buffered write reaches the RAM, and every later write of the
+flow replaces the buffered one. The entry is not written to the RAM while an
+event of its flow is in flight. One flow can therefore be hit on every cycle,
+and an event of a 17th flow of one bank waits until an entry of that bank is
+free. Sixteen entries cover the 11 cycles from an issue to the earliest RAM
+write of its result, so events of distinct flows of one bank can issue on
+consecutive cycles.
+
+A buffered write reaches the RAM only in a cycle without a read of its bank.
+While four or more FB writes wait in a bank's buffer, the transmit pipeline
+does not pop a flow of that bank, so the cycles that feedback reads leave
+free go to the buffer. Transmit passes of that bank wait instead, because
+they have no latency bound.
+
+An event of a flow with no write in the buffer takes two cycles of its bank,
+one for the read and one for the buffered write. A bank therefore keeps up
+with at most one such event every two cycles. The 16-cycle bound holds for
+runs of up to 16 events of distinct flows of one bank on consecutive cycles.
+Longer runs, at more than one such event every two cycles, queue in ingress
+and can miss it.
 
 Ingress holds the events of both stream ports, the flow commands and the RTO
 checks in one queue of six entries, of which the oldest four may issue. Each
