@@ -207,8 +207,9 @@ module rcc_ctx_banks
     assign bank_read[bank]  = bank_tx_rd[bank] || bank_fb_rd[bank];
     assign read_row         = bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : row_of(fb_rd_flow_i);
 
-    // Write buffers drain in cycles without a read. A pinned FB entry, or
-    // one that an event in stage 1 is about to pin, waits.
+    // Write buffers drain in cycles without a read. Pinned FB entries wait,
+    // and so does every FB entry while an event in stage 1 is about to pin
+    // one.
     assign fb_drainable     = !fb_empty && !fb_head_pinned && !fb_hold[bank];
     assign fb_drain[bank]   = init_done_o && !bank_read[bank] && fb_drainable;
     assign tx_drain[bank]   = init_done_o && !bank_read[bank] && !tx_empty;

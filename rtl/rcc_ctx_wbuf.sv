@@ -17,7 +17,8 @@ module rcc_ctx_wbuf #(
     input  logic  [PinW-1:0] push_pin_i,
     output logic             push_hit_o,
 
-    // Oldest write out to the bank, unless it is pinned
+    // Next write out to the bank: the oldest, or with Coalesce the first
+    // unpinned one (head_pinned_o when every entry is pinned)
     input  logic                        pop_i,
     output logic                        empty_o,
     output logic                        head_pinned_o,
@@ -45,9 +46,12 @@ module rcc_ctx_wbuf #(
   logic  [ Depth-1:0]           valid_q;
   logic  [ Depth-1:0][RowW-1:0] row_q;
   data_t [ Depth-1:0]           data_q;
-  logic  [  PtrW-1:0]           head_q;
-  logic  [  PtrW-1:0]           tail_q;
+  logic  [ Depth-1:0][PinW-1:0] pin_q;
   logic  [CountW-1:0]           count_q;
+  logic  [  PtrW-1:0]           oldest;  // where the age-ordered searches start
+  logic  [  PtrW-1:0]           write_index;
+  logic  [  PtrW-1:0]           pop_index;
+  logic                         pop_ready;
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return (ptr == LastPtr) ? '0 : ptr + PtrW'(1);
@@ -62,8 +66,8 @@ module rcc_ctx_wbuf #(
   always_comb begin
     logic [PtrW-1:0] index;
     push_hit   = 1'b0;
-    push_index = head_q;
-    index      = head_q;
+    push_index = oldest;
+    index      = oldest;
     for (int unsigned age = 0; age < Depth; age++) begin
       if (valid_q[index] && row_q[index] == push_row_i) begin
         push_hit   = 1'b1;
@@ -77,20 +81,68 @@ module rcc_ctx_wbuf #(
   assign replace    = push_i && push_hit_o;
   assign append     = push_i && !push_hit_o;
 
+  // ORDER
+  // Without Coalesce a row can be buffered twice, so entries drain in age
+  // order. With Coalesce every row has one entry and any unpinned entry can
+  // drain, so a pinned entry never holds back the others.
+  if (Coalesce) begin : g_slots
+    logic [PtrW-1:0] free_index;
+    logic [PtrW-1:0] drain_index;
+    logic            drain_found;
+
+    always_comb begin
+      free_index  = '0;
+      drain_index = '0;
+      drain_found = 1'b0;
+      for (int entry = Depth - 1; entry >= 0; entry--) begin
+        if (!valid_q[entry]) begin
+          free_index = PtrW'(entry);
+        end
+        if (valid_q[entry] && pin_q[entry] == '0) begin
+          drain_index = PtrW'(entry);
+          drain_found = 1'b1;
+        end
+      end
+    end
+
+    assign oldest      = '0;
+    assign write_index = free_index;
+    assign pop_index   = drain_index;
+    assign pop_ready   = drain_found;
+  end else begin : g_fifo
+    logic [PtrW-1:0] head_q;
+    logic [PtrW-1:0] tail_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q <= '0;
+        tail_q <= '0;
+      end else begin
+        if (pop_i) begin
+          head_q <= next_ptr(head_q);
+        end
+        if (append) begin
+          tail_q <= next_ptr(tail_q);
+        end
+      end
+    end
+
+    assign oldest      = head_q;
+    assign write_index = tail_q;
+    assign pop_index   = head_q;
+    assign pop_ready   = valid_q[head_q];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      head_q  <= '0;
-      tail_q  <= '0;
       count_q <= '0;
     end else begin
       if (pop_i) begin
-        valid_q[head_q] <= 1'b0;
-        head_q          <= next_ptr(head_q);
+        valid_q[pop_index] <= 1'b0;
       end
       if (append) begin
-        valid_q[tail_q] <= 1'b1;
-        tail_q          <= next_ptr(tail_q);
+        valid_q[write_index] <= 1'b1;
       end
       count_q <= count_q + CountW'(append) - CountW'(pop_i);
     end
@@ -98,28 +150,29 @@ module rcc_ctx_wbuf #(
 
   always_ff @(posedge clk) begin
     if (append) begin
-      row_q[tail_q]  <= push_row_i;
-      data_q[tail_q] <= push_data_i;
+      row_q[write_index]  <= push_row_i;
+      data_q[write_index] <= push_data_i;
     end
     if (replace) begin
       data_q[push_index] <= push_data_i;
     end
   end
 
-  assign empty_o     = !valid_q[head_q];
-  assign head_row_o  = row_q[head_q];
-  assign head_data_o = data_q[head_q];
+  assign empty_o     = count_q == '0;
+  assign head_row_o  = row_q[pop_index];
+  assign head_data_o = data_q[pop_index];
   assign count_o     = count_q;
 
   // SEARCH
-  // Entries are visited from the oldest, so the last match is the newest.
+  // Without Coalesce entries are visited from the oldest, so the last match
+  // is the newest. With Coalesce a row has at most one entry.
   logic [PtrW-1:0] search_index;
 
   always_comb begin
     logic [PtrW-1:0] index;
     search_hit_o = 1'b0;
-    search_index = head_q;
-    index        = head_q;
+    search_index = oldest;
+    index        = oldest;
     for (int unsigned age = 0; age < Depth; age++) begin
       if (valid_q[index] && row_q[index] == search_row_i) begin
         search_hit_o = 1'b1;
@@ -134,7 +187,6 @@ module rcc_ctx_wbuf #(
   // PINS
   // A pinned entry is not drained. Each count falls by one a cycle, and a
   // new pin keeps the longer of the two.
-  logic [Depth-1:0][PinW-1:0] pin_q;
 
   if (Coalesce) begin : g_pins
     always_ff @(posedge clk or negedge rst_n) begin
@@ -144,7 +196,7 @@ module rcc_ctx_wbuf #(
         for (int unsigned entry = 0; entry < Depth; entry++) begin
           logic [PinW-1:0] count;
           count = (pin_q[entry] != '0) ? pin_q[entry] - PinW'(1) : '0;
-          if (push_i && ((append && PtrW'(entry) == tail_q) ||
+          if (push_i && ((append && PtrW'(entry) == write_index) ||
                          (replace && PtrW'(entry) == push_index)) && push_pin_i > count) begin
             count = push_pin_i;
           end
@@ -164,13 +216,13 @@ module rcc_ctx_wbuf #(
     assign unused_pins = ^{push_pin_i, search_pin_i, search_pin_cycles_i, push_index, push_hit};
   end
 
-  assign head_pinned_o = valid_q[head_q] && (pin_q[head_q] != '0);
+  assign head_pinned_o = !empty_o && !pop_ready;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      append |-> (count_q < CountW'(Depth)) || pop_i)
+      append |-> (count_q < CountW'(Depth)) || (!Coalesce && pop_i))
   else $error("rcc_ctx_wbuf: write into a full buffer");
 
   a_no_underflow :
@@ -182,11 +234,11 @@ module rcc_ctx_wbuf #(
   else $error("rcc_ctx_wbuf: count and valid bits disagree");
 
   a_no_pinned_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> !head_pinned_o)
+  assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> pin_q[pop_index] == '0)
   else $error("rcc_ctx_wbuf: drain of a pinned entry");
 
   a_no_replace_popped :
-  assert property (@(posedge clk) disable iff (!rst_n) replace && pop_i |-> push_index != head_q)
+  assert property (@(posedge clk) disable iff (!rst_n) replace && pop_i |-> push_index != pop_index)
   else $error("rcc_ctx_wbuf: write replaced an entry as it drained");
 
   // With Coalesce a row is buffered at most once
