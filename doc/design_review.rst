@@ -193,12 +193,15 @@ Findings
        while the rest wait, so the later ones reach FB 18 cycles after their
        transfer. With more room, a bank read on most cycles by transmit
        passes and feedback reads kept 11 to 15 writes buffered and still ran
-       out.
+       out. A flow hit every 6 cycles kept its buffered write pinned at the
+       head of the buffer, and the writes of other flows queued behind it.
      - high
      - The FB write buffer has 16 entries per bank, which covers an event
-       from issue to its RAM write. Transmit pops avoid a bank with four or
-       more buffered FB writes, so its free cycles go to the buffer. A bank
-       still takes at most one event of a distinct flow every two cycles,
-       and longer runs above that rate miss the bound (known issue).
-     - test_pull.test_drr_shares and test_bank_runs.test_bank_run_short.
-       test_bank_runs.test_bank_run_long fails (known issue).
+       from issue to its RAM write, and any unpinned entry can drain.
+       Transmit pops avoid a bank with four or more buffered FB writes, so
+       its free cycles go to the buffer. A bank still takes at most one
+       event of a distinct flow every two cycles, and longer runs above that
+       rate miss the bound (known issue).
+     - test_pull.test_drr_shares, test_bank_runs.test_bank_run_short and
+       test_bank_runs.test_bank_hot_flow. test_bank_runs.test_bank_run_long
+       fails (known issue).

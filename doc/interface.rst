@@ -1023,7 +1023,8 @@ Each bank's FB write buffer has 16 entries (fb_wbuf_depth), apart from the
 six of its TX write buffer. A flow holds one entry from its first event in
 flight until its buffered write reaches the RAM, and every later write of the
 flow replaces the buffered one. The entry is not written to the RAM while an
-event of its flow is in flight. One flow can therefore be hit on every cycle,
+event of its flow is in flight, and the other entries of the bank are written
+around it in any order. One flow can therefore be hit on every cycle,
 and an event of a 17th flow of one bank waits until an entry of that bank is
 free. Sixteen entries cover the 11 cycles from an issue to the earliest RAM
 write of its result, so events of distinct flows of one bank can issue on
