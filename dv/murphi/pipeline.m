@@ -554,14 +554,26 @@ begin
   undefine tx_ram[f];
 end;
 
+-- The FB buffer drains its first entry whose flow has no event in flight,
+-- so a pinned entry does not hold back the others. The TX buffer drains in
+-- age order.
 procedure Drain();
+var d: 0..WbufDepth;
 begin
-  if fb_wbuf[0].valid & !(FlowRoom & InFbPipe(fb_wbuf[0].flow)) then
-    if !isundefined(fb_wbuf[0].word.una) then
-      fb_ram[fb_wbuf[0].flow] := fb_wbuf[0].word;
+  d := WbufDepth;
+  for i: WIdx do
+    if d = WbufDepth & fb_wbuf[i].valid & !(FlowRoom & InFbPipe(fb_wbuf[i].flow)) then
+      d := i;
+    end;
+  end;
+  if d < WbufDepth then
+    if !isundefined(fb_wbuf[d].word.una) then
+      fb_ram[fb_wbuf[d].flow] := fb_wbuf[d].word;
     end;
     for i: 0..WbufDepth-2 do
-      fb_wbuf[i] := fb_wbuf[i+1];
+      if i >= d then
+        fb_wbuf[i] := fb_wbuf[i+1];
+      end;
     end;
     undefine fb_wbuf[WbufDepth-1];
     fb_wbuf[WbufDepth-1].valid := false;
