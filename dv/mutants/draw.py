@@ -29,6 +29,9 @@ UNITS = {
     "ingress": ("rtl/rcc_ingress.sv", "tests/test_pull"),
     "csr": ("rtl/rcc_csr.sv", "tests/test_smoke tests/test_pull"),
     "tx_pipe": ("rtl/rcc_tx_pipe.sv", "tests/test_pull"),
+    "timer": ("rtl/rcc_timer_bank.sv", "unit/timer/test_timer"),
+    "ingress_window": ("rtl/rcc_ingress_window.sv", "unit/ingress/test_ingress"),
+    "tx_elig": ("rtl/rcc_tx_elig.sv", "tests/test_pull"),
 }
 
 # Fixed operator list, tried in order on the expression part of a line
