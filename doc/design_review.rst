@@ -85,8 +85,9 @@ Findings
        room for every TX write already in flight to its bank, and a
        feedback event that has waited a cycle takes the bank.
      - ``make model``, pipeline.m, write buffer and starvation assertions on
-       one shared bank. Planned: top-level test with flow IDs at a stride of 16
-       in one slot.
+       one shared bank. test_pacing_slot.test_crowded_slot (64 flows over the
+       banks meeting in one slot). test_pacing_bank.test_crowded_slot_one_bank
+       (64 flows of one bank with their ACKs) fails (known issue, row RL9).
    * - DR6
      - Every level-0 insert is a read-modify-write of a slot's head and
        tail. At 0.98 decisions per cycle one class's slot table needs about
@@ -102,8 +103,8 @@ Findings
      - medium
      - Level 1 has 2,048 slots of 512 cycles, and slot k+1 is cascaded while
        slot k is served.
-     - Pacer unit test test_tx_pacer.test_all_flows_level1, which fails (known
-       issue).
+     - Pacer unit test test_tx_pacer.test_all_flows_level1 (row RL6 for the
+       list count this needed).
    * - DR8
      - 500 deadlines expire in one scan while checks get one issue slot in
        64. The scanner emits an unserved entry again, and the duplicate
@@ -185,7 +186,8 @@ Findings
        s_axis_fb drops tready when it is full, so the budget holds from the
        handshake. A blocked event takes its bank after one cycle.
      - test_sender.test_mark_to_interval and test_throughput.test_mark_latency
-       at light load. Under full load the bound is not met (known issue).
+       at light load, FB_LAT_MAX under full load in
+       test_throughput.test_throughput (row RL3).
    * - SR5
      - ACKs of a dozen distinct flows of one bank arrive on consecutive
        cycles. Write-buffer room for six flows per bank, taken at issue and
@@ -205,3 +207,126 @@ Findings
      - test_pull.test_drr_shares, test_bank_runs.test_bank_run_short and
        test_bank_runs.test_bank_hot_flow. test_bank_runs.test_bank_run_long
        fails (known issue).
+
+Review of the landed block
+--------------------------
+
+The first landing was read again as a design review would read it, and the
+suite was run once on it. Later tests found more faults. The rows below
+keep both, in the same form as above. Rows whose fix is open are listed in
+the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RL1
+     - A READ of a sender-mode flow showed TX one packet behind the
+       decisions seen on m_axis_tx, which could have been a lost TX write.
+     - high
+     - No TX write was lost. The READ took TX while the flow was still
+       paced and its next pass was due. The specification now states when a
+       READ reflects a pass, the tests judge a READ only in that window, and
+       the context store asserts that every accepted TX write lands in the
+       RAM once and in order.
+     - test_sender.test_sender_arithmetic,
+       test_readback.test_readback_after_quiescence, and the TX landing
+       assertions in every test.
+   * - RL2
+     - Ingress held a flow's next event until 3 cycles after the last one
+       issued, and FB write-buffer room was taken per event, so one flow
+       could not be hit on consecutive cycles and repeats cost feedback
+       throughput.
+     - high
+     - The hold is gone. Room is held per flow, later writes of a flow
+       replace its buffered write, and the entry is pinned while the flow
+       has events in flight.
+     - test_ctx_store.test_same_flow_every_cycle,
+       test_same_flow.test_same_flow_runs and
+       test_same_flow.test_same_flow_runs_with_modify, test_ingress,
+       ``make model`` (pipeline.m).
+   * - RL3
+     - The event time was the issue cycle, and an event behind held events
+       could reach FB 17 to 21 cycles after its transfer, which no test saw
+       under load.
+     - high
+     - Events carry their transfer cycle. Ingress issues within 6 cycles and
+       the pipeline writes FB 10 cycles after the issue, both asserted. The
+       worst latency is kept in FB_LAT_MAX.
+     - test_sender.test_feedback_latency, test_throughput.test_throughput
+       (FB_LAT_MAX at full load), test_same_flow.test_event_time_in_run.
+   * - RL4
+     - With the same-flow hold gone, internal events took the issue slots
+       that ingress's own tready drop left free and got half of all slots.
+     - high
+     - A command or RTO check takes a free slot only while the ports can
+       still be admitted, and the ports keep 63 of every 64 slots.
+     - test_ingress.test_internal_share.
+   * - RL5
+     - An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for
+       that beat to leave, so it can miss the 6-cycle issue bound when the
+       receive side stalls.
+     - medium
+     - None. The specification states that the bound holds while those
+       outputs take their events as they come.
+     - test_ingress.test_receive_backpressure.
+   * - RL6
+     - With four lists per level-1 slot the cascade walk reached about 0.96
+       flows per cycle at 16,384 flows every 16,700 cycles, so releases
+       came up to 13,351 cycles late.
+     - high
+     - Eight lists per level-1 slot.
+     - test_tx_pacer.test_all_flows_level1.
+   * - RL7
+     - 16,384 restart wakes at one per cycle during setup, while popped
+       flows return to level 1 at one per cycle, fill the pacer's time RAM
+       queues, hold pops and leave far releases up to 13,150 cycles late.
+     - medium
+     - Open (known issue).
+     - test_tx_pacer_long.test_setup_burst.
+   * - RL8
+     - Invariant 3 had no figure, and the throughput run saw due flows wait
+       longer than its own bound.
+     - medium
+     - The specification gives the service bound of a due flow, and the
+       scoreboard checks it on every decision of every top-level test. Flows
+       posted just after setup in the throughput run still exceed it (known
+       issue).
+     - Scoreboard of every top-level test, test_throughput.test_throughput.
+   * - RL9
+     - 64 paced flows of one context bank share a slot while their ACKs
+       reach the same bank. Pops lose the bank to feedback and the flows fall
+       8.6% below their rate.
+     - high
+     - Open (known issue).
+     - test_pacing_bank.test_crowded_slot_one_bank.
+   * - RL10
+     - A sender's demand ends off a packet boundary, so its later grants end
+       part-way into a packet. The sender sends only whole packets within
+       credit and the slot waits for bytes that never come, so the flow
+       hangs until a grant timeout and an RTS resend that the unconnected
+       timer cannot make.
+     - high
+     - Open (known issue). Candidates are sending up to grant_end when
+       credit covers less than a packet, or writing off a partial grant on
+       demotion.
+     - test_loopback.test_grant_loopback_partial_grant.
+   * - RL11
+     - With FB written 10 cycles after issue, an event forwarded before the
+       older event's rto closed could find that event gone when its own rto
+       stage came.
+     - medium
+     - rttvar and rto close in stages 5 and 6, and the stage rule is
+       checked at elaboration.
+     - test_ctx_store.test_same_flow_runs.
+   * - RL12
+     - The 32-entry decision queue was one array of 8,192 bits in flops,
+       which synthesis refuses, so the design could not be timed.
+     - high
+     - The queue is kept as two arrays of even and odd entries.
+     - ``make synth``.
