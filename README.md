@@ -34,21 +34,21 @@ Resia-CC is the congestion-control and pacing engine of an 800 Gb/s AI-fabric NI
 
 What this build does, each item tested as the Results section says:
 
-- AXI4-Stream feedback and request ports with descriptor checks, drops counted by reason, and an issue window that keeps the events of one flow in order.
-- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, write buffers searched by every read, and a read-modify-write pipeline that forwards results so one flow can be hit on consecutive cycles.
+- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer.
+- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank has an FB write buffer of 16 entries, in which later writes of a flow replace its buffered one, and a TX write buffer of 6 entries, both searched by every read. Every event reaches FB within 16 cycles of its transfer, which an assertion checks and FB_LAT_MAX records.
 - Pull mode (unscheduled window, credit against grants, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
-- Reciprocal (seed table and one Newton step) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles, an overflow list, and striped ready lists. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat.
+- Reciprocal (seed table and one Newton step, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision.
 - Path selector with spray, flowlet and fixed policies, failed-path probes and unreachable retry.
 - Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout and write-off.
-- AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), 64-bit counters and interrupts. The C header is sw/rcc_regs.h.
+- AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), 64-bit counters, interrupts and the worst feedback latency (FB_LAT_MAX). The C header is sw/rcc_regs.h.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog; file lists rcc.f (full build, top rcc_top) and rcc_layout.f (1,024 flows and 256 destinations, top rcc_top_layout) |
-| dv/ | cocotb testbench library (tb/), top-level tests (tests/), unit testbenches (unit/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
+| dv/ | cocotb testbench library (tb/), top-level tests (tests/), unit testbenches (unit/), proofs with their simulation harnesses (formal/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
 | doc/ | interface.rst (the specification), design_review.rst |
 | syn/ | timing constraints |
 | sw/ | rcc_regs.h |
@@ -56,7 +56,15 @@ What this build does, each item tested as the Results section says:
 
 ## Running
 
-The test command is `make -j8 test` (any job count works). CI (.ci/run) installs the Python packages and runs `make lint`, `make elab`, the test command with one job per core, and `make mutants`, which runs the mutant table's rows for the units whose tests pass. Outside CI, `make model` runs the two Murphi models (the rumur package must be installed) and `make synth` synthesizes and times the full build. Which tool runs each step is in tools/README.rst.
+The test command is `make -j8 test` (any job count works). Long test modules run in parts, each its own simulator run, so a parallel make runs them side by side (`TEST_PARTS_` in the Makefile), and every case keeps its `module.case` name. CI (.ci/run) installs the Python packages and runs `make lint`, `make elab`, the test command with one job per core, and `make mutants`, which runs the mutant table's rows for the units whose tests pass.
+
+Outside CI:
+- `make model` runs the two Murphi models (the rumur package must be installed).
+- `make formal` runs the SymbiYosys proofs in dv/formal (see dv/formal/README.rst).
+- `make coverage` runs the test modules under Verilator with line and branch coverage and fails when a file or the total is below 90% of its lines or branches, or a module did not run. Exclusions go in dv/coverage_waivers.vlt, each with its reason.
+- `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
+
+Which tool runs each step is in tools/README.rst.
 
 ## Measured results
 
@@ -65,35 +73,41 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Figure | Measured | Target | Run |
 |---|---|---|---|
 | Transmit decisions per cycle, 16,384 active flows, 100,000 cycles, 25% back-to-back repeats, 5% backpressure | 1.0000 | 0.98 | `make test`, test_throughput.test_throughput |
-| Feedback events per cycle, same conditions | 0.9723 | 0.98 (missed) | `make test`, test_throughput.test_throughput |
-| Decisions before their eligible time | 0 | 0 | `make test`, test_throughput |
-| Worst rate error of 64 paced flows over 1,000 packets | 0.010% | 0.5% | `make test`, test_throughput.test_pacing |
-| Congestion mark to new rate in FB (flow READ) | 17 to 21 cycles after the CNP transfer, at light load | 16 cycles | `make test`, test_sender.test_mark_to_interval |
-| Reciprocal worst relative error | 2^-16.83 | 2^-16 | `make test`, test_rate_unit |
+| Feedback events per cycle, same run | 0.9869 | 0.98 | `make test`, test_throughput.test_throughput |
+| Worst feedback latency, transfer to FB write (FB_LAT_MAX), same run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
+| Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
+| Decisions before their eligible time | 0 | 0 | `make test`, every top-level test |
+| Worst rate error of 64 paced flows over 1,000 packets, one flow per slot | 0.009% | 0.5% | `make test`, test_throughput.test_pacing |
+| Same, with 64 flows eligible in one cycle (1,002 such cycles), 5% backpressure | 0.054% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
+| Reciprocal worst relative error, 128,316 rates | 2^-16.99 | 2^-16 | `make test`, test_rate_unit |
 | Share of the deep path (3x depth) under spray, samples 1,500 to 2,000, path selector alone | 0.00% | below 5% within 2,000 events | `make test`, test_path_sel.test_path_balance |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -899.7 ps ideal clock, -504 ps layout estimate | 0 | `make synth`, on the tree before the last DRR change |
-| Full build size | 948,707 cells, 185,460 registers, 1,153,683 um2 (SRAM macros about 1,015,000 um2) | | `make synth` |
-| Murphi credit model | 1,035,744 states, no error | | `make model` |
-| Murphi pipeline model | 2,131,893 states, no error | | `make model` |
-| Mutant table (30 rows of deliberate test bugs) | 22 killed, 1 proved equivalent, 2 waived, 5 not run (pacer rows) | every row killed or proved, at most two waived | `make mutants` |
+| Grant rate with grants looped back to the senders of the same engine | 135.38 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -824.4 ps ideal clock, -357 ps layout estimate | 0 | `make synth` |
+| Full build size | 1,428,838 cells, 298,718 registers, 1,237,786 um2 | | `make synth` |
+| Murphi credit model | 1,035,744 states, no error | | `make model`, run on the tree of the feedback pipeline rework |
+| Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model`, run on the tree of the feedback latency fix |
+| Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes, all full proofs (abc pdr) | | `make formal` |
+| Mutant table (30 rows of deliberate test bugs) | MUTANT_RESULT | every row killed or proved, at most two waived | `make mutants` |
 
 ## Known issues
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
-- Timing is not met. `make synth` misses 450 MHz by 899.7 ps on ideal clocks (504 ps by the layout estimate). The worst paths are in the transmit pacer: the ready-list pop loop through the arbiter's class choice, and the level-0 wheel's insert executor. The rate unit's Newton step, the grant scheduler's slot update and the arbiter's eligibility stage miss by 250 to 490 ps. The layout build has not been synthesized, and `make pnr` and the equivalence and gate-level checks do not exist yet.
-- Feedback throughput is below target (test_throughput.test_throughput). Ingress holds a second event of one flow for 3 cycles, which costs issue slots when events repeat. The same test finds due flows waiting up to 74,728 cycles under full load, beyond its own bound of 73,728 (the specification gives no figure).
-- The 16-cycle mark-to-interval bound holds only without queueing. The ingress queue holds six events, so an event behind held events can take longer. Under full load it is not measured.
-- A flow READ in the sender-mode test shows TX one packet behind the decisions seen on m_axis_tx (test_sender.test_sender_arithmetic). It appeared with the last round of pipeline changes and is not diagnosed: either the test reads while the flow is still sending, or a TX write is lost, which would resend data. Until it is settled this is a possible data fault.
+- Timing is not met. `make synth` misses 450 MHz by 824.4 ps on ideal clocks (357 ps by the layout estimate). The worst paths are in the transmit pacer: the level-0 wheel's insert executor from its cursor (-824 ps), the level-1 insert queue and walkers (-678 to -536 ps) and the ready-list pop (-520 ps). The arbiter still picks from readiness formed in the same cycle. Outside the pacer the worst misses are in the transmit pipeline (-389 ps), the grant pacer's DRR deficit (-360 ps), the grant scheduler's slot update (-312 ps) and the context store's TX write-buffer count from the transmit read (-291 ps). While the worst path misses by far, synthesis leaves the other paths slow, so these lesser figures are not reliable; the transmit pipeline, path selector, registers and timer meet the clock when synthesized alone. The layout build was synthesized on an earlier tree (-894.1 ps ideal, -474 ps estimate). `make pnr` and the equivalence and gate-level checks do not exist yet.
+- The full build grew to 1,428,838 cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
+- Due flows in the throughput run wait longer than the specification's service bound (87,347 against 87,149 cycles, 1,936 flows of every class), all at the first check, from flows posted just after setup (test_throughput.test_throughput). Not diagnosed.
+- A context bank takes at most one event of a distinct flow every two cycles (a read, then a buffered write on its single port). GRANTs of 48 distinct flows of one bank on consecutive cycles reach FB 17 cycles after transfer, and the context store's latency assertion fires (test_bank_runs.test_bank_run_long).
+- 64 paced flows of one context bank, with their ACKs in the same bank, miss the latency bound and fire the same assertion (test_pacing_bank.test_crowded_slot_one_bank). Before the latency fix they fell 8.6% below their rate, with releases up to 33,335 cycles late. The same flows spread over the banks pass.
+- A sender whose grants end part-way into a packet stops getting grants and never sends the rest, so its flow hangs (test_loopback.test_grant_loopback_partial_grant, seeds 617, 625 and 626 of 611 to 626). A demotion fits the port traces but is not proven. This is a hang, which a release must not have.
+- 16,384 restart wakes at one per cycle during setup, while popped flows return to level 1, fill the pacer's time RAM queues and hold pops, so far releases come up to 13,150 cycles late (test_tx_pacer_long.test_setup_burst). Wakes cannot be refused, so a long overload with every level-0 cursor behind could overflow a time RAM queue. A probe showed that with a changed level-0 executor, and the committed design did not.
+- An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come.
 - Writing the time base while flows are listed in the pacer moves them by the size of the jump. A backward write restarts the level-1 cascade at the current slot. A forward write of more than 1,024 level-1 slots is read as a backward one, and flows in the skipped slots can be released up to one wheel turn late.
-- At 16,384 flows every 16,700 cycles the level-1 cascade walks about 0.8 flows per cycle, so releases come up to 13,351 cycles late (test_tx_pacer.test_all_flows_level1).
-- The feedback pipeline stores the issue cycle, not the transfer cycle, as the event time (test_sender.test_event_time_exact). The difference is at most the ingress wait.
-- The timer unit is built and tested alone but not connected. No RTO check is raised, so a lost packet is never retransmitted, a lost final grant or RTS leaves the flow waiting, and the RTO and RTS-resent counters read 0.
+- The timer unit is built and tested alone but not connected. No RTO check is raised, so a lost packet is never retransmitted, a lost final grant or RTS leaves the flow waiting, and the RTO and RTS-resent counters read 0. Its request ports now have readies, and requests aimed at one timer bank are taken at 7 in 16 cycles, so once it is connected the pipelines must wait on them. Mutant row 36 (the arm request of an uncredited sleep) reaches only the timer and is judged again once it is connected.
 - The path selector gets no depth samples or failures yet, so its EWMAs stay 0, spray and flowlet keep the current path, no path fails and no probe is sent. Path balance is measured only on the path selector alone, and the all-paths-failed case only in its unit test. The per-path counters read 0.
 - Grant-slot timers sit in the grant scheduler, not in the timer unit as planned. After a write-off the sender needs a repeated RTS, which only the unconnected timer would send.
-- Up to 64 flows in one wheel slot is not reached by the pacing test, whose flows spread one per slot.
-- Mutant rows 18 (cross-class promotion order, which the specification does not fix) and 24 (ingress share of internal events, which needs an ingress unit test) are waived. The five transmit pacer rows are not run, because the pacer's unit test is too slow for the table and has a known failure.
-- A timer bank takes about 7 requests in 16 cycles. A burst of refreshes or arms to many flows of one bank would overflow its queue, which an assertion reports.
-- Line and branch coverage under Verilator (`make coverage`) and the SymbiYosys proofs do not exist yet.
-- rcc_tx_pipe.sv, rcc_grant_sched.sv, rcc_csr.sv and rcc_ctx_store.sv are past the 600-line split point.
+- `make coverage` fails its gate. Its last run, on an earlier tree before the pipeline reworks, gave 93.5% of lines and 90.9% of branches in total with seven files below 90% (the LFSR, the RAM wrapper, the rate unit, the dual-push FIFO, the level-0 wheel, the register block and the feedback rules). No exclusion has been judged yet, and no test plan lists cover points. It was not re-run on this tree.
+- The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
+- The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s.
+- Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived. The table keeps 30 rows: rows whose lines were removed by the splits left it, and a later draw added rows from the timer bank, the ingress window and the eligibility stage.
+- rcc_ctx_store.sv and rcc_grant_demand.sv are at the 600-line split point.
