@@ -88,7 +88,22 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi credit model | 1,035,744 states, no error | | `make model`, run on the tree of the feedback pipeline rework |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model`, run on the tree of the feedback latency fix |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes, all full proofs (abc pdr) | | `make formal` |
-| Mutant table (30 rows of deliberate test bugs) | MUTANT_RESULT | every row killed or proved, at most two waived | `make mutants` |
+| Mutant table (30 rows of deliberate test bugs) | 27 killed, 1 proved equivalent, 2 waived | every row killed or proved, at most two waived | `make mutants` |
+
+Synthesis by unit, full build (`make synth`). Macro area is the SRAM macros' own area within the unit's total.
+
+| Unit | Cells | Registers | Area (um2) | Of it macros (um2) | Worst slack (ps, ideal clock) |
+|---|---|---|---|---|---|
+| rcc_ctx_store | 720,085 | 167,346 | 633,962 | 528,362 | -291.1 |
+| rcc_tx_pacer | 381,039 | 59,439 | 172,895 | 118,331 | -824.4 |
+| rcc_grant_sched | 126,925 | 28,260 | 125,959 | 107,323 | -311.6 |
+| rcc_path_sel | 84,207 | 16,488 | 287,181 | 275,016 | -48.1 |
+| rcc_tx_arbiter | 49,350 | 13,688 | 7,474 | 0 | -389.3 |
+| rcc_csr | 29,205 | 7,799 | 5,134 | 0 | -184.5 |
+| rcc_grant_pacer | 28,229 | 3,143 | 3,687 | 0 | -359.7 |
+| rcc_ingress | 9,307 | 2,555 | 1,427 | 0 | met |
+
+The ten worst endpoints all lie in the level-0 wheel and start at its cursor: the count of the insert queue of bank 2 (-824.4, -816.4 and -811.2 ps), the write and chip enables of four slot RAM macros (-797.4 to -775.6 ps) and the row registers of three slot RAMs (-785.3 to -772.7 ps).
 
 ## Known issues
 
@@ -109,5 +124,5 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - `make coverage` fails its gate. Its last run, on an earlier tree before the pipeline reworks, gave 93.5% of lines and 90.9% of branches in total with seven files below 90% (the LFSR, the RAM wrapper, the rate unit, the dual-push FIFO, the level-0 wheel, the register block and the feedback rules). No exclusion has been judged yet, and no test plan lists cover points. It was not re-run on this tree.
 - The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s.
-- Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived. The table keeps 30 rows: rows whose lines were removed by the splits left it, and a later draw added rows from the timer bank, the ingress window and the eligibility stage.
+- Mutant rows 18 (cross-class promotion order, which the specification does not fix) and 36 (an arm request that only the unconnected timer sees) are waived. The table keeps 30 rows: rows whose lines were removed by the splits left it, and a later draw added rows from the timer bank, the ingress window and the eligibility stage.
 - rcc_ctx_store.sv and rcc_grant_demand.sv are at the 600-line split point.
