@@ -1469,8 +1469,8 @@ Events on the two stream ports
    everything, the POST finds the flow idle and opens a window, and in the
    other order it does not. The model accepts either order.
 Two events of one flow on one port
-   They apply in transfer order. In this build the second issues at least 12
-   cycles after the first.
+   They apply in transfer order, and the second can issue in the cycle after
+   the first.
 A command and an event of one flow
    As given under command order against events.
 A READ and a transmit pass of one flow
@@ -1696,8 +1696,7 @@ latency of an event counts from the cycle of its stream transfer to the cycle
 in which the feedback pipeline writes its FB result or drops it. Every write
 with all four strobes clears the register to 0 and returns OKAY, whatever
 the value, reserved bits included. A latency reported in the cycle of the
-clear is lost. In this build the context store does not report latencies
-yet, so FB_LAT_MAX reads 0.
+clear is lost.
 
 Class registers
 ---------------
