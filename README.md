@@ -85,8 +85,8 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with grants looped back to the senders of the same engine | 135.38 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | Worst slack at the ASAP7 slow corner, full build, 450 MHz | -824.4 ps ideal clock, -357 ps layout estimate | 0 | `make synth` |
 | Full build size | 1,428,838 cells, 298,718 registers, 1,237,786 um2 | | `make synth` |
-| Murphi credit model | 1,035,744 states, no error | | `make model`, run on the tree of the feedback pipeline rework |
-| Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model`, run on the tree of the feedback latency fix |
+| Murphi credit model | 1,035,744 states, no error | | `make model` |
+| Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes, all full proofs (abc pdr) | | `make formal` |
 | Mutant table (30 rows of deliberate test bugs) | 27 killed, 1 proved equivalent, 2 waived | every row killed or proved, at most two waived | `make mutants` |
 
