@@ -109,7 +109,7 @@ The ten worst endpoints all lie in the level-0 wheel and start at its cursor: th
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
-- Timing is not met. `make synth` misses 450 MHz by 824.4 ps on ideal clocks (357 ps by the layout estimate). The worst paths are in the transmit pacer: the level-0 wheel's insert executor from its cursor (-824 ps), the level-1 insert queue and walkers (-678 to -536 ps) and the ready-list pop (-520 ps). The arbiter still picks from readiness formed in the same cycle. Outside the pacer the worst misses are in the transmit pipeline (-389 ps), the grant pacer's DRR deficit (-360 ps), the grant scheduler's slot update (-312 ps) and the context store's TX write-buffer count from the transmit read (-291 ps). While the worst path misses by far, synthesis leaves the other paths slow, so these lesser figures are not reliable; the transmit pipeline, path selector, registers and timer meet the clock when synthesized alone. The layout build (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) misses by 703.4 ps on ideal clocks (397 ps by the layout estimate), with 1,353,698 cells and 289,319 registers, most of them the flops that stand for its small tables. `make pnr` and the equivalence and gate-level checks do not exist yet.
+- Timing is not met. `make synth` misses 450 MHz by 824.4 ps on ideal clocks (357 ps by the layout estimate). The worst paths are in the transmit pacer: the level-0 wheel's insert executor from its cursor (-824 ps), the level-1 insert queue and walkers (-678 to -536 ps) and the ready-list pop (-520 ps). The arbiter still picks from readiness formed in the same cycle. Outside the pacer the worst misses are in the transmit pipeline (-389 ps), the grant pacer's DRR deficit (-360 ps), the grant scheduler's slot update (-312 ps) and the context store's TX write-buffer count from the transmit read (-291 ps). While the worst path misses by far, synthesis leaves the other paths slow, so these lesser figures are not reliable; the transmit pipeline, path selector, registers and timer meet the clock when synthesized alone. The layout build (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) misses by 703.4 ps on ideal clocks (283 ps by the layout estimate), with 1,353,698 cells and 289,319 registers. `make pnr` and the equivalence and gate-level checks do not exist yet.
 - The full build grew to 1,428,838 cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - Due flows in the throughput run wait longer than the specification's service bound (87,347 against 87,149 cycles, 1,936 flows of every class), all at the first check, from flows posted just after setup (test_throughput.test_throughput). Not diagnosed.
 - A context bank takes at most one event of a distinct flow every two cycles (a read, then a buffered write on its single port). GRANTs of 48 distinct flows of one bank on consecutive cycles reach FB 17 cycles after transfer, and the context store's latency assertion fires (test_bank_runs.test_bank_run_long).
