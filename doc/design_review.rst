@@ -296,7 +296,7 @@ the README's known issues.
      - The specification gives the service bound of a due flow, and the
        scoreboard checks it on every decision of every top-level test. Flows
        posted just after setup in the throughput run still exceed it (known
-       issue).
+       issue, row RL13).
      - Scoreboard of every top-level test, test_throughput.test_throughput.
    * - RL9
      - 64 paced flows of one context bank share a slot while their ACKs
@@ -330,3 +330,17 @@ the README's known issues.
      - high
      - The queue is kept as two arrays of even and odd entries.
      - ``make synth``.
+   * - RL13
+     - At one decision per cycle a pass ends in every cycle, and its
+       reinsert takes level-0 insert port 0. The level-1 walker's output
+       group 0 can use only that port, so its walkers stop and no later
+       level-1 slot is cascaded. In the throughput run about 2,000 flows that
+       went to level 1 while the level-0 cursors lagged after the posts get
+       no decision for the rest of the run.
+     - high
+     - Open (known issue). Letting a cascaded flow take either free port
+       cures the throughput run, but the pacer's time RAM queue then
+       overflows during the one-per-cycle restart wakes of
+       test_tx_pacer.test_throughput (row RL7), so the two are fixed
+       together.
+     - test_throughput.test_throughput.
