@@ -301,7 +301,8 @@ the README's known issues.
    * - RL9
      - 64 paced flows of one context bank share a slot while their ACKs
        reach the same bank. Pops lose the bank to feedback and the flows fall
-       8.6% below their rate.
+       8.6% below their rate. With the FB write buffers of 16 entries the
+       same case now fires the context store's 16-cycle latency assertion.
      - high
      - Open (known issue).
      - test_pacing_bank.test_crowded_slot_one_bank.
