@@ -109,7 +109,7 @@ The ten worst endpoints all lie in the level-0 wheel and start at its cursor: th
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
-- Timing is not met. `make synth` misses 450 MHz by 824.4 ps on ideal clocks (357 ps by the layout estimate). The worst paths are in the transmit pacer: the level-0 wheel's insert executor from its cursor (-824 ps), the level-1 insert queue and walkers (-678 to -536 ps) and the ready-list pop (-520 ps). The arbiter still picks from readiness formed in the same cycle. Outside the pacer the worst misses are in the transmit pipeline (-389 ps), the grant pacer's DRR deficit (-360 ps), the grant scheduler's slot update (-312 ps) and the context store's TX write-buffer count from the transmit read (-291 ps). While the worst path misses by far, synthesis leaves the other paths slow, so these lesser figures are not reliable; synthesized alone (`make synth SYNTH_TOP=<module>`), the registers and the timer meet the clock on ideal clocks, and the transmit pipeline, path selector and grant scheduler by the layout estimate (-21, and -118.2 ps for the grant scheduler, on ideal clocks; the path selector's last run predates its last two changes). The layout build (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) misses by 703.4 ps on ideal clocks (283 ps by the layout estimate), with 1,353,698 cells and 289,319 registers. `make pnr` and the equivalence and gate-level checks do not exist yet.
+- Timing is not met. `make synth` misses 450 MHz by 824.4 ps on ideal clocks (357 ps by the layout estimate). The worst paths are in the transmit pacer: the level-0 wheel's insert executor from its cursor (-824 ps), the level-1 insert queue and walkers (-678 to -536 ps) and the ready-list pop (-520 ps). The arbiter still picks from readiness formed in the same cycle. Outside the pacer the worst misses are in the transmit pipeline (-389 ps), the grant pacer's DRR deficit (-360 ps), the grant scheduler's slot update (-312 ps) and the context store's TX write-buffer count from the transmit read (-291 ps). While the worst path misses by far, synthesis leaves the other paths slow, so these lesser figures are not reliable. Synthesized alone (`make synth SYNTH_TOP=<module>`), the registers and the timer meet the clock on ideal clocks. The transmit pipeline (-21 ps) and the grant scheduler (-118.2 ps) miss on ideal clocks and meet by the layout estimate, as does the path selector in its last run, which predates its last two changes. The layout build (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) misses by 703.4 ps on ideal clocks (283 ps by the layout estimate), with 1,353,698 cells and 289,319 registers. `make pnr` and the equivalence and gate-level checks do not exist yet.
 - The full build grew to 1,428,838 cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - Flows can be stranded in level 1 at full load (test_throughput.test_throughput, design review RL13). Right after the throughput run's posts every class's level-0 room is used up, and about 2,000 flows due within a few cycles go to level 1. The level-1 cascade's output group 0 can use only level-0 insert port 0, which a pass's reinsert takes in every cycle at one decision per cycle, so the cascade stops and those flows get no decision again: 1,936 flows exceed the service bound (87,347 against 87,149 cycles). Letting the cascade take either free port cures it (worst wait 53,686 against 72,910 in a trial), but then the pacer unit test's 16,384 restart wakes overflow a time RAM queue (RL7), so both must be fixed together. This is a hang under load, which a release must not have.
 - A context bank takes at most one event of a distinct flow every two cycles (a read, then a buffered write on its single port). GRANTs of 48 distinct flows of one bank on consecutive cycles reach FB 17 cycles after transfer, and the context store's latency assertion fires (test_bank_runs.test_bank_run_long).
