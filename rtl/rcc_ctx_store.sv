@@ -46,6 +46,26 @@ module rcc_ctx_store
     output rcc_drop_e              drop_reason_o,
     output logic      [ClassW-1:0] drop_cls_o,
 
+    // Timer requests and RTO outcomes
+    output logic                    timer_req_valid_o,
+    input  logic                    timer_req_ready_i,
+    output rcc_timer_kind_e         timer_req_kind_o,
+    output logic     [FlowIdW-1:0]  timer_req_flow_o,
+    output logic     [ StampW-1:0]  timer_req_deadline_o,
+    output logic     [ StampW-1:0]  timer_req_check_o,
+    output logic                    rto_event_o,
+    output logic                    rts_resend_o,
+
+    // Path selector samples and failures
+    output logic                    sample_valid_o,
+    output logic     [DestIdW-1:0]  sample_dest_o,
+    output logic     [  PathW-1:0]  sample_path_o,
+    output logic     [ DepthW-1:0]  sample_qdepth_o,
+    output logic                    sample_ack_o,
+    output logic                    fail_valid_o,
+    output logic     [DestIdW-1:0]  fail_dest_o,
+    output logic     [  PathW-1:0]  fail_path_o,
+
     // Feedback latency of each external event, transfer to write or drop
     output logic              fb_lat_valid_o,
     output logic [FbLatW-1:0] fb_lat_o
@@ -582,11 +602,30 @@ module rcc_ctx_store
     fb_lat_o        <= write_result.lat;
   end
 
+  // TIMER AND PATH OUTPUTS
+  // The feedback pipeline does not act on RTO checks or report depth
+  // samples yet.
+  assign timer_req_valid_o    = 1'b0;
+  assign timer_req_kind_o     = TimerRefresh;
+  assign timer_req_flow_o     = '0;
+  assign timer_req_deadline_o = '0;
+  assign timer_req_check_o    = '0;
+  assign rto_event_o          = 1'b0;
+  assign rts_resend_o         = 1'b0;
+  assign sample_valid_o       = 1'b0;
+  assign sample_dest_o        = '0;
+  assign sample_path_o        = '0;
+  assign sample_qdepth_o      = '0;
+  assign sample_ack_o         = 1'b0;
+  assign fail_valid_o         = 1'b0;
+  assign fail_dest_o          = '0;
+  assign fail_path_o          = '0;
+
   // Global registers other than MTU, and event fields for the path
   // selector, are read by units that are not built.
   logic unused_inputs;
 
-  assign unused_inputs = ^{glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
+  assign unused_inputs = ^{glb_cfg_i, timer_req_ready_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
                            write_result.una_bdp, write_result.sample, write_result.first,
                            write_result.rtt, write_result.dev};
 

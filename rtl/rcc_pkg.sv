@@ -414,6 +414,14 @@ package rcc_pkg;
     DropUnsupported = 4'd9
   } rcc_drop_e;
 
+  // Timer requests from the feedback pipeline
+  typedef enum logic [1:0] {
+    TimerRefresh = 2'd0,
+    TimerDisarm  = 2'd1,
+    TimerRearm   = 2'd2,
+    TimerClear   = 2'd3
+  } rcc_timer_kind_e;
+
   typedef struct packed {
     logic               valid;
     logic [ClassW-1:0]  cls;

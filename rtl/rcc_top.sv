@@ -62,8 +62,10 @@ module rcc_top
   logic                             pacer_init_done;
   logic                             grant_init_done;
   logic                             path_init_done;
+  logic                             timer_init_done;
 
-  assign init_done = ctx_init_done & pacer_init_done & grant_init_done & path_init_done;
+  assign init_done = ctx_init_done & pacer_init_done & grant_init_done & path_init_done &
+                     timer_init_done;
 
   // INTER-UNIT SIGNALS
   logic            cmd_valid;
@@ -78,6 +80,26 @@ module rcc_top
   logic            rto_ready;
   logic [FlowIdW-1:0] rto_flow;
   logic [StampW-1:0]  rto_deadline;
+  logic               timer_rto_valid;
+  logic [FlowIdW-1:0] timer_rto_flow;
+  logic [StampW-1:0]  timer_rto_deadline;
+  logic               timer_req_valid;
+  logic               timer_req_ready;
+  rcc_timer_kind_e    timer_req_kind;
+  logic [FlowIdW-1:0] timer_req_flow;
+  logic [StampW-1:0]  timer_req_deadline;
+  logic [StampW-1:0]  timer_req_check;
+  logic               rto_event;
+  logic               rts_resend;
+
+  logic               sample_valid;
+  logic [DestIdW-1:0] sample_dest;
+  logic [PathW-1:0]   sample_path;
+  logic [DepthW-1:0]  sample_qdepth;
+  logic               sample_ack;
+  logic               fail_valid;
+  logic [DestIdW-1:0] fail_dest;
+  logic [PathW-1:0]   fail_path;
 
   logic            issue_valid;
   rcc_fb_evt_t     issue_evt;
@@ -139,6 +161,7 @@ module rcc_top
   logic [DestIdW-1:0]  probe_dec_dest;
   logic [PathW-1:0]    probe_dec_path;
   logic                timer_arm_valid;
+  logic                timer_arm_ready;
   logic [FlowIdW-1:0]  timer_arm_flow;
   logic [StampW-1:0]   timer_arm_deadline;
   logic                tx_unreach;
@@ -295,6 +318,22 @@ module rcc_top
       .drop_valid_o      (pipe_drop_valid),
       .drop_reason_o     (pipe_drop_reason),
       .drop_cls_o        (pipe_drop_cls),
+      .timer_req_valid_o   (timer_req_valid),
+      .timer_req_ready_i   (timer_req_ready),
+      .timer_req_kind_o    (timer_req_kind),
+      .timer_req_flow_o    (timer_req_flow),
+      .timer_req_deadline_o(timer_req_deadline),
+      .timer_req_check_o   (timer_req_check),
+      .rto_event_o         (rto_event),
+      .rts_resend_o        (rts_resend),
+      .sample_valid_o      (sample_valid),
+      .sample_dest_o       (sample_dest),
+      .sample_path_o       (sample_path),
+      .sample_qdepth_o     (sample_qdepth),
+      .sample_ack_o        (sample_ack),
+      .fail_valid_o        (fail_valid),
+      .fail_dest_o         (fail_dest),
+      .fail_path_o         (fail_path),
       .fb_lat_valid_o    (fb_lat_valid),
       .fb_lat_o          (fb_lat)
   );
@@ -369,6 +408,7 @@ module rcc_top
       .probe_dec_dest_i    (probe_dec_dest),
       .probe_dec_path_i    (probe_dec_path),
       .timer_req_valid_o   (timer_arm_valid),
+      .timer_req_ready_i   (timer_arm_ready),
       .timer_req_flow_o    (timer_arm_flow),
       .timer_req_deadline_o(timer_arm_deadline),
       .m_axis_tx_tdata   (m_axis_tx_tdata),
@@ -440,8 +480,6 @@ module rcc_top
   );
 
   // PATH SELECTOR
-  // Depth samples and failures come from the feedback pipeline, which does
-  // not yet report them, so every path keeps its reset EWMA and stays up.
   rcc_path_sel #(
       .Cfg        (Cfg),
       .glb_cfg_t  (rcc_glb_cfg_t),
@@ -460,14 +498,14 @@ module rcc_top
       .choose_valid_o   (choose_rsp_valid),
       .choose_path_o    (choose_rsp_path),
       .choose_none_o    (choose_rsp_none),
-      .sample_valid_i   (1'b0),
-      .sample_dest_i    ('0),
-      .sample_path_i    ('0),
-      .sample_qdepth_i  ('0),
-      .sample_ack_i     (1'b0),
-      .fail_valid_i     (1'b0),
-      .fail_dest_i      ('0),
-      .fail_path_i      ('0),
+      .sample_valid_i   (sample_valid),
+      .sample_dest_i    (sample_dest),
+      .sample_path_i    (sample_path),
+      .sample_qdepth_i  (sample_qdepth),
+      .sample_ack_i     (sample_ack),
+      .fail_valid_i     (fail_valid),
+      .fail_dest_i      (fail_dest),
+      .fail_path_i      (fail_path),
       .probe_valid_i    (probe_valid),
       .probe_ready_o    (probe_ready),
       .probe_i          (probe_ack),
@@ -479,15 +517,40 @@ module rcc_top
       .path_fail_path_o (path_fail_path)
   );
 
+  // TIMER UNIT
+  rcc_timer #(
+      .Cfg(Cfg)
+  ) u_timer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now_i            (now),
+      .init_done_o      (timer_init_done),
+      .tx_req_valid_i   (timer_arm_valid),
+      .tx_req_ready_o   (timer_arm_ready),
+      .tx_req_flow_i    (timer_arm_flow),
+      .tx_req_deadline_i(timer_arm_deadline),
+      .fb_req_valid_i   (timer_req_valid),
+      .fb_req_ready_o   (timer_req_ready),
+      .fb_req_kind_i    (timer_req_kind),
+      .fb_req_flow_i    (timer_req_flow),
+      .fb_req_deadline_i(timer_req_deadline),
+      .fb_req_check_i   (timer_req_check),
+      .rto_valid_o      (timer_rto_valid),
+      .rto_ready_i      (1'b0),
+      .rto_flow_o       (timer_rto_flow),
+      .rto_deadline_o   (timer_rto_deadline)
+  );
+
   // NOT YET CONNECTED
-  // The timer unit is not instantiated yet, so no RTO check is raised and
-  // arms go nowhere.
+  // RTO checks are held in the timer until the feedback pipeline acts on
+  // them, and the counters of RTOs, resent RTS and path failures are not
+  // wired.
   assign rto_valid    = 1'b0;
   assign rto_flow     = '0;
   assign rto_deadline = '0;
 
   logic unused_top;
-  assign unused_top = ^{rto_ready, timer_arm_valid, timer_arm_flow, timer_arm_deadline, path_fail,
-                        path_fail_path};
+  assign unused_top = ^{rto_ready, timer_rto_valid, timer_rto_flow, timer_rto_deadline,
+                        rto_event, rts_resend, path_fail, path_fail_path};
 
 endmodule

@@ -54,6 +54,7 @@ module rcc_tx_arbiter
 
     // Timer unit
     output logic               timer_req_valid_o,
+    input  logic               timer_req_ready_i,
     output logic [FlowIdW-1:0] timer_req_flow_o,
     output logic [ StampW-1:0] timer_req_deadline_o,
 
@@ -360,6 +361,10 @@ module rcc_tx_arbiter
 
   assign m_axis_tx_tdata  = beat;
   assign m_axis_tx_tvalid = out_valid;
+
+  // Arms do not wait on the timer yet
+  logic unused_timer_ready;
+  assign unused_timer_ready = timer_req_ready_i;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
