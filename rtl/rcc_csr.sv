@@ -4,7 +4,10 @@ module rcc_csr
 #(
     parameter rcc_cfg_t Cfg       = RccCfgFull,
     parameter type      cmd_t     = rcc_cmd_t,
-    parameter type      cmd_rsp_t = rcc_cmd_rsp_t
+    parameter type      cmd_rsp_t = rcc_cmd_rsp_t,
+    parameter type      dec_stat_t = rcc_dec_stat_t,
+    parameter type      ev_stat_t = rcc_ev_stat_t,
+    parameter type      grant_stat_t = rcc_grant_stat_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,9 +56,17 @@ module rcc_csr
     input logic                         pipe_drop_valid_i,
     input rcc_drop_e                    pipe_drop_reason_i,
     input logic            [ClassW-1:0] pipe_drop_cls_i,
-    input rcc_dec_stat_t                dec_stat_i,
+    input ev_stat_t                     ev_stat_i,
+    input dec_stat_t                    dec_stat_i,
     input logic                         unreach_i,
-    input rcc_grant_stat_t              grant_stat_i,
+    input grant_stat_t                  grant_stat_i,
+    input logic                         rto_event_i,
+    input logic            [ClassW-1:0] rto_cls_i,
+    input logic                         rts_resend_i,
+    input logic                         timeout_valid_i,
+    input logic            [ PathW-1:0] timeout_path_i,
+    input logic                         path_fail_i,
+    input logic            [ PathW-1:0] path_fail_path_i,
     input logic                         fb_lat_valid_i,
     input logic            [FbLatW-1:0] fb_lat_i,
 
@@ -259,7 +270,10 @@ module rcc_csr
   );
 
   rcc_csr_count #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .dec_stat_t  (dec_stat_t),
+      .ev_stat_t   (ev_stat_t),
+      .grant_stat_t(grant_stat_t)
   ) u_count (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -271,9 +285,17 @@ module rcc_csr
       .pipe_drop_valid_i    (pipe_drop_valid_i),
       .pipe_drop_reason_i   (pipe_drop_reason_i),
       .pipe_drop_cls_i      (pipe_drop_cls_i),
+      .ev_stat_i            (ev_stat_i),
       .dec_stat_i           (dec_stat_i),
       .grant_stat_i         (grant_stat_i),
       .unreach_i            (unreach_i),
+      .rto_event_i          (rto_event_i),
+      .rto_cls_i            (rto_cls_i),
+      .rts_resend_i         (rts_resend_i),
+      .timeout_valid_i      (timeout_valid_i),
+      .timeout_path_i       (timeout_path_i),
+      .path_fail_i          (path_fail_i),
+      .path_fail_path_i     (path_fail_path_i),
       .ingress_drop_o       (ingress_drop)
   );
 

@@ -7,7 +7,8 @@ module rcc_ctx_store
     parameter type      fb_ctx_t  = rcc_fb_ctx_t,
     parameter type      tx_ctx_t  = rcc_tx_ctx_t,
     parameter type      wake_t    = rcc_wake_t,
-    parameter type      cmd_rsp_t = rcc_cmd_rsp_t
+    parameter type      cmd_rsp_t = rcc_cmd_rsp_t,
+    parameter type      ev_stat_t = rcc_ev_stat_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,6 +56,7 @@ module rcc_ctx_store
     output logic     [ StampW-1:0]  timer_req_check_o,
     output logic                    rto_event_o,
     output logic                    rts_resend_o,
+    output logic     [ ClassW-1:0]  rto_cls_o,
 
     // Path selector samples and failures
     output logic                    sample_valid_o,
@@ -65,6 +67,9 @@ module rcc_ctx_store
     output logic                    fail_valid_o,
     output logic     [DestIdW-1:0]  fail_dest_o,
     output logic     [  PathW-1:0]  fail_path_o,
+
+    // Events taken without a drop
+    output ev_stat_t                ev_stat_o,
 
     // Feedback latency of each external event, transfer to write or drop
     output logic              fb_lat_valid_o,
@@ -602,9 +607,33 @@ module rcc_ctx_store
     fb_lat_o        <= write_result.lat;
   end
 
+  // DEPTH SAMPLES AND EVENT STATISTICS
+  rcc_fb_report #(
+      .Stages   (StageRate),
+      .ev_stat_t(ev_stat_t)
+  ) u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue_valid_i  (issue_fire),
+      .issue_path_i   (issue_evt_i.path),
+      .issue_qdepth_i (issue_evt_i.qdepth),
+      .stage_valid_i  (ev_valid_q[StageRate]),
+      .stage_kind_i   (ev_q[StageRate].kind),
+      .stage_ecn_i    (ev_q[StageRate].ecn),
+      .stage_cnp_i    (ev_q[StageRate].cnp),
+      .stage_drop_i   (result.drop),
+      .stage_cls_i    (result.cls),
+      .stage_dest_i   (result.fb.dest),
+      .sample_valid_o (sample_valid_o),
+      .sample_dest_o  (sample_dest_o),
+      .sample_path_o  (sample_path_o),
+      .sample_qdepth_o(sample_qdepth_o),
+      .sample_ack_o   (sample_ack_o),
+      .ev_stat_o      (ev_stat_o)
+  );
+
   // TIMER AND PATH OUTPUTS
-  // The feedback pipeline does not act on RTO checks or report depth
-  // samples yet.
+  // The feedback pipeline does not act on RTO checks yet.
   assign timer_req_valid_o    = 1'b0;
   assign timer_req_kind_o     = TimerRefresh;
   assign timer_req_flow_o     = '0;
@@ -612,20 +641,15 @@ module rcc_ctx_store
   assign timer_req_check_o    = '0;
   assign rto_event_o          = 1'b0;
   assign rts_resend_o         = 1'b0;
-  assign sample_valid_o       = 1'b0;
-  assign sample_dest_o        = '0;
-  assign sample_path_o        = '0;
-  assign sample_qdepth_o      = '0;
-  assign sample_ack_o         = 1'b0;
+  assign rto_cls_o            = '0;
   assign fail_valid_o         = 1'b0;
   assign fail_dest_o          = '0;
   assign fail_path_o          = '0;
 
-  // Global registers other than MTU, and event fields for the path
-  // selector, are read by units that are not built.
+  // Global registers other than MTU are read by units that are not built.
   logic unused_inputs;
 
-  assign unused_inputs = ^{glb_cfg_i, timer_req_ready_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
+  assign unused_inputs = ^{glb_cfg_i, timer_req_ready_i, recip_valid,
                            write_result.una_bdp, write_result.sample, write_result.first,
                            write_result.rtt, write_result.dev};
 

@@ -425,9 +425,18 @@ package rcc_pkg;
   typedef struct packed {
     logic               valid;
     logic [ClassW-1:0]  cls;
+    logic [PathW-1:0]   path;
     logic [LenW-1:0]    len;
     logic [1:0]         kind;
   } rcc_dec_stat_t;
+
+  // Feedback event taken by the pipeline without a drop
+  typedef struct packed {
+    logic              valid;
+    logic [ClassW-1:0] cls;
+    rcc_ev_kind_e      kind;  // ACK, NACK, GRANT, CNP or POST
+    logic              mark;  // CNP, or ecn or cnp bit set
+  } rcc_ev_stat_t;
 
   // REGISTER MAP
   // Byte addresses on s_axil. Per-class blocks repeat every ClassStride.
@@ -476,7 +485,8 @@ package rcc_pkg;
   localparam logic [15:0] RegCountBase  = 16'h1000;  // per class, 0x20 apart
   localparam logic [15:0] RegDropBase   = 16'h1100;  // by reason, 8 apart
   localparam logic [15:0] RegEventBase  = 16'h1180;  // global event counters
-  localparam logic [15:0] RegPathBase   = 16'h1200;  // per path index, 0x10 apart
+  localparam logic [15:0] RegPathBase   = 16'h1200;  // per path index, 0x20 apart
+  localparam logic [15:0] RegClassEvBase = 16'h1400;  // per class, 0x80 apart
 
   localparam logic [31:0] RccIdValue = 32'h5243_4301;
   localparam logic [31:0] RccVersionValue = 32'h0001_0000;

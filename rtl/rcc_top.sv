@@ -90,6 +90,7 @@ module rcc_top
   logic [StampW-1:0]  timer_req_deadline;
   logic [StampW-1:0]  timer_req_check;
   logic               rto_event;
+  logic [ClassW-1:0]  rto_cls;
   logic               rts_resend;
 
   logic               sample_valid;
@@ -100,6 +101,7 @@ module rcc_top
   logic               fail_valid;
   logic [DestIdW-1:0] fail_dest;
   logic [PathW-1:0]   fail_path;
+  rcc_ev_stat_t       ev_stat;
 
   logic            issue_valid;
   rcc_fb_evt_t     issue_evt;
@@ -191,9 +193,12 @@ module rcc_top
 
   // CONTROL AND STATISTICS
   rcc_csr #(
-      .Cfg      (Cfg),
-      .cmd_t    (rcc_cmd_t),
-      .cmd_rsp_t(rcc_cmd_rsp_t)
+      .Cfg         (Cfg),
+      .cmd_t       (rcc_cmd_t),
+      .cmd_rsp_t   (rcc_cmd_rsp_t),
+      .dec_stat_t  (rcc_dec_stat_t),
+      .ev_stat_t   (rcc_ev_stat_t),
+      .grant_stat_t(rcc_grant_stat_t)
   ) u_csr (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -234,9 +239,17 @@ module rcc_top
       .pipe_drop_valid_i  (pipe_drop_valid),
       .pipe_drop_reason_i (pipe_drop_reason),
       .pipe_drop_cls_i    (pipe_drop_cls),
+      .ev_stat_i          (ev_stat),
       .dec_stat_i         (dec_stat),
       .unreach_i          (tx_unreach),
       .grant_stat_i       (grant_stat),
+      .rto_event_i        (rto_event),
+      .rto_cls_i          (rto_cls),
+      .rts_resend_i       (rts_resend),
+      .timeout_valid_i    (fail_valid),
+      .timeout_path_i     (fail_path),
+      .path_fail_i        (path_fail),
+      .path_fail_path_i   (path_fail_path),
       .fb_lat_valid_i     (fb_lat_valid),
       .fb_lat_i           (fb_lat),
       .irq_o              (irq)
@@ -290,7 +303,8 @@ module rcc_top
       .fb_ctx_t (rcc_fb_ctx_t),
       .tx_ctx_t (rcc_tx_ctx_t),
       .wake_t   (rcc_wake_t),
-      .cmd_rsp_t(rcc_cmd_rsp_t)
+      .cmd_rsp_t(rcc_cmd_rsp_t),
+      .ev_stat_t(rcc_ev_stat_t)
   ) u_ctx_store (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -326,6 +340,7 @@ module rcc_top
       .timer_req_check_o   (timer_req_check),
       .rto_event_o         (rto_event),
       .rts_resend_o        (rts_resend),
+      .rto_cls_o           (rto_cls),
       .sample_valid_o      (sample_valid),
       .sample_dest_o       (sample_dest),
       .sample_path_o       (sample_path),
@@ -334,6 +349,7 @@ module rcc_top
       .fail_valid_o        (fail_valid),
       .fail_dest_o         (fail_dest),
       .fail_path_o         (fail_path),
+      .ev_stat_o           (ev_stat),
       .fb_lat_valid_o    (fb_lat_valid),
       .fb_lat_o          (fb_lat)
   );
@@ -543,14 +559,12 @@ module rcc_top
 
   // NOT YET CONNECTED
   // RTO checks are held in the timer until the feedback pipeline acts on
-  // them, and the counters of RTOs, resent RTS and path failures are not
-  // wired.
+  // them.
   assign rto_valid    = 1'b0;
   assign rto_flow     = '0;
   assign rto_deadline = '0;
 
   logic unused_top;
-  assign unused_top = ^{rto_ready, timer_rto_valid, timer_rto_flow, timer_rto_deadline,
-                        rto_event, rts_resend, path_fail, path_fail_path};
+  assign unused_top = ^{rto_ready, timer_rto_valid, timer_rto_flow, timer_rto_deadline};
 
 endmodule

@@ -292,6 +292,7 @@ module rcc_tx_emit
     dec_stat_o       = '0;
     dec_stat_o.valid = push_valid_o;
     dec_stat_o.cls   = push_dec_o.cls;
+    dec_stat_o.path  = push_dec_o.path;
     dec_stat_o.len   = LenW'(push_dec_o.len);
     dec_stat_o.kind  = push_dec_o.kind;
   end
