@@ -928,8 +928,8 @@ CNP
    once-per-srtt rule changes nothing and is not counted as a drop. A
    decrease writes FB but does not wake the flow.
 
-The ecn and cnp bits are ignored in pull mode. In this build the qdepth field
-is ignored in every mode.
+The ecn and cnp bits are ignored in pull mode. The qdepth field of an
+accepted ACK or NACK goes to the path selector in every mode (Path choice).
 
 .. list-table:: Effect of an accepted event by effective mode
    :header-rows: 1
@@ -1298,8 +1298,8 @@ Path choice
 
 The path selector holds, per destination and path, an EWMA of the echoed
 depth (Q16.4, 20 bits, reset 0), an up bit (reset 1) and a failure count
-(reset 0, saturating at 15). In this build no depth sample and no failure
-reaches it, so every EWMA stays 0 and every path stays up.
+(reset 0, saturating at 15). In this build no failure reaches it, so every
+path stays up.
 
 Each data decision chooses its path by the effective policy. Fixed uses
 FB.path whatever its state and makes no choice. Flowlet chooses when
@@ -1321,10 +1321,10 @@ The LFSR is a 16-bit Fibonacci register, taps 16, 14, 13 and 11, seed 1,
 stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
 value[10]}. It steps once per choice, in decision order, the n = 0 and n = 1
 cases included, and not for a fixed flow or a flowlet that keeps its path. A
-choice sees every path-table update taken in an earlier cycle. With every
-EWMA at 0, as in this build, a choice keeps c, so spray and flowlet flows
+choice sees every path-table update taken in an earlier cycle. While every
+EWMA of a destination is equal, a choice keeps c, so spray and flowlet flows
 stay on TX.path, which is FB.path when TX was initialised. A MODIFY of the
-path therefore moves only fixed flows.
+path moves fixed flows at once, and the others only through a choice.
 
 With no path, the pass makes no decision, the flow is listed again
 UNREACH_RETRY cycles after the pass time, the unreachable counter counts it
@@ -1337,8 +1337,14 @@ their order is free.
 - Sample. Every accepted ACK or NACK updates the entry of FB.dest and the
   event's path: d = 16 x qdepth - ewma, ewma = ewma + sign(d) x (abs(d) >>
   EWMA_SHIFT). A down path still takes samples. An ACK also clears the
-  failure count of that entry, but does not bring a down path up. (Not in
-  this build.)
+  failure count of that entry, but does not bring a down path up. A dropped
+  event gives no sample. The table takes the sample 5 cycles after the
+  event issues from ingress and never drops one, because the feedback
+  pipeline issues at most one event per cycle. A data decision with pass
+  time t therefore sees the sample of no event transferred at or after t -
+  3, and, while ingress keeps its issue bound (Feedback latency), the sample
+  of every event transferred at or before t - 8. For an event transferred
+  in between, either can happen.
 - Failure. A valid RTO check with data in flight adds one to the count of
   (FB.dest, TX.path). The path goes down when the new count reaches
   FAIL_THRESHOLD. (Not in this build.)
@@ -1666,7 +1672,7 @@ Global and command registers
      - GRANT_INTERVAL
      - RW
      - 0x00012735
-     - Q8.24 cycles per byte of the receive link
+     - Q8.24 cycles per byte of the receive link, any value
    * - 0x0060
      - FB_LAT_MAX
      - RW
@@ -1684,11 +1690,8 @@ during init. The write to TIME_HI takes effect in the cycle after its
 transfer, and now counts on from the written value. irq is high when
 IRQ_STATUS AND IRQ_ENABLE is non-zero, at most two cycles after the status
 bit is set, and low at most two cycles after the bits are cleared or
-disabled. EWMA_SHIFT, FAIL_THRESHOLD and PROBE_INTERVAL reach the path
-selector, but have no effect in this build because no depth sample or
-failure reaches it. Registers marked later exist in this build with their
-reset values, ranges and access types, but the units that use them are not
-built or not connected yet, so their values have no effect.
+disabled. FAIL_THRESHOLD and PROBE_INTERVAL reach the path selector, but
+have no effect in this build because no failure reaches it.
 
 FB_LAT_MAX holds the largest feedback latency of any event taken on
 s_axis_fb or s_axis_req since reset or since the last write to it. The
@@ -1737,47 +1740,47 @@ Class c (0 to 7) has a block at 0x0100 + 0x40 x c.
      - TARGET_DELAY
      - RW
      - 6750
-     - 1 to 2^24 - 1 cycles (later)
+     - 1 to 2^24 - 1 cycles
    * - 0x14
      - MD_SHIFT
      - RW
      - 2
-     - [3:0], 1 to 8 (later)
+     - [3:0], 1 to 8
    * - 0x18
      - AI_RATE
      - RW
      - 0x00010000
-     - Q8.24 bytes per cycle per ACK (later)
+     - Q8.24 bytes per cycle per ACK, any value
    * - 0x1C
      - AI_WINDOW
      - RW
      - 64
-     - bytes per ACK, 0 to 65,535 (later)
+     - bytes per ACK, 0 to 65,535
    * - 0x20
      - RATE_MIN
      - RW
      - 0x00010000
-     - Q8.24, 256 to RATE_MAX (later)
+     - Q8.24, 256 to RATE_MAX
    * - 0x24
      - RATE_MAX
      - RW
      - 0xDE000000
-     - Q8.24, RATE_MIN to 2^32 - 1 (later)
+     - Q8.24, RATE_MIN to 2^32 - 1
    * - 0x28
      - WINDOW_MAX
      - RW
      - 2097152
-     - MTU to 2^30 bytes (later)
+     - MTU to 2^30 bytes
    * - 0x2C
      - RTO_MIN
      - RW
      - 45000
-     - 1 to RTO_MAX cycles (later)
+     - 1 to RTO_MAX cycles
    * - 0x30
      - RTO_MAX
      - RW
      - 4500000
-     - RTO_MIN to 2^(stamp_w-2) cycles, reset clamped to 2^(stamp_w-2) (later)
+     - RTO_MIN to 2^(stamp_w-2) cycles, reset clamped to 2^(stamp_w-2)
    * - 0x34
      - GRANT_LIMIT
      - RW
@@ -1798,7 +1801,11 @@ holding register shared by all counters. Reading any counter's high word
 returns the holding register. So software reads the low word and then the
 high word of the same counter. A counter moves two cycles after the unit
 reports its event, so a pipeline drop is counted within the feedback latency
-plus 2 cycles.
+plus 2 cycles. Each high word sits at the low word's address + 4.
+
+The counters come in five blocks: the class counters, the drop reasons, the
+global events, the path counters and the class event counters. In the
+tables c is the class (0 to 7) and p the path index (0 to 15).
 
 .. list-table::
    :header-rows: 1
@@ -1831,14 +1838,51 @@ plus 2 cycles.
    * - 0x11B0
      - receive-side drops: RTS and RX_PROG dropped, and grants cancelled
        inside the engine
-   * - 0x1200 + 0x10 p + 0x00
-     - data decisions on path index p (later, reads 0)
-   * - 0x1200 + 0x10 p + 0x08
-     - failures of path index p (later, reads 0)
+   * - 0x1200 + 0x20 p + 0x00
+     - data decisions on path index p
+   * - 0x1200 + 0x20 p + 0x08
+     - bytes of the data decisions on path index p (sum of len)
+   * - 0x1200 + 0x20 p + 0x10
+     - timeouts on path index p: RTO checks that add to the failure count of
+       a path with this index (later, reads 0)
+   * - 0x1200 + 0x20 p + 0x18
+     - failures of path index p: paths with this index taken down (later,
+       reads 0)
+   * - 0x1400 + 0x80 c + 0x00
+     - ACKs accepted in class c
+   * - 0x1400 + 0x80 c + 0x08
+     - NACKs accepted in class c
+   * - 0x1400 + 0x80 c + 0x10
+     - GRANTs accepted in class c
+   * - 0x1400 + 0x80 c + 0x18
+     - CNPs accepted in class c
+   * - 0x1400 + 0x80 c + 0x20
+     - POSTs accepted in class c
+   * - 0x1400 + 0x80 c + 0x28
+     - congestion marks in class c: accepted CNPs, and other accepted events
+       with the ecn or cnp bit set
+   * - 0x1400 + 0x80 c + 0x30
+     - RTO events of class c (later, reads 0)
+   * - 0x1400 + 0x80 c + 0x38
+     - grants emitted in class c
+   * - 0x1400 + 0x80 c + 0x40
+     - grant bytes emitted in class c (sum of len)
+   * - 0x1400 + 0x80 c + 0x48
+     - Invalid drops of class c
+   * - 0x1400 + 0x80 c + 0x50
+     - Gen drops of class c
+   * - 0x1400 + 0x80 c + 0x58
+     - Range drops of class c
+   * - 0x1400 + 0x80 c + 0x60
+     - Unsupported drops of class c
 
-Each high word sits at the low word's address + 4. Probe decisions count in
-neither the decisions nor the bytes of a class.
-
+An event is accepted when the feedback pipeline takes it without a drop, and
+a CNP held off by the once-per-srtt rule is accepted. An accepted event counts
+in the class FB.cls of its flow, and a grant in the class that it carries.
+Probe decisions count in neither the class nor the path counters. A low word
+in a block that holds no counter there (a class or path index that the build
+lacks, or offsets 0x68 to 0x7F of a class event block) reads 0 and loads 0
+into the holding register.
 
 Errors
 ======
@@ -1870,16 +1914,16 @@ Errors
    * - flow invalid
      - pipeline
      - 5 Invalid
-     - class pipeline drops
+     - class pipeline drops and class reason counter
    * - generation differs from FB.gen
      - pipeline
      - 6 Gen
-     - class pipeline drops
+     - class pipeline drops and class reason counter
    * - ACK beyond snd_max, NACK outside snd_una to snd_max, GRANT beyond
        snd_una + 2^30
      - pipeline
      - 7 Range
-     - class pipeline drops
+     - class pipeline drops and class reason counter
    * - ACK not beyond snd_una, GRANT not beyond grant_end, POST not beyond
        post_end
      - pipeline
@@ -1888,7 +1932,7 @@ Errors
    * - CNP in pull mode
      - pipeline
      - 9 Unsupported
-     - class pipeline drops
+     - class pipeline drops and class reason counter
    * - SETUP of a valid flow, TEARDOWN or MODIFY of an invalid flow,
        RX_SETUP of a valid receive entry, RX_TEARDOWN of an invalid one, field
        check failed, op 7
@@ -1940,7 +1984,7 @@ known-issues list says where this build falls short.
        of the programmed rate with up to 64 flows in one slot
    * - Feedback latency
      - 16 cycles from the transfer of a mark to the new interval in FB
-   * - Path balance (needs depth samples, not in this build)
+   * - Path balance
      - with one of 16 paths echoing three times the depth of the others, its
        share of new packets below 5% within 2,000 feedback events
 

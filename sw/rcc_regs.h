@@ -44,15 +44,15 @@
 #define RCC_CLS_QUANTUM        0x04u
 #define RCC_CLS_BDP            0x08u
 #define RCC_CLS_MAX_LAG        0x0Cu
-#define RCC_CLS_TARGET_DELAY   0x10u /* not yet in this build */
-#define RCC_CLS_MD_SHIFT       0x14u /* not yet in this build */
-#define RCC_CLS_AI_RATE        0x18u /* not yet in this build */
-#define RCC_CLS_AI_WINDOW      0x1Cu /* not yet in this build */
-#define RCC_CLS_RATE_MIN       0x20u /* not yet in this build */
-#define RCC_CLS_RATE_MAX       0x24u /* not yet in this build */
-#define RCC_CLS_WINDOW_MAX     0x28u /* not yet in this build */
-#define RCC_CLS_RTO_MIN        0x2Cu /* not yet in this build */
-#define RCC_CLS_RTO_MAX        0x30u /* not yet in this build */
+#define RCC_CLS_TARGET_DELAY   0x10u
+#define RCC_CLS_MD_SHIFT       0x14u
+#define RCC_CLS_AI_RATE        0x18u
+#define RCC_CLS_AI_WINDOW      0x1Cu
+#define RCC_CLS_RATE_MIN       0x20u
+#define RCC_CLS_RATE_MAX       0x24u
+#define RCC_CLS_WINDOW_MAX     0x28u
+#define RCC_CLS_RTO_MIN        0x2Cu
+#define RCC_CLS_RTO_MAX        0x30u
 #define RCC_CLS_GRANT_LIMIT    0x34u
 #define RCC_CLS_GRANT_TIMEOUT  0x38u
 
@@ -67,16 +67,40 @@
 #define RCC_CNT_PIPE_DROPS     0x10u
 #define RCC_CNT_DUPLICATES     0x18u
 #define RCC_CNT_DROP(reason)   (0x1100u + 8u * (unsigned)(reason))
-#define RCC_CNT_RTO            0x1180u /* not yet in this build, reads 0 */
-#define RCC_CNT_RTS_RESENT     0x1188u /* not yet in this build, reads 0 */
+#define RCC_CNT_RTO            0x1180u /* reads 0 until RTO checks act */
+#define RCC_CNT_RTS_RESENT     0x1188u /* reads 0 until RTO checks act */
 #define RCC_CNT_GRANTS         0x1190u
 #define RCC_CNT_WRITTEN_OFF    0x1198u
 #define RCC_CNT_UNREACH        0x11A0u
 #define RCC_CNT_PROBES         0x11A8u
 #define RCC_CNT_RX_DROPS       0x11B0u
-#define RCC_CNT_PATH(p, off)   (0x1200u + 0x10u * (unsigned)(p) + (off)) /* not yet in this build, reads 0 */
-#define RCC_CNT_PATH_DECISIONS 0x00u
-#define RCC_CNT_PATH_FAILURES  0x08u
+
+#define RCC_NUM_PATHS           16u
+#define RCC_CNT_PATH_BASE       0x1200u
+#define RCC_CNT_PATH_STRIDE     0x20u
+#define RCC_CNT_PATH(p, off)    (RCC_CNT_PATH_BASE + RCC_CNT_PATH_STRIDE * (unsigned)(p) + (off))
+#define RCC_CNT_PATH_DECISIONS  0x00u
+#define RCC_CNT_PATH_BYTES      0x08u
+#define RCC_CNT_PATH_TIMEOUTS   0x10u /* reads 0 until RTO checks act */
+#define RCC_CNT_PATH_FAILURES   0x18u /* reads 0 until RTO checks act */
+
+#define RCC_CNT_CLASS_EV_BASE   0x1400u
+#define RCC_CNT_CLASS_EV_STRIDE 0x80u
+#define RCC_CNT_CLASS_EV(c, off) \
+  (RCC_CNT_CLASS_EV_BASE + RCC_CNT_CLASS_EV_STRIDE * (unsigned)(c) + (off))
+#define RCC_CNT_EV_ACKS         0x00u
+#define RCC_CNT_EV_NACKS        0x08u
+#define RCC_CNT_EV_GRANTS       0x10u
+#define RCC_CNT_EV_CNPS         0x18u
+#define RCC_CNT_EV_POSTS        0x20u
+#define RCC_CNT_EV_MARKS        0x28u
+#define RCC_CNT_EV_RTOS         0x30u /* reads 0 until RTO checks act */
+#define RCC_CNT_EV_GRANTS_SENT  0x38u
+#define RCC_CNT_EV_GRANT_BYTES  0x40u
+#define RCC_CNT_EV_INVALID      0x48u
+#define RCC_CNT_EV_GEN          0x50u
+#define RCC_CNT_EV_RANGE        0x58u
+#define RCC_CNT_EV_UNSUPPORTED  0x60u
 
 /* REGISTER FIELDS */
 #define RCC_STATUS_INIT_DONE      0x1u
@@ -148,6 +172,24 @@
 #define RCC_GRANT_TIMEOUT_RESET   90000u
 /* Bounds in cycles are at most 2^(stamp_w - 2); stamp_w is 32 except in the narrow test build. */
 #define RCC_TIME_BOUND(stamp_w)   (1u << ((stamp_w) - 2u))
+/* A write outside its range returns SLVERR and changes nothing. Bounds named
+   MTU, RATE_MIN, RATE_MAX, RTO_MIN or RTO_MAX take that register's value at
+   the time of the write. */
+#define RCC_CYCLES_MIN            1u /* UNREACH_RETRY, FLOWLET_GAP, PROBE_INTERVAL, RTO_MIN, GRANT_TIMEOUT */
+#define RCC_EWMA_SHIFT_MIN        1u
+#define RCC_EWMA_SHIFT_MAX        8u
+#define RCC_HYSTERESIS_MAX        0xFFFFFu
+#define RCC_FAIL_THRESHOLD_MIN    1u
+#define RCC_FAIL_THRESHOLD_MAX    15u
+#define RCC_DOWNLINK_RATE_MIN     256u
+#define RCC_DOWNLINK_BURST_MAX    (1u << 20) /* at least MTU */
+#define RCC_MD_SHIFT_MIN          1u
+#define RCC_MD_SHIFT_MAX          8u
+#define RCC_TARGET_DELAY_MIN      1u
+#define RCC_TARGET_DELAY_MAX      0x00FFFFFFu
+#define RCC_AI_WINDOW_MAX         65535u
+#define RCC_WINDOW_MAX_MAX        (1u << 30) /* at least MTU */
+#define RCC_GRANT_LIMIT_MAX       (1u << 30) /* at least MTU */
 
 /* NUMBER FORMATS */
 #define RCC_RATE_FRAC_BITS        24u /* Q8.24 bytes per cycle */
