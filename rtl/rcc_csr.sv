@@ -2,11 +2,11 @@
 module rcc_csr
   import rcc_pkg::*;
 #(
-    parameter rcc_cfg_t Cfg       = RccCfgFull,
-    parameter type      cmd_t     = rcc_cmd_t,
-    parameter type      cmd_rsp_t = rcc_cmd_rsp_t,
-    parameter type      dec_stat_t = rcc_dec_stat_t,
-    parameter type      ev_stat_t = rcc_ev_stat_t,
+    parameter rcc_cfg_t Cfg          = RccCfgFull,
+    parameter type      cmd_t        = rcc_cmd_t,
+    parameter type      cmd_rsp_t    = rcc_cmd_rsp_t,
+    parameter type      dec_stat_t   = rcc_dec_stat_t,
+    parameter type      ev_stat_t    = rcc_ev_stat_t,
     parameter type      grant_stat_t = rcc_grant_stat_t
 ) (
     input logic clk,
@@ -51,24 +51,24 @@ module rcc_csr
     input  logic     rx_cmd_error_i,
 
     // Statistics
-    input logic                         ingress_drop_valid_i,
-    input rcc_drop_e                    ingress_drop_reason_i,
-    input logic                         pipe_drop_valid_i,
-    input rcc_drop_e                    pipe_drop_reason_i,
-    input logic            [ClassW-1:0] pipe_drop_cls_i,
-    input ev_stat_t                     ev_stat_i,
-    input dec_stat_t                    dec_stat_i,
-    input logic                         unreach_i,
-    input grant_stat_t                  grant_stat_i,
-    input logic                         rto_event_i,
-    input logic            [ClassW-1:0] rto_cls_i,
-    input logic                         rts_resend_i,
-    input logic                         timeout_valid_i,
-    input logic            [ PathW-1:0] timeout_path_i,
-    input logic                         path_fail_i,
-    input logic            [ PathW-1:0] path_fail_path_i,
-    input logic                         fb_lat_valid_i,
-    input logic            [FbLatW-1:0] fb_lat_i,
+    input logic                     ingress_drop_valid_i,
+    input rcc_drop_e                ingress_drop_reason_i,
+    input logic                     pipe_drop_valid_i,
+    input rcc_drop_e                pipe_drop_reason_i,
+    input logic        [ClassW-1:0] pipe_drop_cls_i,
+    input ev_stat_t                 ev_stat_i,
+    input dec_stat_t                dec_stat_i,
+    input logic                     unreach_i,
+    input grant_stat_t              grant_stat_i,
+    input logic                     rto_event_i,
+    input logic        [ClassW-1:0] rto_cls_i,
+    input logic                     rts_resend_i,
+    input logic                     timeout_valid_i,
+    input logic        [ PathW-1:0] timeout_path_i,
+    input logic                     path_fail_i,
+    input logic        [ PathW-1:0] path_fail_path_i,
+    input logic                     fb_lat_valid_i,
+    input logic        [FbLatW-1:0] fb_lat_i,
 
     output logic irq_o
 );

@@ -223,12 +223,12 @@ module rcc_csr_count
 
     for (int c = 0; c < NumClasses; c++) begin
       if (ev_q.valid && ev_q.cls == ClassW'(c)) begin
-        inc[ClassEvBase+PerClassEv*c+EvAcks]  = IncW'(ev_q.kind == EvAck);
-        inc[ClassEvBase+PerClassEv*c+EvNacks] = IncW'(ev_q.kind == EvNack);
+        inc[ClassEvBase+PerClassEv*c+EvAcks]   = IncW'(ev_q.kind == EvAck);
+        inc[ClassEvBase+PerClassEv*c+EvNacks]  = IncW'(ev_q.kind == EvNack);
         inc[ClassEvBase+PerClassEv*c+EvGrants] = IncW'(ev_q.kind == EvGrant);
-        inc[ClassEvBase+PerClassEv*c+EvCnps]  = IncW'(ev_q.kind == EvCnp);
-        inc[ClassEvBase+PerClassEv*c+EvPosts] = IncW'(ev_q.kind == EvPost);
-        inc[ClassEvBase+PerClassEv*c+EvMarks] = IncW'(ev_q.mark);
+        inc[ClassEvBase+PerClassEv*c+EvCnps]   = IncW'(ev_q.kind == EvCnp);
+        inc[ClassEvBase+PerClassEv*c+EvPosts]  = IncW'(ev_q.kind == EvPost);
+        inc[ClassEvBase+PerClassEv*c+EvMarks]  = IncW'(ev_q.mark);
       end
       inc[ClassEvBase+PerClassEv*c+EvRtos] = IncW'(rto_q && rto_cls_q == ClassW'(c));
       if (grant_q.grant_valid && grant_q.cls == ClassW'(c)) begin
@@ -249,8 +249,8 @@ module rcc_csr_count
   // cycle later.
   logic [NumCounters-1:0][IncW-1:0] inc_q;
   logic [NumCounters-1:0]           carry_q;  // owed to the high half
-  logic [      HalfW-1:0]           low_q     [NumCounters];
-  logic [      HalfW-1:0]           high_q    [NumCounters];
+  logic [      HalfW-1:0]           low_q                             [NumCounters];
+  logic [      HalfW-1:0]           high_q                            [NumCounters];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,27 +275,27 @@ module rcc_csr_count
   // blocks of classes and paths that the build does not have, and the
   // unused words of a class event block, read 0 but still load the holding
   // register.
-  logic [           15:0] class_offset;
-  logic [           15:0] drop_offset;
-  logic [           15:0] event_offset;
-  logic [           15:0] path_offset;
-  logic [           15:0] class_ev_offset;
-  logic [     ClassW-1:0] rd_class;
-  logic [      SlotW-1:0] rd_class_slot;
-  logic [      SlotW-1:0] rd_reason;
-  logic [      SlotW-1:0] rd_event;
-  logic [      PathW-1:0] rd_path;
-  logic [      SlotW-1:0] rd_path_slot;
-  logic [     ClassW-1:0] rd_ev_class;
-  logic [      SlotW-1:0] rd_ev_slot;
-  logic                   hit;
-  logic                   rd_counter;
+  logic [             15:0] class_offset;
+  logic [             15:0] drop_offset;
+  logic [             15:0] event_offset;
+  logic [             15:0] path_offset;
+  logic [             15:0] class_ev_offset;
+  logic [       ClassW-1:0] rd_class;
+  logic [        SlotW-1:0] rd_class_slot;
+  logic [        SlotW-1:0] rd_reason;
+  logic [        SlotW-1:0] rd_event;
+  logic [        PathW-1:0] rd_path;
+  logic [        SlotW-1:0] rd_path_slot;
+  logic [       ClassW-1:0] rd_ev_class;
+  logic [        SlotW-1:0] rd_ev_slot;
+  logic                     hit;
+  logic                     rd_counter;
   logic [CounterIndexW-1:0] rd_index;
-  logic [      HalfW-1:0] rd_low;
-  logic [      HalfW-1:0] rd_high;
-  logic                   rd_carry;
-  logic [      DataW-1:0] hold_q;
-  logic                   hold_carry_q;
+  logic [        HalfW-1:0] rd_low;
+  logic [        HalfW-1:0] rd_high;
+  logic                     rd_carry;
+  logic [        DataW-1:0] hold_q;
+  logic                     hold_carry_q;
 
   assign class_offset    = rd_addr_i - RegCountBase;
   assign rd_class        = class_offset[ClassShift+:ClassW];
@@ -383,14 +383,22 @@ module rcc_csr_count
   else $error("rcc_csr_count: event of a class or kind that is not counted");
 
   a_rto_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rto_event_i |-> 32'(rto_cls_i) < NumClasses)
+  assert property (@(posedge clk) disable iff (!rst_n) rto_event_i |-> 32'(rto_cls_i) < NumClasses)
   else $error("rcc_csr_count: RTO event of a class outside the build");
 
   a_pulses_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {ingress_drop_valid_i, pipe_drop_valid_i, ev_stat_i.valid, dec_stat_i.valid, unreach_i,
-       rto_event_i, rts_resend_i, timeout_valid_i, path_fail_i}
+      {
+        ingress_drop_valid_i,
+        pipe_drop_valid_i,
+        ev_stat_i.valid,
+        dec_stat_i.valid,
+        unreach_i,
+        rto_event_i,
+        rts_resend_i,
+        timeout_valid_i,
+        path_fail_i
+      }
   ))
   else $error("rcc_csr_count: unknown event pulse");
 `endif

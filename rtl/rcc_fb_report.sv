@@ -14,13 +14,13 @@ module rcc_fb_report
     input logic [DepthW-1:0] issue_qdepth_i,
 
     // The same event Stages cycles later, with its outcome
-    input logic                     stage_valid_i,
-    input rcc_ev_kind_e             stage_kind_i,
-    input logic                     stage_ecn_i,
-    input logic                     stage_cnp_i,
-    input logic                     stage_drop_i,
-    input logic       [ClassW-1:0]  stage_cls_i,
-    input logic       [DestIdW-1:0] stage_dest_i,
+    input logic                       stage_valid_i,
+    input rcc_ev_kind_e               stage_kind_i,
+    input logic                       stage_ecn_i,
+    input logic                       stage_cnp_i,
+    input logic                       stage_drop_i,
+    input logic         [ ClassW-1:0] stage_cls_i,
+    input logic         [DestIdW-1:0] stage_dest_i,
 
     // Path selector sample
     output logic               sample_valid_o,
@@ -72,12 +72,12 @@ module rcc_fb_report
   end
 
   // OUTCOME
-  logic                taken;
-  logic                sample;
-  logic                stat_valid_q;
-  logic [ ClassW-1:0]  stat_cls_q;
-  rcc_ev_kind_e        stat_kind_q;
-  logic                stat_mark_q;
+  logic                      taken;
+  logic                      sample;
+  logic                      stat_valid_q;
+  logic         [ClassW-1:0] stat_cls_q;
+  rcc_ev_kind_e              stat_kind_q;
+  logic                      stat_mark_q;
 
   assign taken  = stage_valid_i && !stage_drop_i &&
                   (stage_kind_i inside {EvAck, EvNack, EvGrant, EvCnp, EvPost});
@@ -122,9 +122,7 @@ module rcc_fb_report
   else $error("rcc_fb_report: sample without a taken event");
 
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {sample_valid_o, stat_valid_q}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sample_valid_o, stat_valid_q}))
   else $error("rcc_fb_report: unknown valid");
 `endif
 

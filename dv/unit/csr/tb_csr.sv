@@ -27,35 +27,35 @@ module tb_csr
     input  logic        s_axil_rready,
 
     // Statistics pulses
-    input logic                ev_valid_i,
-    input logic [  ClassW-1:0] ev_cls_i,
-    input logic [         3:0] ev_kind_i,
-    input logic                ev_mark_i,
-    input logic                dec_valid_i,
-    input logic [  ClassW-1:0] dec_cls_i,
-    input logic [   PathW-1:0] dec_path_i,
-    input logic [    LenW-1:0] dec_len_i,
-    input logic [         1:0] dec_kind_i,
-    input logic                grant_valid_i,
-    input logic [  ClassW-1:0] grant_cls_i,
-    input logic [    LenW-1:0] grant_len_i,
-    input logic                writeoff_valid_i,
-    input logic [ OffsetW-1:0] writeoff_bytes_i,
-    input logic                rx_drop_valid_i,
-    input logic                ingress_drop_valid_i,
-    input logic [         3:0] ingress_drop_reason_i,
-    input logic                pipe_drop_valid_i,
-    input logic [         3:0] pipe_drop_reason_i,
-    input logic [  ClassW-1:0] pipe_drop_cls_i,
-    input logic                unreach_i,
-    input logic                rto_event_i,
-    input logic [  ClassW-1:0] rto_cls_i,
-    input logic                rts_resend_i,
-    input logic                timeout_valid_i,
-    input logic [   PathW-1:0] timeout_path_i,
-    input logic                path_fail_i,
-    input logic [   PathW-1:0] path_fail_path_i,
-    input logic                cmd_error_i,
+    input logic               ev_valid_i,
+    input logic [ ClassW-1:0] ev_cls_i,
+    input logic [        3:0] ev_kind_i,
+    input logic               ev_mark_i,
+    input logic               dec_valid_i,
+    input logic [ ClassW-1:0] dec_cls_i,
+    input logic [  PathW-1:0] dec_path_i,
+    input logic [   LenW-1:0] dec_len_i,
+    input logic [        1:0] dec_kind_i,
+    input logic               grant_valid_i,
+    input logic [ ClassW-1:0] grant_cls_i,
+    input logic [   LenW-1:0] grant_len_i,
+    input logic               writeoff_valid_i,
+    input logic [OffsetW-1:0] writeoff_bytes_i,
+    input logic               rx_drop_valid_i,
+    input logic               ingress_drop_valid_i,
+    input logic [        3:0] ingress_drop_reason_i,
+    input logic               pipe_drop_valid_i,
+    input logic [        3:0] pipe_drop_reason_i,
+    input logic [ ClassW-1:0] pipe_drop_cls_i,
+    input logic               unreach_i,
+    input logic               rto_event_i,
+    input logic [ ClassW-1:0] rto_cls_i,
+    input logic               rts_resend_i,
+    input logic               timeout_valid_i,
+    input logic [  PathW-1:0] timeout_path_i,
+    input logic               path_fail_i,
+    input logic [  PathW-1:0] path_fail_path_i,
+    input logic               cmd_error_i,
 
     output logic irq_o
 );
@@ -74,18 +74,18 @@ module tb_csr
   rcc_grant_stat_t                     grant_stat;
 
   always_comb begin
-    ev_stat       = '0;
-    ev_stat.valid = ev_valid_i;
-    ev_stat.cls   = ev_cls_i;
-    ev_stat.kind  = rcc_ev_kind_e'(ev_kind_i);
-    ev_stat.mark  = ev_mark_i;
+    ev_stat                   = '0;
+    ev_stat.valid             = ev_valid_i;
+    ev_stat.cls               = ev_cls_i;
+    ev_stat.kind              = rcc_ev_kind_e'(ev_kind_i);
+    ev_stat.mark              = ev_mark_i;
 
-    dec_stat       = '0;
-    dec_stat.valid = dec_valid_i;
-    dec_stat.cls   = dec_cls_i;
-    dec_stat.path  = dec_path_i;
-    dec_stat.len   = dec_len_i;
-    dec_stat.kind  = dec_kind_i;
+    dec_stat                  = '0;
+    dec_stat.valid            = dec_valid_i;
+    dec_stat.cls              = dec_cls_i;
+    dec_stat.path             = dec_path_i;
+    dec_stat.len              = dec_len_i;
+    dec_stat.kind             = dec_kind_i;
 
     grant_stat                = '0;
     grant_stat.grant_valid    = grant_valid_i;
