@@ -48,7 +48,10 @@ module rcc_path_sel
   localparam int unsigned NumDests = Cfg.num_dests;
   localparam int unsigned NumPaths = NumPathsMax;
   localparam int unsigned RowAddrW = $clog2(NumDests);
-  localparam int unsigned FailQueueDepth = 4;
+  // A failure leaves the feedback pipeline 6 cycles after the sample slot
+  // of its own RTO check, so behind a run of checks every later cycle can
+  // carry a sample. At most 6 failures then wait, and 8 entries cover them.
+  localparam int unsigned FailQueueDepth = 8;
   localparam logic [RowAddrW-1:0] LastDest = RowAddrW'(NumDests - 1);
 
   // Request to response, in cycles: request register, table read 2, then

@@ -569,3 +569,25 @@ async def test_probe_interval_under_samples(dut):
     assert len(probes) >= least, f"{len(probes)} probes in {end - start} cycles, expected {least}"
     assert all(gap == bench.interval for gap in gaps), f"probe gaps {gaps}"
     bench.finish()
+
+
+@cocotb.test()
+async def test_failures_behind_samples(dut):
+    """Six failures arrive while a sample takes the update slot in every cycle, as after a run
+    of RTO checks followed by ACKs, and wait until the samples stop."""
+    bench = Bench(dut, threshold=2, interval=40)
+    await bench.start()
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 23)
+    failures = [(9, 1), (9, 1), (12, 4), (12, 5), (12, 4), (200, 15)]
+    for _ in range(6):
+        await bench.idle(1)
+    for fail in failures:
+        await bench.step(sample=(9, rng.randrange(NUM_PATHS), rng.randrange(1 << 16), 0),
+                         fail=fail)
+    for n in range(100):
+        await bench.step(sample=(rng.choice((9, 12, 200)), rng.randrange(NUM_PATHS),
+                                 rng.randrange(1 << 16), 0),
+                         choose=(rng.choice((9, 12, 200)), n % NUM_PATHS, SPRAY, 0))
+    await bench.settle()
+    assert bench.model.failed() == [(9, 1), (12, 4)], f"failed paths {bench.model.failed()}"
+    bench.finish()
