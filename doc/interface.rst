@@ -1687,7 +1687,9 @@ Global and command registers
 
 STATUS bit 1 and CMD_STATUS bit 0 are the same busy bit, and both read 1
 during init. The write to TIME_HI takes effect in the cycle after its
-transfer, and now counts on from the written value. irq is high when
+transfer, and now counts on from the written value. A write to IRQ_STATUS
+clears the bits that are set in its value, ignores its reserved bits and
+returns OKAY. irq is high when
 IRQ_STATUS AND IRQ_ENABLE is non-zero, at most two cycles after the status
 bit is set, and low at most two cycles after the bits are cleared or
 disabled. FAIL_THRESHOLD and PROBE_INTERVAL reach the path selector, but

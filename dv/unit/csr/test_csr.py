@@ -397,4 +397,8 @@ async def test_interrupts(dut):
         bench.error("irq not lowered when the pending bit was disabled")
     if await bench.write(IRQ_ENABLE, 0x8) != SLVERR:
         bench.error("IRQ_ENABLE reserved bit accepted")
+
+    # A W1C with reserved bits set clears the status and answers OKAY
+    if await bench.write(IRQ_STATUS, WORD) != OKAY or await bench.rd(IRQ_STATUS) != 0:
+        bench.error("IRQ_STATUS write of all ones not taken as a clear")
     bench.finish()
