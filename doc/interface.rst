@@ -1321,7 +1321,7 @@ The LFSR is a 16-bit Fibonacci register, taps 16, 14, 13 and 11, seed 1,
 stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
 value[10]}. It steps once per choice, in decision order, the n = 0 and n = 1
 cases included, and not for a fixed flow or a flowlet that keeps its path. A
-choice sees every path-table update taken in an earlier cycle. While every
+choice sees the path-table updates given under Update timing. While every
 EWMA of a destination is equal, a choice keeps c, so spray and flowlet flows
 stay on TX.path, which is FB.path when TX was initialised. A MODIFY of the
 path moves fixed flows at once, and the others only through a choice.
@@ -1331,33 +1331,56 @@ UNREACH_RETRY cycles after the pass time, the unreachable counter counts it
 and IRQ_STATUS bit 2 is set. In this build no path fails, so this does not
 occur.
 
-The table is updated as follows. When several updates meet in one cycle,
-their order is free.
+The table is updated as follows.
 
 - Sample. Every accepted ACK or NACK updates the entry of FB.dest and the
   event's path: d = 16 x qdepth - ewma, ewma = ewma + sign(d) x (abs(d) >>
   EWMA_SHIFT). A down path still takes samples. An ACK also clears the
   failure count of that entry, but does not bring a down path up. A dropped
-  event gives no sample. The table takes the sample 5 cycles after the
-  event issues from ingress and never drops one, because the feedback
-  pipeline issues at most one event per cycle. A data decision with pass
-  time t therefore sees the sample of no event transferred at or after t -
-  3, and, while ingress keeps its issue bound (Feedback latency), the sample
-  of every event transferred at or before t - 8. For an event transferred
-  in between, either can happen.
+  event gives no sample. An EWMA changes only by samples, so a path that
+  carries no traffic keeps its last value until it is sampled again.
 - Failure. A valid RTO check with data in flight adds one to the count of
   (FB.dest, TX.path). The path goes down when the new count reaches
   FAIL_THRESHOLD. (Not in this build.)
 - Probe. Failed paths are probed in destination then path order, one probe
   decision per PROBE_INTERVAL cycles (kind 2, dest, path, ts, other fields
-  0). The first probe after a path fails is offered at once. The order is
-  exact while the set of failed paths does not change, and a path that fails
-  behind the current position of the walk waits for the next round. An
-  interval below about 8 cycles is not met where the walk changes
-  destination. Probes are counted in the probe counter and not in the class
-  counters.
+  0). The order is exact while the set of failed paths does not change, and
+  a path that fails behind the current position of the walk waits for the
+  next round. An interval below about 8 cycles is not met where the walk
+  changes destination. Probes are counted in the probe counter and not in
+  the class counters.
 - PROBE_ACK. A PROBE_ACK for (dest, path) brings the path up and clears its
   count. In this build every path is up with count 0, so it has no effect.
+
+Update timing
+~~~~~~~~~~~~~
+
+The table takes one update per cycle, and none is lost. A data decision with
+pass time t sees every update taken at or before cycle t + 5 and none taken
+later. The updates are taken as follows:
+
+- A sample is taken 5 cycles after its event issues from ingress, so 7 to 11
+  cycles after the event's transfer while ingress keeps its issue bound
+  (Feedback latency). The feedback pipeline issues at most one event per
+  cycle, so samples never wait.
+- A failure is taken 11 cycles after its RTO check issues, which is 12 to 17
+  cycles after the check's event time, or later when samples hold the slot.
+  Failures that wait are taken in order, ahead of PROBE_ACKs, in the first
+  cycles without a sample.
+- A PROBE_ACK is taken in the first cycle, 3 or more cycles after its
+  transfer, in which no sample is taken and no failure waits. While ACK and
+  NACK events issue back to back, it waits for a gap among them.
+
+A data decision with pass time t therefore sees no sample of an event
+transferred at or after t - 1, and the sample of every event transferred at
+or before t - 6. For an event transferred in between, either can happen. It
+sees no PROBE_ACK transferred after t + 2 and no failure whose check has an
+event time after t - 7.
+
+When no other path is failed, the first probe of a path that goes down is
+offered 8 cycles after the table write that takes it down, and that write
+comes 4 cycles after the failure is taken. A probe decision leaves in a cycle
+in which the transmit pipeline pushes no decision of its own.
 
 
 Receive side
@@ -1689,11 +1712,16 @@ STATUS bit 1 and CMD_STATUS bit 0 are the same busy bit, and both read 1
 during init. The write to TIME_HI takes effect in the cycle after its
 transfer, and now counts on from the written value. A write to IRQ_STATUS
 clears the bits that are set in its value, ignores its reserved bits and
-returns OKAY. irq is high when
-IRQ_STATUS AND IRQ_ENABLE is non-zero, at most two cycles after the status
-bit is set, and low at most two cycles after the bits are cleared or
-disabled. FAIL_THRESHOLD and PROBE_INTERVAL reach the path selector, but
-have no effect in this build because no failure reaches it.
+returns OKAY. irq is high when IRQ_STATUS AND IRQ_ENABLE is non-zero, at
+most two cycles after the status bit is set, and low at most two cycles
+after the bits are cleared or disabled. FAIL_THRESHOLD and PROBE_INTERVAL
+reach the path selector, but have no effect in this build because no
+failure reaches it.
+
+A range bound that names another register (MTU, RATE_MIN, RATE_MAX, RTO_MIN,
+RTO_MAX) takes that register's value at the time of the write. An MTU write
+is checked against 64 to 9,216 only, so it can leave QUANTUM, DOWNLINK_BURST,
+WINDOW_MAX or GRANT_LIMIT below the new MTU, and those keep their values.
 
 FB_LAT_MAX holds the largest feedback latency of any event taken on
 s_axis_fb or s_axis_req since reset or since the last write to it. The
@@ -1862,7 +1890,7 @@ tables c is the class (0 to 7) and p the path index (0 to 15).
      - POSTs accepted in class c
    * - 0x1400 + 0x80 c + 0x28
      - congestion marks in class c: accepted CNPs, and other accepted events
-       with the ecn or cnp bit set
+       with the ecn or cnp bit set, in every mode
    * - 0x1400 + 0x80 c + 0x30
      - RTO events of class c (later, reads 0)
    * - 0x1400 + 0x80 c + 0x38
