@@ -1364,7 +1364,8 @@ later. The updates are taken as follows:
   (Feedback latency). The feedback pipeline issues at most one event per
   cycle, so samples never wait.
 - A failure is taken 11 cycles after its RTO check issues, which is 12 to 17
-  cycles after the check's event time, or later when samples hold the slot.
+  cycles after the check's event time while ingress keeps its issue bound,
+  or later when samples hold the slot.
   Failures that wait are taken in order, ahead of PROBE_ACKs, in the first
   cycles without a sample.
 - A PROBE_ACK is taken in the first cycle, 3 or more cycles after its
