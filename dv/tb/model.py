@@ -182,6 +182,7 @@ class FlowState:
     demand_sent: int = 0
     last_len: int = 0
     last_ts: int = None
+    last_data_ts: int = None  # last_send: data decisions only
     elig_lo: int = None  # 2^-24 cycle units
     elig_hi: int = None
     interval_raw: int = None

@@ -194,6 +194,7 @@ class Scoreboard:
         state.demand_sent = seq_max(state.demand_sent, dec.demand)
         state.last_len = length
         state.last_ts = ts
+        state.last_data_ts = ts
         state.decisions += 1
         state.bytes += length
         if state.record is not None:
