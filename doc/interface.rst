@@ -1096,6 +1096,9 @@ The pass
    E + N.
 5. Backlog and length. backlog = post_end - snd_nxt when post_end is beyond
    snd_nxt, else 0, and len = min(MTU, backlog). If len = 0, the flow sleeps.
+   In pull and hybrid mode, when snd_nxt + len is beyond grant_end and
+   grant_end is beyond snd_nxt, the packet is cut at grant_end: len =
+   grant_end - snd_nxt.
 6. Credit. The flow is credited when snd_nxt + len is not beyond the limit of
    its effective mode: grant_end in pull mode, snd_una + window in sender
    mode, both in hybrid mode.
@@ -1108,9 +1111,9 @@ The pass
    decision and no TX write, and the flow is listed at t + UNREACH_RETRY.
    Otherwise the pass emits a data decision and updates TX as below.
 9. After a data decision, if another packet is possible (the new backlog is
-   non-zero and min(MTU, new backlog) is credited), the flow is listed at its
-   next eligible time. Otherwise it sleeps, and a wake lists it no earlier
-   than that time.
+   non-zero and the packet that step 5 would give is credited), the flow is
+   listed at its next eligible time. Otherwise it sleeps, and a wake lists it
+   no earlier than that time.
 
 A pass writes TX only when it emits a data or RTS decision. A pass without
 a decision writes nothing, and the next pass redoes the initialisation,
@@ -1182,7 +1185,8 @@ The model checks these on every decision:
 - data decisions of one generation carry contiguous seq ranges, except where
   feedback moved snd_nxt. After a NACK, seq restarts at seq_max(rewind_off,
   snd_una), and seq is never behind the snd_una the pass read.
-- len = min(MTU, backlog) at the pass.
+- len = min(MTU, backlog) at the pass, except a packet cut at the grant_end
+  that the pass read (step 5).
 - no decision of a generation has a ts more than TxPipeDepth cycles after
   the first read of CMD_STATUS that shows the TEARDOWN of that generation
   complete.
@@ -1441,6 +1445,13 @@ gen and cls, and its commit raises granted_end with seq_max. A grant_end is
 never beyond demand_end. An RX_PROG that raises granted_end between the
 choice and the commit does not cancel the grant, so its grant_end can lie
 behind received_end, and the sender then counts it as Duplicate.
+
+A grant that reaches demand_end ends wherever the announced demand ended,
+which need not be a boundary of the sender's packets, and the grants after a
+later RTS go on from there in MTU steps. The sender cuts a packet at
+grant_end when a whole one does not fit (step 5 of the pass), so every
+granted byte is sent. A demoted sender's slot waits for exactly those bytes,
+and it would otherwise be held until a grant timeout.
 
 A grant still inside the engine (not yet offered on m_axis_grant) is
 cancelled when its entry is torn down or its slot is freed by completion or

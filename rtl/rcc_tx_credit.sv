@@ -154,6 +154,9 @@ module rcc_tx_credit
     diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
     diff_d.fits_window_post = fits(ctx_q.snd_una + ctx_q.window - ctx_q.post_end);
     diff_d.fits_unsched_post = fits(ctx_q.unsched_end - ctx_q.post_end);
+    diff_d.fits_window_grant = fits(ctx_q.snd_una + ctx_q.window - ctx_q.grant_end);
+    diff_d.fits_unsched_grant = fits(ctx_q.unsched_end - ctx_q.grant_end);
+    diff_d.grant_above_max = seq_gt(ctx_q.grant_end, ctx_q.snd_max);
     diff_d.snd_max = ctx_q.snd_max;
     diff_d.elig = ctx_q.elig;
     diff_d.elig_frac = ctx_q.elig_frac;
@@ -170,6 +173,9 @@ module rcc_tx_credit
   // choice later is only a select. The quarter products of the last length
   // and the interval, formed in step 1, are summed here into the two
   // partial products, and step 3 sums and clamps the spacing.
+  // A grant that ends part-way into the packet cuts the packet at grant_end.
+  // The receiver waits for every granted byte before it frees the slot of a
+  // demoted sender, so a sender that held back the tail would hang there.
   logic [OffsetW-1:0] mtu;
   logic [OffsetW-1:0] mtu_two;
   logic [OffsetW-1:0] backlog;
@@ -177,21 +183,30 @@ module rcc_tx_credit
   logic [OffsetW-1:0] over_two;
   logic [OffsetW-1:0] one_vs_max;
   logic [ StampW-1:0] rto;
+  logic [OffsetW-1:0] grant_room;
+  logic [OffsetW-1:0] grant_over_one;
   logic               has_backlog;
   logic               full;
   logic               more;
+  logic               fits_grant_one;
+  logic               grant_cut;
 
   always_comb begin
-    mtu         = OffsetW'(diff_q.slot.debit);
-    mtu_two     = mtu << 1;
-    backlog     = diff_q.post_end - diff_q.snd_nxt;
-    over_one    = backlog - mtu;
-    over_two    = backlog - mtu_two;
-    one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
-    rto         = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
-    has_backlog = (backlog != '0) && !backlog[OffsetW-1];
-    full        = has_backlog && !over_one[OffsetW-1];
-    more        = full && (over_one != '0);
+    mtu            = OffsetW'(diff_q.slot.debit);
+    mtu_two        = mtu << 1;
+    backlog        = diff_q.post_end - diff_q.snd_nxt;
+    over_one       = backlog - mtu;
+    over_two       = backlog - mtu_two;
+    one_vs_max     = diff_q.snd_nxt + mtu - diff_q.snd_max;
+    grant_room     = diff_q.grant_end - diff_q.snd_nxt;
+    grant_over_one = diff_q.grant_end - diff_q.snd_nxt - mtu;
+    rto            = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
+    has_backlog    = (backlog != '0) && !backlog[OffsetW-1];
+    full           = has_backlog && !over_one[OffsetW-1];
+    more           = full && (over_one != '0);
+    fits_grant_one = fits(grant_over_one);
+    grant_cut      = diff_q.use_grant && has_backlog && (grant_room != '0) && !grant_room[OffsetW-1]
+        && !(full ? fits_grant_one : diff_q.fits_grant_post);
   end
 
   always_comb begin
@@ -218,20 +233,28 @@ module rcc_tx_credit
     space_d.since_elig = diff_q.since_elig;
     space_d.lag_edge = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
     {space_d.part_hi, space_d.part_lo} = parts_of(diff_q.quarters);
-    space_d.len = full ? diff_q.slot.debit : (has_backlog ? LenW'(backlog) : '0);
+    if (grant_cut) begin
+      space_d.len = LenW'(grant_room);
+    end else begin
+      space_d.len = full ? diff_q.slot.debit : (has_backlog ? LenW'(backlog) : '0);
+    end
     space_d.has_backlog = has_backlog;
     space_d.full = full;
     space_d.more = more;
     space_d.full_two = more && !over_two[OffsetW-1];
     space_d.rts_want = diff_q.rts_want;
-    space_d.fits_grant_one = fits(diff_q.grant_end - diff_q.snd_nxt - mtu);
-    space_d.fits_grant_two = fits(diff_q.grant_end - diff_q.snd_nxt - mtu_two);
+    space_d.fits_grant_one = fits_grant_one;
     space_d.fits_grant_post = diff_q.fits_grant_post;
     space_d.fits_window_one = fits(diff_q.window_end - diff_q.snd_nxt - mtu);
     space_d.fits_window_two = fits(diff_q.window_end - diff_q.snd_nxt - mtu_two);
     space_d.fits_window_post = diff_q.fits_window_post;
     space_d.fits_unsched_one = fits(diff_q.unsched_end - diff_q.snd_nxt - mtu);
     space_d.fits_unsched_post = diff_q.fits_unsched_post;
+    space_d.fits_window_grant = diff_q.fits_window_grant;
+    space_d.fits_unsched_grant = diff_q.fits_unsched_grant;
+    space_d.grant_above_max = diff_q.grant_above_max;
+    space_d.grant_beyond_one = fits_grant_one && (grant_over_one != '0);
+    space_d.grant_cut = grant_cut;
     space_d.end_one = diff_q.snd_nxt + mtu;
     space_d.one_above_max = (one_vs_max != '0) && !one_vs_max[OffsetW-1];
     space_d.post_above_max = diff_q.post_above_max;
@@ -250,7 +273,7 @@ module rcc_tx_credit
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The length is the debited MTU or the smaller backlog
+  // The length is the debited MTU, the smaller backlog or the grant room
   a_len_debit :
   assert property (@(posedge clk) disable iff (!rst_n)
       live_diff_i |-> space_d.len <= diff_q.slot.debit)

@@ -68,13 +68,17 @@ module rcc_tx_elig
     elig_d.full_two = space_i.full_two;
     elig_d.rts_want = space_i.rts_want;
     elig_d.fits_grant_one = space_i.fits_grant_one;
-    elig_d.fits_grant_two = space_i.fits_grant_two;
     elig_d.fits_grant_post = space_i.fits_grant_post;
     elig_d.fits_window_one = space_i.fits_window_one;
     elig_d.fits_window_two = space_i.fits_window_two;
     elig_d.fits_window_post = space_i.fits_window_post;
     elig_d.fits_unsched_one = space_i.fits_unsched_one;
     elig_d.fits_unsched_post = space_i.fits_unsched_post;
+    elig_d.fits_window_grant = space_i.fits_window_grant;
+    elig_d.fits_unsched_grant = space_i.fits_unsched_grant;
+    elig_d.grant_above_max = space_i.grant_above_max;
+    elig_d.grant_beyond_one = space_i.grant_beyond_one;
+    elig_d.grant_cut = space_i.grant_cut;
     elig_d.end_one = space_i.end_one;
     elig_d.one_above_max = space_i.one_above_max;
     elig_d.post_above_max = space_i.post_above_max;
@@ -105,14 +109,20 @@ module rcc_tx_elig
     lag_gap = elig_q.lag_frac - GapW'(elig_q.prod);
     eligible = !elig_gap[GapW-1];
 
+    // A packet cut to grant_end is tested against the window at grant_end,
+    // and the next packet may be cut too, so any room beyond this packet
+    // credits it on the grant side.
     credited =
-        (!elig_q.use_grant || (elig_q.full ? elig_q.fits_grant_one : elig_q.fits_grant_post))
+        (!elig_q.use_grant || elig_q.grant_cut
+         || (elig_q.full ? elig_q.fits_grant_one : elig_q.fits_grant_post))
         && (!elig_q.use_window
-            || (elig_q.full ? elig_q.fits_window_one : elig_q.fits_window_post));
+            || (elig_q.grant_cut ? elig_q.fits_window_grant
+                : (elig_q.full ? elig_q.fits_window_one : elig_q.fits_window_post)));
     next_credited =
-        (!elig_q.use_grant || (elig_q.full_two ? elig_q.fits_grant_two : elig_q.fits_grant_post))
+        !elig_q.grant_cut && (!elig_q.use_grant || elig_q.grant_beyond_one)
         && (!elig_q.use_window
-            || (elig_q.full_two ? elig_q.fits_window_two : elig_q.fits_window_post));
+            || (elig_q.full_two ? elig_q.fits_window_two : elig_q.fits_window_post)
+            || (elig_q.use_grant && elig_q.fits_window_grant));
 
     if (!elig_q.fb_valid) begin
       pass = PassDiscard;
@@ -128,8 +138,13 @@ module rcc_tx_elig
       pass = PassSleep;
     end
 
-    snd_end       = elig_q.full ? elig_q.end_one : elig_q.post_end;
-    end_above_max = elig_q.full ? elig_q.one_above_max : elig_q.post_above_max;
+    if (elig_q.grant_cut) begin
+      snd_end       = elig_q.grant_end;
+      end_above_max = elig_q.grant_above_max;
+    end else begin
+      snd_end       = elig_q.full ? elig_q.end_one : elig_q.post_end;
+      end_above_max = elig_q.full ? elig_q.one_above_max : elig_q.post_above_max;
+    end
   end
 
   always_comb begin
@@ -160,7 +175,11 @@ module rcc_tx_elig
     make_d.snd_nxt_new = (pass == PassData) ? snd_end : elig_q.snd_nxt;
     make_d.snd_max_new = (pass == PassData) && end_above_max ? snd_end : elig_q.snd_max;
     make_d.len = elig_q.len;
-    make_d.unsched = elig_q.full ? elig_q.fits_unsched_one : elig_q.fits_unsched_post;
+    if (elig_q.grant_cut) begin
+      make_d.unsched = elig_q.fits_unsched_grant;
+    end else begin
+      make_d.unsched = elig_q.full ? elig_q.fits_unsched_one : elig_q.fits_unsched_post;
+    end
     make_d.idle = elig_q.idle;
     make_d.elig = elig_q.elig;
     make_d.elig_frac = elig_q.elig_frac;
@@ -171,7 +190,7 @@ module rcc_tx_elig
   end
 
   logic unused_fields;
-  assign unused_fields = ^{elig_q.grant_end, elig_q.window_end};
+  assign unused_fields = ^{elig_q.window_end};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

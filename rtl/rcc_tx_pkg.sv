@@ -141,6 +141,9 @@ package rcc_tx_pkg;
     logic                  fits_grant_post;
     logic                  fits_window_post;
     logic                  fits_unsched_post;
+    logic                  fits_window_grant;
+    logic                  fits_unsched_grant;
+    logic                  grant_above_max;
     logic [OffsetW-1:0]    snd_max;
     logic [StampW-1:0]     elig;
     logic [EligFracW-1:0]  elig_frac;
@@ -168,7 +171,7 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
-    logic [OffsetW-1:0]    grant_end;          // credit assertion only
+    logic [OffsetW-1:0]    grant_end;
     logic [OffsetW-1:0]    window_end;         // credit assertion only
     logic [IntervalW-1:0]  interval;
     logic [RewindCntW-1:0] rewind_cnt;
@@ -183,13 +186,17 @@ package rcc_tx_pkg;
     logic                  full_two;
     logic                  rts_want;
     logic                  fits_grant_one;
-    logic                  fits_grant_two;
     logic                  fits_grant_post;
     logic                  fits_window_one;
     logic                  fits_window_two;
     logic                  fits_window_post;
     logic                  fits_unsched_one;
     logic                  fits_unsched_post;
+    logic                  fits_window_grant;
+    logic                  fits_unsched_grant;
+    logic                  grant_above_max;
+    logic                  grant_beyond_one;   // grant_end beyond snd_nxt + MTU
+    logic                  grant_cut;          // length cut to grant_end
     logic [OffsetW-1:0]    end_one;
     logic                  one_above_max;
     logic                  post_above_max;
@@ -220,7 +227,7 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
-    logic [OffsetW-1:0]    grant_end;          // credit assertion only
+    logic [OffsetW-1:0]    grant_end;
     logic [OffsetW-1:0]    window_end;         // credit assertion only
     logic [RewindCntW-1:0] rewind_cnt;
     logic [ProdW-1:0]      prod;
@@ -237,13 +244,17 @@ package rcc_tx_pkg;
     logic                  full_two;
     logic                  rts_want;
     logic                  fits_grant_one;
-    logic                  fits_grant_two;
     logic                  fits_grant_post;
     logic                  fits_window_one;
     logic                  fits_window_two;
     logic                  fits_window_post;
     logic                  fits_unsched_one;
     logic                  fits_unsched_post;
+    logic                  fits_window_grant;
+    logic                  fits_unsched_grant;
+    logic                  grant_above_max;
+    logic                  grant_beyond_one;   // grant_end beyond snd_nxt + MTU
+    logic                  grant_cut;          // length cut to grant_end
     logic [OffsetW-1:0]    end_one;
     logic                  one_above_max;
     logic                  post_above_max;

@@ -188,6 +188,7 @@ class FlowState:
     interval_raw: int = None
     # bookkeeping
     post_hist: set = field(default_factory=set)
+    grant_hist: set = field(default_factory=set)  # every grant_end, where a packet may be cut
     intervals: list = field(default_factory=list)  # Fractions, cycles per byte
     modes: set = field(default_factory=set)
     settle_time: int = None
@@ -306,15 +307,25 @@ class Model:
             return (state.post_end - state.snd_nxt) & 0xFFFFFFFF
         return 0
 
+    def packet_length(self, state, mode):
+        """min(MTU, backlog), cut to grant_end in pull and hybrid mode when the
+        grant ends part-way into the packet."""
+        length = min(self.mtu, self.backlog(state))
+        if mode in (Mode.PULL, Mode.HYBRID) and length and \
+                seq_gt(seq_add(state.snd_nxt, length), state.grant_end) and \
+                seq_gt(state.grant_end, state.snd_nxt):
+            length = (state.grant_end - state.snd_nxt) & 0xFFFFFFFF
+        return length
+
     def sendable(self, state):
         """True when the flow has backlog and credit for its next packet."""
         if not state.valid:
             return False
-        backlog = self.backlog(state)
-        if backlog == 0:
+        if self.backlog(state) == 0:
             return False
-        length = min(self.mtu, backlog)
-        return self.credit_ok(state, seq_add(state.snd_nxt, length), self.flow_mode(state))
+        mode = self.flow_mode(state)
+        length = self.packet_length(state, mode)
+        return self.credit_ok(state, seq_add(state.snd_nxt, length), mode)
 
     # FEEDBACK EVENTS
     def _pipeline_drop(self, state, reason):
@@ -361,6 +372,7 @@ class Model:
             if not seq_gt(offset, state.grant_end):
                 return self._pipeline_drop(state, Drop.DUPLICATE)
             state.grant_end = offset
+            state.grant_hist.add(offset)
         elif kind == FbType.ACK:
             if seq_gt(offset, state.snd_max):
                 return self._pipeline_drop(state, Drop.RANGE)
@@ -512,6 +524,7 @@ class Model:
     def _raise_una(self, state, offset):
         state.snd_una = seq_max(state.snd_una, offset)
         state.grant_end = seq_max(state.grant_end, offset)
+        state.grant_hist.add(state.grant_end)
         state.unsched_end = seq_max(state.unsched_end, offset)
 
     def apply_req(self, desc, now):
@@ -536,6 +549,7 @@ class Model:
         if idle and self.flow_mode(state) in (Mode.PULL, Mode.HYBRID):
             window_end = seq_add(state.snd_una, self.classes[state.cls].bdp)
             state.grant_end = seq_max(state.grant_end, window_end)
+            state.grant_hist.add(state.grant_end)
             state.unsched_end = window_end
         self._touch(state, now)
         return Drop.NONE
@@ -655,6 +669,7 @@ class Model:
             if old_mode == Mode.SENDER and new_mode in (Mode.PULL, Mode.HYBRID):
                 window_end = seq_add(state.snd_una, self.classes[state.cls].bdp)
                 state.grant_end = seq_max(state.grant_end, window_end)
+                state.grant_hist.add(state.grant_end)
                 state.unsched_end = window_end
             self._touch(state, now)
             return False, state.gen

@@ -160,9 +160,10 @@ class Scoreboard:
             self.error(f"flow {dec.flow}: length {length} outside 1..MTU {model.mtu}")
         if seq_gt(end, state.post_end):
             self.error(f"flow {dec.flow}: sends to {end:#x} beyond post_end {state.post_end:#x}")
-        elif length != model.mtu and end not in state.post_hist:
+        elif length != model.mtu and end not in state.post_hist and \
+                not (state.modes & {Mode.PULL, Mode.HYBRID} and end in state.grant_hist):
             self.error(f"flow {dec.flow}: short packet {length} ends at {end:#x}, "
-                       f"not at a posted end")
+                       f"not at a posted end or a grant end")
         if seq_gt(end, dec.demand):
             self.error(f"flow {dec.flow}: demand {dec.demand:#x} below packet end {end:#x}")
         if not any(model.credit_ok(state, end, mode, ts) for mode in state.modes):

@@ -223,5 +223,12 @@ async def test_grant_loopback(dut):
 
 @cocotb.test()
 async def test_grant_loopback_partial_grant(dut):
-    """The same run on a seed where a sender stops with part of a packet granted."""
+    """The same run on a seed where a sender's grants end part-way into a packet."""
     await loopback(dut, seed=617)
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=[seed for seed in range(612, 627) if seed != 617])
+async def test_grant_loopback_seeds(dut, seed):
+    """The same run on the other seeds of 611 to 626."""
+    await loopback(dut, seed=seed)

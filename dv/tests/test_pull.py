@@ -106,12 +106,14 @@ async def test_unscheduled_window(dut):
     await ClockCycles(dut.clk, 1100)
 
     # The data decisions announce the whole demand, so no RTS follows them.
+    # The window ends 100 bytes into the fourth packet, which is cut there.
     host.post(flow, 10 * MTU)
-    if not await wait_for(env, lambda: len(log) >= 3, 3000):
-        env.scoreboard.error(f"expected 3 unscheduled packets, saw {len(log)} decisions")
+    if not await wait_for(env, lambda: len(log) >= 4, 3000):
+        env.scoreboard.error(f"expected 4 unscheduled packets, saw {len(log)} decisions")
     else:
-        kinds = [(d.kind, d.seq, d.len, d.unsched, d.demand) for _, _, d in log[:3]]
+        kinds = [(d.kind, d.seq, d.len, d.unsched, d.demand) for _, _, d in log[:4]]
         want = [(DecKind.DATA, k * MTU, MTU, 1, 10 * MTU) for k in range(3)]
+        want.append((DecKind.DATA, 3 * MTU, 100, 1, 10 * MTU))
         if kinds != want:
             env.scoreboard.error(f"unscheduled window decisions {kinds}, expected {want}")
         latency = log[0][1] - env.model.time.now(posts[-1])
@@ -119,17 +121,17 @@ async def test_unscheduled_window(dut):
         if latency > READY_TO_DECISION:
             env.scoreboard.error(f"first decision {latency} cycles after the POST transfer")
     await ClockCycles(dut.clk, 300)
-    if len(log) != 3:
-        env.scoreboard.error(f"uncredited flow made {len(log)} decisions, expected 3")
+    if len(log) != 4:
+        env.scoreboard.error(f"uncredited flow made {len(log)} decisions, expected 4")
 
     env.send_fb(pack_fb(FbType.GRANT, flow, gen=gen, offset=10 * MTU))
-    if not await wait_for(env, lambda: len(log) >= 10, 4000):
-        env.scoreboard.error(f"granted flow made {len(log)} decisions, expected 10")
+    if not await wait_for(env, lambda: len(log) >= 11, 4000):
+        env.scoreboard.error(f"granted flow made {len(log)} decisions, expected 11")
     else:
-        for _, _, dec in log[3:]:
+        for _, _, dec in log[4:]:
             if dec.kind != DecKind.DATA or dec.unsched:
                 env.scoreboard.error(f"scheduled packet {dec} not plain data")
-        latency = log[3][1] - env.model.time.now(grants[-1][0])
+        latency = log[4][1] - env.model.time.now(grants[-1][0])
         figure("grant_to_decision_cycles", latency, f"<={READY_TO_DECISION}")
         if latency > READY_TO_DECISION:
             env.scoreboard.error(f"first granted decision {latency} cycles after the GRANT")
