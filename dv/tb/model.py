@@ -26,6 +26,11 @@ EVENT_SLACK = FB_LATENCY
 # The model's time base is aligned on one stored event time, which may itself
 # lie a cycle or two after its transfer.
 EVENT_EARLY = 4
+# An event transferred this many cycles or fewer before a command's CMD_OP
+# write, or before its completion, may apply on either side of the command.
+COMMAND_FREE_BEFORE = 16
+# Cycles from the CMD_OP write to the model's command call, at most
+COMMAND_CALL_DELAY = 8
 
 
 class History:
@@ -171,7 +176,9 @@ class FlowState:
     last_dec: int = 0  # at the transfer cycle (the sender-build rule)
     last_prog_lo: int = 0
     last_prog_hi: int = 0
-    arith_known: bool = True  # False once a decrease gate could not be decided
+    arith_known: bool = True  # False once a decrease gate or an event order could not be decided
+    arith_time: int = None  # event time of the last accepted ACK or NACK
+    modify_open: bool = False  # a MODIFY that changes R or W is running
     rtt_samples: int = 0
     decreases: int = 0
     increases: int = 0
@@ -390,6 +397,7 @@ class Model:
             if (sample is None) != (late is None):
                 state.arith_known = False
             srtt_before = (state.srtt, state.srtt_lo, state.srtt_hi)
+            self._note_arith(state, now)
             self._raise_una(state, offset)
             state.una_hist.add(now, state.snd_una)
             self._set_prog(state, now)
@@ -405,6 +413,7 @@ class Model:
         elif kind == FbType.NACK:
             if seq_gt(offset, state.snd_max) or seq_gt(state.snd_una, offset):
                 return self._pipeline_drop(state, Drop.RANGE)
+            self._note_arith(state, now)
             if not state.rewind_pending:
                 state.una_at_nack = state.snd_una
             state.last_nack_time = now
@@ -422,6 +431,14 @@ class Model:
             self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
         self._touch(state, now)
         return Drop.NONE
+
+    @staticmethod
+    def _note_arith(state, now):
+        """An ACK or NACK that a running MODIFY may precede or follow leaves R
+        and W undecided, since the two orders give different values."""
+        state.arith_time = now
+        if state.modify_open:
+            state.arith_known = False
 
     # SENDER-MODE ARITHMETIC AND DELAY ESTIMATOR
     @staticmethod
@@ -663,6 +680,11 @@ class Model:
             state.intervals = [min(state.intervals + [interval_exact(rate)]),
                                max(state.intervals + [interval_exact(rate)])]
             new_mode = self.flow_mode(state)
+            if {old_mode, new_mode} & {Mode.SENDER, Mode.HYBRID}:
+                state.modify_open = True
+                edge = now - COMMAND_CALL_DELAY - COMMAND_FREE_BEFORE
+                if state.arith_time is not None and state.arith_time >= edge:
+                    state.arith_known = False
             state.modes = set(state.modes) | {new_mode}
             state.settle_time = now
             state.unsched_before = state.unsched_end
@@ -677,6 +699,8 @@ class Model:
 
     def command_done(self, op, flow, done_now):
         """First CMD_STATUS read that shows a command complete."""
+        if op == CmdOp.MODIFY:
+            self.flow(flow).modify_open = False
         if op == CmdOp.TEARDOWN:
             self.flow(flow).teardown_time = done_now
         if op == CmdOp.SETUP:
