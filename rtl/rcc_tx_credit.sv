@@ -192,18 +192,18 @@ module rcc_tx_credit
   logic               grant_cut;
 
   always_comb begin
-    mtu            = OffsetW'(diff_q.slot.debit);
-    mtu_two        = mtu << 1;
-    backlog        = diff_q.post_end - diff_q.snd_nxt;
-    over_one       = backlog - mtu;
-    over_two       = backlog - mtu_two;
-    one_vs_max     = diff_q.snd_nxt + mtu - diff_q.snd_max;
-    grant_room     = diff_q.grant_end - diff_q.snd_nxt;
+    mtu = OffsetW'(diff_q.slot.debit);
+    mtu_two = mtu << 1;
+    backlog = diff_q.post_end - diff_q.snd_nxt;
+    over_one = backlog - mtu;
+    over_two = backlog - mtu_two;
+    one_vs_max = diff_q.snd_nxt + mtu - diff_q.snd_max;
+    grant_room = diff_q.grant_end - diff_q.snd_nxt;
     grant_over_one = diff_q.grant_end - diff_q.snd_nxt - mtu;
-    rto            = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
-    has_backlog    = (backlog != '0) && !backlog[OffsetW-1];
-    full           = has_backlog && !over_one[OffsetW-1];
-    more           = full && (over_one != '0);
+    rto = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
+    has_backlog = (backlog != '0) && !backlog[OffsetW-1];
+    full = has_backlog && !over_one[OffsetW-1];
+    more = full && (over_one != '0);
     fits_grant_one = fits(grant_over_one);
     grant_cut      = diff_q.use_grant && has_backlog && (grant_room != '0) && !grant_room[OffsetW-1]
         && !(full ? fits_grant_one : diff_q.fits_grant_post);

@@ -123,7 +123,7 @@ package rcc_tx_pkg;
     logic                  use_window;
     logic [PolicyW-1:0]    policy;
     logic                  gap;
-    logic [StampW-1:0]     rto_low;            // stored RTO raised to RTO_MIN
+    logic [StampW-1:0]     rto_low;             // stored RTO raised to RTO_MIN
     logic [StampW-1:0]     rto_max;
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
@@ -135,7 +135,7 @@ package rcc_tx_pkg;
     logic [RewindCntW-1:0] rewind_cnt;
     logic [StampW-1:0]     since_elig;
     logic [StampW-1:0]     lag_limit;
-    rcc_tx_quarters_t      quarters;           // last_len x interval
+    rcc_tx_quarters_t      quarters;            // last_len x interval
     logic                  rts_want;
     logic                  post_above_max;
     logic                  fits_grant_post;
@@ -172,7 +172,7 @@ package rcc_tx_pkg;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
     logic [OffsetW-1:0]    grant_end;
-    logic [OffsetW-1:0]    window_end;         // credit assertion only
+    logic [OffsetW-1:0]    window_end;          // credit assertion only
     logic [IntervalW-1:0]  interval;
     logic [RewindCntW-1:0] rewind_cnt;
     logic [StampW-1:0]     since_elig;
@@ -195,8 +195,8 @@ package rcc_tx_pkg;
     logic                  fits_window_grant;
     logic                  fits_unsched_grant;
     logic                  grant_above_max;
-    logic                  grant_beyond_one;   // grant_end beyond snd_nxt + MTU
-    logic                  grant_cut;          // length cut to grant_end
+    logic                  grant_beyond_one;    // grant_end beyond snd_nxt + MTU
+    logic                  grant_cut;           // length cut to grant_end
     logic [OffsetW-1:0]    end_one;
     logic                  one_above_max;
     logic                  post_above_max;
@@ -228,15 +228,15 @@ package rcc_tx_pkg;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
     logic [OffsetW-1:0]    grant_end;
-    logic [OffsetW-1:0]    window_end;         // credit assertion only
+    logic [OffsetW-1:0]    window_end;          // credit assertion only
     logic [RewindCntW-1:0] rewind_cnt;
     logic [ProdW-1:0]      prod;
-    logic [GapW-1:0]       since_frac;         // since_elig - elig_frac
-    logic [GapW-1:0]       lag_frac;           // lag edge - elig_frac
+    logic [GapW-1:0]       since_frac;          // since_elig - elig_frac
+    logic [GapW-1:0]       lag_frac;            // lag edge - elig_frac
     logic [WideW-1:0]      elig_wide;
-    logic [WideW-1:0]      elig_round;         // elig_wide rounded up to a cycle
-    logic [WideW-1:0]      ahead_base;         // elig_wide - pass time
-    rcc_tx_quarters_t      next_quarters;      // len x interval
+    logic [WideW-1:0]      elig_round;          // elig_wide rounded up to a cycle
+    logic [WideW-1:0]      ahead_base;          // elig_wide - pass time
+    rcc_tx_quarters_t      next_quarters;       // len x interval
     logic [LenW-1:0]       len;
     logic                  has_backlog;
     logic                  full;
@@ -253,8 +253,8 @@ package rcc_tx_pkg;
     logic                  fits_window_grant;
     logic                  fits_unsched_grant;
     logic                  grant_above_max;
-    logic                  grant_beyond_one;   // grant_end beyond snd_nxt + MTU
-    logic                  grant_cut;          // length cut to grant_end
+    logic                  grant_beyond_one;    // grant_end beyond snd_nxt + MTU
+    logic                  grant_cut;           // length cut to grant_end
     logic [OffsetW-1:0]    end_one;
     logic                  one_above_max;
     logic                  post_above_max;
