@@ -94,7 +94,7 @@ rest_filter = $(if $(1),^(?!.*\.$(call case_pattern,$(1))$$$$))
 module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1)),$(2)/$(call test_path,$(1)).$(part))
 
 # Long runs start first, so that a parallel make ends sooner.
-TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer_long tests/test_alias \
+TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer_long tests/test_alias tests/test_loopback \
 	tests/test_pacing_slot unit/tx_pacer/test_tx_pacer
 long_first = $(filter $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1)) \
 	$(filter-out $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1))

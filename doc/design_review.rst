@@ -125,7 +125,9 @@ Findings
        whose post_end is beyond its last announced demand emits an RTS
        decision.
      - ``make model``, credit.m, liveness backlog drains.
-       test_pull.test_rts_on_post_mid_transfer.
+       test_pull.test_rts_on_post_mid_transfer. The test_loopback runs post
+       in chunks that later find the flow without credit, and check that
+       every flow completes.
    * - DR10
      - Eight senders hold grants and an RTS from a shorter ninth demotes one
        of them and takes its slot. Nine senders then hold unreceived grants,
@@ -313,10 +315,17 @@ the README's known issues.
        hangs until a grant timeout and an RTS resend that the unconnected
        timer cannot make.
      - high
-     - Open (known issue). Candidates are sending up to grant_end when
-       credit covers less than a packet, or writing off a partial grant on
-       demotion.
-     - test_loopback.test_grant_loopback_partial_grant.
+     - In pull and hybrid mode a pass cuts the packet at grant_end when a
+       whole packet does not fit and grant_end is beyond snd_nxt, so every
+       granted byte is sent and the demoted sender's slot drains. We did not
+       write off a grant of less than one MTU on demotion instead, because
+       the sender keeps that credit and can use it after a rewind moves its
+       packet boundaries, which lets a ninth sender of the class send.
+     - test_loopback.test_grant_loopback_partial_grant (seed 617),
+       test_loopback.test_grant_loopback_seeds (the other seeds of 611 to
+       626, with test_grant_loopback on 611),
+       test_pull.test_unscheduled_window (a window that ends part-way into a
+       packet).
    * - RL11
      - With FB written 10 cycles after issue, an event forwarded before the
        older event's rto closed could find that event gone when its own rto
