@@ -1412,9 +1412,10 @@ or written off, and only then does the slot go to the best waiting sender.
 
 A slot is freed when remaining and outstanding are both 0, on RX_TEARDOWN,
 or on a grant timeout: no grant and no RX_PROG advance for GRANT_TIMEOUT
-cycles while outstanding is non-zero. The scheduler finds a timeout within
-67 cycles after it expires. A timeout writes off the grant (granted_end =
-received_end) and counts the bytes written off. The sender then waits,
+cycles while outstanding is non-zero. The grant-slot timers of the timer
+unit find a timeout, and the scheduler takes it, within 69 cycles after it
+expires. A timeout writes off the grant (granted_end = received_end) and
+counts the bytes written off. The sender then waits,
 unlisted, for a repeated RTS, which lists it again. After a demoted sender
 drains, or after a free on completion, the sender is listed again if demand
 remains. In this build the sender's timer does not resend its RTS, so a
@@ -2024,8 +2025,10 @@ sample yet (rto = 0) uses RTO_MIN.
 Timer unit and RTO
 ------------------
 
-This build contains the timer unit, but it is not connected. No RTO check
-is raised, and the arms that the transmit pipeline makes go nowhere.
+This build contains the timer unit, but its RTO part is not connected. No
+RTO check is raised, and the arms that the transmit pipeline makes go
+nowhere. The grant-slot timers, described at the end of this section, are
+connected.
 
 The timer unit keeps, per flow, an armed bit, a check-pending bit and a
 deadline, and scans every flow at least once every 4,096 cycles. A deadline
@@ -2089,6 +2092,24 @@ deadline that the check carried. Both rules are needed. A pass can read FB
 before an ACK lands, send without arming, and leave a check that read TX
 before that send with nothing in flight. Only the post_end test keeps that
 flow's timer.
+
+Grant-slot timers
+~~~~~~~~~~~~~~~~~
+
+The timer unit also keeps one timer per active slot of the grant scheduler
+(8 classes of 8 slots), with an armed bit and the time of the slot's last
+activity. The scheduler sends, one cycle after the event:
+
+- arm: on a promotion into the slot, on a grant commit and on an RX_PROG
+  that advances received_end. The activity time is set and the timer armed.
+- clear: when the slot is freed or torn down. The timer is disarmed.
+
+A scanner visits one slot per cycle and reports a slot whose timer is armed
+and whose activity lies GRANT_TIMEOUT of its class or more in the past. A
+report is discarded when the slot was armed again after the scanner read it.
+The scheduler takes a report only while the slot still has outstanding
+bytes and was not armed in the cycle before, and then writes off the grant
+as given under slots and buckets.
 
 Pacer levels
 ------------

@@ -42,5 +42,6 @@ rtl/rcc_path_update.sv
 rtl/rcc_path_choose.sv
 rtl/rcc_path_sel.sv
 rtl/rcc_timer_bank.sv
+rtl/rcc_timer_grant.sv
 rtl/rcc_timer.sv
 rtl/rcc_top.sv

@@ -1,4 +1,4 @@
-// Active set of the grant scheduler: slot state and updates, demotion, release and grant timeout.
+// Active set of the grant scheduler: slot state and updates, demotion and release.
 module rcc_grant_slots
   import rcc_pkg::*;
 #(
@@ -13,7 +13,6 @@ module rcc_grant_slots
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
-    input  logic            [        TimeW-1:0]               now_i,
     input  rcc_rx_cls_cfg_t [NumClassesMax-1:0]               rx_cls_cfg_i,
     // S3 result of the demand table
     input  logic                                              upd_i,
@@ -49,13 +48,16 @@ module rcc_grant_slots
     input  logic            [        SlotW-1:0]               grant_slot_i,
     input  logic            [      OffsetW-1:0]               grant_end_i,
     output logic                                              writeoff_valid_o,
-    output logic            [      OffsetW-1:0]               writeoff_bytes_o
+    output logic            [      OffsetW-1:0]               writeoff_bytes_o,
+    // Grant-slot timers in the timer unit
+    output logic            [     NumSlots-1:0]               timer_arm_o,
+    output logic            [     NumSlots-1:0]               timer_clear_o,
+    input  logic                                              timer_expire_valid_i,
+    input  logic            [        SlotW-1:0]               timer_expire_slot_i
 );
 
   // PARAMETERS
   localparam int unsigned PerClass = Cfg.overcommit;
-  localparam logic [StampW-1:0] StampMask =
-      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
 
   // HELPERS
   function automatic logic [BucketW-1:0] floor_log2(logic [OffsetW-1:0] value);
@@ -71,21 +73,6 @@ module rcc_grant_slots
     return SlotW'({cls, index});
   endfunction
 
-  // Every stored time and every timeout test use the registered time, so
-  // the offset of one cycle cancels.
-  logic [StampW-1:0] now_stamp;
-  logic [StampW-1:0] now_after;  // now_stamp + 1
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_stamp <= '0;
-      now_after <= '0;
-    end else begin
-      now_stamp <= now_i[StampW-1:0] & StampMask;
-      now_after <= (now_i[StampW-1:0] + StampW'(1)) & StampMask;
-    end
-  end
-
   // SLOT STATE
   logic [NumSlots-1:0] slot_valid_q;
   logic [NumSlots-1:0] slot_reserved_q;
@@ -97,7 +84,6 @@ module rcc_grant_slots
   logic [NumSlots-1:0][OffsetW-1:0] slot_demand_q;
   logic [NumSlots-1:0][OffsetW-1:0] slot_granted_q;
   logic [NumSlots-1:0][OffsetW-1:0] slot_received_q;
-  logic [NumSlots-1:0][StampW-1:0] slot_activity_q;
 
   // Derived, one cycle behind the state
   logic [NumSlots-1:0][OffsetW-1:0] slot_rem_q;
@@ -308,7 +294,6 @@ module rcc_grant_slots
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
       if (commit_hit[s] || upd_hit[s]) slot_granted_q[s] <= next_granted[s];
-      if (commit_hit[s] || (upd_hit[s] && upd_advance[s])) slot_activity_q[s] <= now_stamp;
       if (upd_hit[s]) begin
         slot_demand_q[s]   <= entry_i.demand;
         slot_received_q[s] <= entry_i.received;
@@ -321,7 +306,6 @@ module rcc_grant_slots
       slot_demand_q[load_slot] <= entry_i.demand;
       slot_received_q[load_slot] <= entry_i.received;
       slot_granted_q[load_slot] <= entry_i.received;
-      slot_activity_q[load_slot] <= now_stamp;
     end
   end
 
@@ -362,57 +346,36 @@ module rcc_grant_slots
     end
   end
 
-  // GRANT TIMEOUT SCAN
-  // One slot per cycle. The elapsed time is formed a cycle ahead of its test,
-  // for the time of the test, so the extra stage moves only the scan's phase.
-  // A timeout found for an activity time that has moved on since the scan
-  // read it is discarded.
-  logic [SlotW-1:0] scan_index_q;
-  logic t1_valid_q;
-  logic [SlotW-1:0] t1_index_q;
-  logic [StampW-1:0] t1_activity_q;
-  logic [StampW-1:0] t1_timeout_q;
-  logic t2_valid_q;
-  logic [SlotW-1:0] t2_index_q;
-  logic [StampW-1:0] t2_activity_q;
-  logic [StampW-1:0] t2_elapsed_q;
-  logic [StampW-1:0] t2_timeout_q;
-  logic t3_expire_q;
-  logic [SlotW-1:0] t3_index_q;
-  logic [StampW-1:0] t3_activity_q;
+  // GRANT TIMEOUT
+  // A promotion, a commit or an RX_PROG advance arms or refreshes the slot's
+  // timer, and a free clears it. A timeout is taken only while something is
+  // outstanding, and not for a slot refreshed in the cycle before, whose
+  // refresh the timer had not yet seen when it found the timeout.
+  logic [NumSlots-1:0] activity;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      activity[s] = (commit_hit[s] || (upd_hit[s] && upd_advance[s])) && !kill_next[s];
+    end
+    if (load_i) activity[load_slot] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_index_q <= '0;
-      t1_valid_q   <= 1'b0;
-      t2_valid_q   <= 1'b0;
-      t3_expire_q  <= 1'b0;
+      timer_arm_o <= '0;
     end else begin
-      scan_index_q <= scan_index_q + 1'b1;
-      t1_valid_q <= slot_valid_q[scan_index_q] && slot_out_nz_q[scan_index_q] &&
-          (slot_fresh_q[scan_index_q] == '0);
-      t2_valid_q <= t1_valid_q;
-      t3_expire_q <= t2_valid_q && (t2_elapsed_q >= t2_timeout_q);
+      timer_arm_o <= activity;
     end
   end
 
-  always_ff @(posedge clk) begin
-    t1_index_q <= scan_index_q;
-    t1_activity_q <= slot_activity_q[scan_index_q];
-    t1_timeout_q <= rx_cls_cfg_i[scan_index_q>>SlotIdxW].grant_timeout;
-    t2_index_q <= t1_index_q;
-    t2_activity_q <= t1_activity_q;
-    t2_elapsed_q <= (now_after - t1_activity_q) & StampMask;
-    t2_timeout_q <= t1_timeout_q;
-    t3_index_q <= t2_index_q;
-    t3_activity_q <= t2_activity_q;
-  end
+  assign timer_clear_o = slot_kill_o;
 
   always_comb begin
     expire_set = '0;
-    if (t3_expire_q && slot_valid_q[t3_index_q] &&
-        slot_activity_q[t3_index_q] == t3_activity_q) begin
-      expire_set[t3_index_q] = 1'b1;
+    if (timer_expire_valid_i && slot_valid_q[timer_expire_slot_i]
+        && slot_out_nz_q[timer_expire_slot_i] && (slot_fresh_q[timer_expire_slot_i] == '0)
+        && !timer_arm_o[timer_expire_slot_i]) begin
+      expire_set[timer_expire_slot_i] = 1'b1;
     end
   end
 
@@ -442,8 +405,14 @@ module rcc_grant_slots
     end
   end
 
+  logic [NumClassesMax-1:0][StampW-1:0] unused_timeouts;
   logic unused_slots;
-  assign unused_slots = ^{now_i[TimeW-1:StampW], entry_i.valid, entry_i.gen_known, entry_i.waiting,
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) unused_timeouts[c] = rx_cls_cfg_i[c].grant_timeout;
+  end
+
+  assign unused_slots = ^{unused_timeouts, entry_i.valid, entry_i.gen_known, entry_i.waiting,
                           entry_i.linked, entry_i.active};
 
   // ASSERTIONS

@@ -2,7 +2,9 @@
 module rcc_timer
   import rcc_pkg::*;
 #(
-    parameter rcc_cfg_t Cfg = RccCfgFull
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    localparam int unsigned GrantSlots = NumClassesMax * Cfg.overcommit,
+    localparam int unsigned GrantSlotW = $clog2(GrantSlots)
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -24,7 +26,14 @@ module rcc_timer
     output logic               rto_valid_o,
     input  logic               rto_ready_i,
     output logic [FlowIdW-1:0] rto_flow_o,
-    output logic [ StampW-1:0] rto_deadline_o
+    output logic [ StampW-1:0] rto_deadline_o,
+
+    // Grant-slot timers of the grant scheduler
+    input logic [NumClassesMax-1:0][StampW-1:0] grant_timeout_i,
+    input logic [GrantSlots-1:0] grant_arm_i,
+    input logic [GrantSlots-1:0] grant_clear_i,
+    output logic grant_expire_valid_o,
+    output logic [GrantSlotW-1:0] grant_expire_slot_o
 );
 
   // PARAMETERS
@@ -326,6 +335,20 @@ module rcc_timer
                             fb_req_deadline_i[StampW-1:Cfg.stamp_w],
                             fb_req_check_i[StampW-1:Cfg.stamp_w]};
   end
+
+  // GRANT-SLOT TIMERS
+  rcc_timer_grant #(
+      .Cfg(Cfg)
+  ) u_grant (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_i         (now_i),
+      .timeout_i     (grant_timeout_i),
+      .arm_i         (grant_arm_i),
+      .clear_i       (grant_clear_i),
+      .expire_valid_o(grant_expire_valid_o),
+      .expire_slot_o (grant_expire_slot_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -187,6 +187,15 @@ module rcc_top
   logic                                              sched_writeoff_valid;
   logic            [OffsetW-1:0]                     sched_writeoff_bytes;
   logic                                              sched_drop_valid;
+  logic            [GrantSlots-1:0]                  grant_timer_arm;
+  logic            [GrantSlots-1:0]                  grant_timer_clear;
+  logic                                              grant_timer_expire_valid;
+  logic            [GrantSlotW-1:0]                  grant_timer_expire_slot;
+  logic            [NumClassesMax-1:0][StampW-1:0]   grant_timeout;
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) grant_timeout[c] = rx_cls_cfg[c].grant_timeout;
+  end
 
 
   // CONTROL AND STATISTICS
@@ -425,7 +434,6 @@ module rcc_top
   ) u_grant_sched (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now_i           (now),
       .rx_cls_cfg_i    (rx_cls_cfg),
       .init_done_o     (grant_init_done),
       .rx_valid_i      (rx_valid),
@@ -445,7 +453,11 @@ module rcc_top
       .grant_end_i     (slot_grant_end),
       .writeoff_valid_o(sched_writeoff_valid),
       .writeoff_bytes_o(sched_writeoff_bytes),
-      .drop_valid_o    (sched_drop_valid)
+      .drop_valid_o    (sched_drop_valid),
+      .timer_arm_o     (grant_timer_arm),
+      .timer_clear_o   (grant_timer_clear),
+      .timer_expire_valid_i(grant_timer_expire_valid),
+      .timer_expire_slot_i (grant_timer_expire_slot)
   );
 
   // GRANT PACER
@@ -538,7 +550,13 @@ module rcc_top
       .rto_valid_o      (timer_rto_valid),
       .rto_ready_i      (1'b0),
       .rto_flow_o       (timer_rto_flow),
-      .rto_deadline_o   (timer_rto_deadline)
+      .rto_deadline_o   (timer_rto_deadline),
+
+      .grant_timeout_i     (grant_timeout),
+      .grant_arm_i         (grant_timer_arm),
+      .grant_clear_i       (grant_timer_clear),
+      .grant_expire_valid_o(grant_timer_expire_valid),
+      .grant_expire_slot_o (grant_timer_expire_slot)
   );
 
   // NOT YET CONNECTED

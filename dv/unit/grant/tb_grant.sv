@@ -1,4 +1,4 @@
-// Grant scheduler and grant pacer at the test build size, for the unit testbench.
+// Grant scheduler, grant pacer and grant-slot timers at the test build size, for the unit testbench.
 module tb_grant
   import rcc_pkg::*;
 (
@@ -24,48 +24,74 @@ module tb_grant
   localparam int unsigned GrantSlots = NumClassesMax * RccCfgNarrow.overcommit;
   localparam int unsigned GrantSlotW = $clog2(GrantSlots);
 
-  logic [GrantSlots-1:0]              slot_live;
-  logic [GrantSlots-1:0]              slot_grantable;
-  logic [GrantSlots-1:0][OffsetW-1:0] slot_remaining;
-  logic [GrantSlots-1:0][OffsetW-1:0] slot_granted;
-  logic [GrantSlots-1:0][FlowIdW-1:0] slot_flow;
-  logic [GrantSlots-1:0][   GenW-1:0] slot_gen;
-  logic [GrantSlots-1:0]              slot_kill;
-  logic                               slot_grant_valid;
-  logic [GrantSlotW-1:0]              slot_grant_slot;
-  logic [   OffsetW-1:0]              slot_grant_end;
-  logic                               sched_writeoff_valid;
-  logic [   OffsetW-1:0]              sched_writeoff_bytes;
-  logic                               sched_drop_valid;
+  logic [   GrantSlots-1:0]              slot_live;
+  logic [   GrantSlots-1:0]              slot_grantable;
+  logic [   GrantSlots-1:0][OffsetW-1:0] slot_remaining;
+  logic [   GrantSlots-1:0][OffsetW-1:0] slot_granted;
+  logic [   GrantSlots-1:0][FlowIdW-1:0] slot_flow;
+  logic [   GrantSlots-1:0][   GenW-1:0] slot_gen;
+  logic [   GrantSlots-1:0]              slot_kill;
+  logic                                  slot_grant_valid;
+  logic [   GrantSlotW-1:0]              slot_grant_slot;
+  logic [      OffsetW-1:0]              slot_grant_end;
+  logic                                  sched_writeoff_valid;
+  logic [      OffsetW-1:0]              sched_writeoff_bytes;
+  logic                                  sched_drop_valid;
+  logic [   GrantSlots-1:0]              timer_arm;
+  logic [   GrantSlots-1:0]              timer_clear;
+  logic                                  timer_expire_valid;
+  logic [   GrantSlotW-1:0]              timer_expire_slot;
+  logic [NumClassesMax-1:0][ StampW-1:0] grant_timeout;
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) grant_timeout[c] = rx_cls_cfg_i[c].grant_timeout;
+  end
 
   // GRANT SCHEDULER
   rcc_grant_sched #(
       .Cfg     (RccCfgNarrow),
       .rx_evt_t(rcc_rx_evt_t)
   ) u_grant_sched (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .now_i           (now_i),
-      .rx_cls_cfg_i    (rx_cls_cfg_i),
-      .init_done_o     (init_done_o),
-      .rx_valid_i      (rx_valid_i),
-      .rx_ready_o      (rx_ready_o),
-      .rx_evt_i        (rx_evt_i),
-      .rx_cmd_done_o   (rx_cmd_done_o),
-      .rx_cmd_error_o  (rx_cmd_error_o),
-      .slot_live_o     (slot_live),
-      .slot_grantable_o(slot_grantable),
-      .slot_remaining_o(slot_remaining),
-      .slot_granted_o  (slot_granted),
-      .slot_flow_o     (slot_flow),
-      .slot_gen_o      (slot_gen),
-      .slot_kill_o     (slot_kill),
-      .grant_valid_i   (slot_grant_valid),
-      .grant_slot_i    (slot_grant_slot),
-      .grant_end_i     (slot_grant_end),
-      .writeoff_valid_o(sched_writeoff_valid),
-      .writeoff_bytes_o(sched_writeoff_bytes),
-      .drop_valid_o    (sched_drop_valid)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rx_cls_cfg_i        (rx_cls_cfg_i),
+      .init_done_o         (init_done_o),
+      .rx_valid_i          (rx_valid_i),
+      .rx_ready_o          (rx_ready_o),
+      .rx_evt_i            (rx_evt_i),
+      .rx_cmd_done_o       (rx_cmd_done_o),
+      .rx_cmd_error_o      (rx_cmd_error_o),
+      .slot_live_o         (slot_live),
+      .slot_grantable_o    (slot_grantable),
+      .slot_remaining_o    (slot_remaining),
+      .slot_granted_o      (slot_granted),
+      .slot_flow_o         (slot_flow),
+      .slot_gen_o          (slot_gen),
+      .slot_kill_o         (slot_kill),
+      .grant_valid_i       (slot_grant_valid),
+      .grant_slot_i        (slot_grant_slot),
+      .grant_end_i         (slot_grant_end),
+      .writeoff_valid_o    (sched_writeoff_valid),
+      .writeoff_bytes_o    (sched_writeoff_bytes),
+      .drop_valid_o        (sched_drop_valid),
+      .timer_arm_o         (timer_arm),
+      .timer_clear_o       (timer_clear),
+      .timer_expire_valid_i(timer_expire_valid),
+      .timer_expire_slot_i (timer_expire_slot)
+  );
+
+  // GRANT-SLOT TIMERS
+  rcc_timer_grant #(
+      .Cfg(RccCfgNarrow)
+  ) u_timer_grant (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_i         (now_i),
+      .timeout_i     (grant_timeout),
+      .arm_i         (timer_arm),
+      .clear_i       (timer_clear),
+      .expire_valid_o(timer_expire_valid),
+      .expire_slot_o (timer_expire_slot)
   );
 
   // GRANT PACER

@@ -509,6 +509,42 @@ async def test_timeout_writeoff(dut):
 
 
 @cocotb.test()
+async def test_timeout_refresh(dut):
+    """RX_PROG advances refresh the slot's timer, and the write-off follows the last one."""
+    bench = Bench(dut)
+    timeout = 600
+    await bench.start(grant_limit=2 * MTU, grant_timeout=timeout)
+    flow = 45
+    await setup_flows(bench, [flow], cls=6, gen=0)
+    bench.withhold.add(flow)
+    bench.send(RX_RTS, flow, gen=3, offset=4 * MTU)
+    await bench.run_until(lambda: len(bench.grants_of(flow)) == 2, 500, "two grants")
+
+    # Advances of 100 bytes, each within the timeout of the one before
+    received = 0
+    for _ in range(5):
+        await bench.run(timeout - 100)
+        received += 100
+        bench.send(RX_PROG, flow, gen=3, offset=received)
+        await bench.run_until(lambda: bench.model.flows[flow].received == received, 50,
+                              "the RX_PROG transfer")
+        assert not bench.stat_writeoffs, "write-off while RX_PROG advanced within the timeout"
+    last_prog = bench.cycle
+    last_grant = bench.grants_of(flow)[-1][0]
+
+    await bench.run_until(lambda: bench.stat_writeoffs, timeout + 200, "the write-off")
+    cycle, written = bench.stat_writeoffs[0]
+    expected = bench.model.writeoff(flow)
+    assert written == expected, f"wrote off {written} bytes, expected {expected}"
+    delay = cycle - max(last_prog, last_grant)
+    bench.log.info("FIGURE grant_timeout_writeoff_after_last_activity %d timeout %d", delay, timeout)
+    # The scheduler takes a timeout within 69 cycles of its expiry, and the
+    # RX_PROG reaches the slot and the write-off the statistics a few cycles
+    # after their own events.
+    assert timeout <= delay <= timeout + 69 + 16, f"write-off {delay} cycles after the last activity"
+
+
+@cocotb.test()
 async def test_teardown_in_flight(dut):
     """RX_TEARDOWN drops the grants still inside the engine; commands report errors."""
     bench = Bench(dut)

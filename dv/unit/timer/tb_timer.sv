@@ -46,7 +46,13 @@ module tb_timer
       .rto_valid_o      (rto_valid_o),
       .rto_ready_i      (rto_ready_i),
       .rto_flow_o       (rto_flow_o),
-      .rto_deadline_o   (rto_deadline_o)
+      .rto_deadline_o   (rto_deadline_o),
+
+      .grant_timeout_i     ('0),
+      .grant_arm_i         ('0),
+      .grant_clear_i       ('0),
+      .grant_expire_valid_o(),
+      .grant_expire_slot_o ()
   );
 
 endmodule
