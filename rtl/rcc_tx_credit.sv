@@ -173,9 +173,6 @@ module rcc_tx_credit
   // choice later is only a select. The quarter products of the last length
   // and the interval, formed in step 1, are summed here into the two
   // partial products, and step 3 sums and clamps the spacing.
-  // A grant that ends part-way into the packet cuts the packet at grant_end.
-  // The receiver waits for every granted byte before it frees the slot of a
-  // demoted sender, so a sender that held back the tail would hang there.
   logic [OffsetW-1:0] mtu;
   logic [OffsetW-1:0] mtu_two;
   logic [OffsetW-1:0] backlog;
@@ -183,29 +180,37 @@ module rcc_tx_credit
   logic [OffsetW-1:0] over_two;
   logic [OffsetW-1:0] one_vs_max;
   logic [ StampW-1:0] rto;
-  logic [OffsetW-1:0] grant_room;
-  logic [OffsetW-1:0] grant_over_one;
   logic               has_backlog;
   logic               full;
   logic               more;
+
+  always_comb begin
+    mtu         = OffsetW'(diff_q.slot.debit);
+    mtu_two     = mtu << 1;
+    backlog     = diff_q.post_end - diff_q.snd_nxt;
+    over_one    = backlog - mtu;
+    over_two    = backlog - mtu_two;
+    one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
+    rto         = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
+    has_backlog = (backlog != '0) && !backlog[OffsetW-1];
+    full        = has_backlog && !over_one[OffsetW-1];
+    more        = full && (over_one != '0);
+  end
+
+  // CUT AT GRANT_END
+  // A packet that a grant ends part-way into is cut there. The receiver frees
+  // a demoted sender's slot only once every granted byte has arrived, so a
+  // sender that held back the tail would hang.
+  logic [OffsetW-1:0] grant_room;
+  logic [OffsetW-1:0] grant_over_one;
   logic               fits_grant_one;
   logic               grant_cut;
 
   always_comb begin
-    mtu = OffsetW'(diff_q.slot.debit);
-    mtu_two = mtu << 1;
-    backlog = diff_q.post_end - diff_q.snd_nxt;
-    over_one = backlog - mtu;
-    over_two = backlog - mtu_two;
-    one_vs_max = diff_q.snd_nxt + mtu - diff_q.snd_max;
     grant_room = diff_q.grant_end - diff_q.snd_nxt;
     grant_over_one = diff_q.grant_end - diff_q.snd_nxt - mtu;
-    rto = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
-    has_backlog = (backlog != '0) && !backlog[OffsetW-1];
-    full = has_backlog && !over_one[OffsetW-1];
-    more = full && (over_one != '0);
     fits_grant_one = fits(grant_over_one);
-    grant_cut      = diff_q.use_grant && has_backlog && (grant_room != '0) && !grant_room[OffsetW-1]
+    grant_cut = diff_q.use_grant && has_backlog && (grant_room != '0) && !grant_room[OffsetW-1]
         && !(full ? fits_grant_one : diff_q.fits_grant_post);
   end
 
