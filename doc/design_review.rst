@@ -324,8 +324,8 @@ the README's known issues.
      - test_loopback.test_grant_loopback_partial_grant (seed 617),
        test_loopback.test_grant_loopback_seeds (the other seeds of 611 to
        626, with test_grant_loopback on 611),
-       test_pull.test_unscheduled_window (a window that ends part-way into a
-       packet).
+       test_pull.test_grant_cut (grants that end part-way into a packet) and
+       test_pull.test_unscheduled_window (a window that does).
    * - RL11
      - With FB written 10 cycles after issue, an event forwarded before the
        older event's rto closed could find that event gone when its own rto

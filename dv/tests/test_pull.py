@@ -140,6 +140,46 @@ async def test_unscheduled_window(dut):
 
 
 @cocotb.test()
+async def test_grant_cut(dut):
+    """Grants that end part-way into a packet: the packet is cut at grant_end."""
+    env, datapath, rx, host = await bench(dut, seed=110, budget=40000, tx_stall=0.0,
+                                          receiver=False)
+    await env.regs.set_class(3, bdp=MTU)
+    flow = 0x0321
+    await env.regs.setup(flow, mode=Mode.PULL, cls=3, dest=12, path=1, rate=rate_raw(200))
+    gen = env.model.flow(flow).gen
+    log = flow_log(env, flow)
+    await ClockCycles(dut.clk, 1100)
+
+    host.post(flow, 6 * MTU)
+    if not await wait_for(env, lambda: len(log) >= 1, 3000):
+        env.scoreboard.error("the unscheduled packet was not sent")
+    await ClockCycles(dut.clk, 300)
+
+    # One grant covers a whole packet and 500 bytes of the next. Both leave
+    # without another wake, and the flow then waits.
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=gen, offset=2 * MTU + 500))
+    await wait_for(env, lambda: len(log) >= 3, 3000)
+    await ClockCycles(dut.clk, 300)
+    seen = [(d.kind, d.seq, d.len) for _, _, d in log]
+    want = [(DecKind.DATA, 0, MTU), (DecKind.DATA, MTU, MTU), (DecKind.DATA, 2 * MTU, 500)]
+    if seen != want:
+        env.scoreboard.error(f"decisions {seen}, expected {want}")
+
+    # Later packets start at the cut, and the last one ends at post_end
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=gen, offset=6 * MTU))
+    await wait_for(env, lambda: len(log) >= 7, 3000)
+    await ClockCycles(dut.clk, 300)
+    seen = [(d.kind, d.seq, d.len) for _, _, d in log[3:]]
+    want = [(DecKind.DATA, k * MTU + 500, MTU) for k in range(2, 5)]
+    want.append((DecKind.DATA, 5 * MTU + 500, MTU - 500))
+    if seen != want:
+        env.scoreboard.error(f"decisions after the second grant {seen}, expected {want}")
+    await end_checks(env, [flow])
+    env.finish()
+
+
+@cocotb.test()
 async def test_rts_on_post_mid_transfer(dut):
     """DR9: a POST while data is in flight opens no window; the flow announces it by RTS."""
     env, datapath, rx, host = await bench(dut, seed=103, budget=40000, tx_stall=0.0)
