@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import bench, rate_raw
-from tb.desc import CmdOp, Drop, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
+from tb.desc import CmdOp, DecKind, Drop, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
 from tb.env import figure
 from tb.loopback import CreditLedger, Loopback, LoopbackRxModel, drop_log
 from tb.rx_model import CNT_GRANTS, CNT_RX_DROPS, FRAC, SLOTS_PER_CLASS
@@ -54,6 +54,20 @@ async def check_credit(env, ledger, rx, flow, peer):
     return ledger.check_limit(flow, result.fb.gen, result.fb.grant_end, received)
 
 
+def cut_log(env, hybrid):
+    """Data decisions cut at grant_end: shorter than the MTU and ending before the
+    post_end that the decision carries, counted by the mode the sender was set up in."""
+    counts = {"pull": 0, "hybrid": 0}
+
+    def listen(dec, ts, state):
+        end = seq_add(dec.seq, dec.len)
+        if dec.kind == DecKind.DATA and dec.len < MTU and seq_gt(dec.demand, end):
+            counts["hybrid" if dec.flow in hybrid else "pull"] += 1
+
+    env.scoreboard.listeners.append(listen)
+    return counts
+
+
 async def loopback(dut, seed):
     """Pull and hybrid senders granted by the same engine's receive side."""
     wall = time.time()
@@ -80,6 +94,7 @@ async def loopback(dut, seed):
     hybrid = set(senders[3::4])
     ledger = CreditLedger(env)
     loop = Loopback(env, rx, ledger, peer, delay=NETWORK_DELAY)
+    cuts = cut_log(env, hybrid)
     for flow in senders:
         await rx_command(env, rx, CmdOp.RX_SETUP, peer[flow], classes[flow])
         await env.regs.setup(flow, mode=Mode.HYBRID if flow in hybrid else Mode.PULL,
@@ -196,6 +211,8 @@ async def loopback(dut, seed):
     figure("loopback_old_grants_after_new_setup", " ".join(reason.name for reason in late),
            "GEN")
     figure("loopback_rx_drops", drops, f"at least {rx.rx_drops}")
+    figure("loopback_packets_cut_at_grant_end", f"{cuts['pull']} {cuts['hybrid']}",
+           "senders set up in pull mode, in hybrid mode")
     figure("loopback_rts_decisions", loop.rts_decisions)
     figure("loopback_grants", rx.grants_seen)
     figure("loopback_grants_below_granted_end", rx.late_base)
