@@ -1,5 +1,6 @@
 rtl/rcc_pkg.sv
 rtl/rcc_tx_pkg.sv
+rtl/rcc_grant_pkg.sv
 rtl/rcc_ram_sp.sv
 rtl/rcc_fifo.sv
 rtl/rcc_fifo_dual_push.sv
@@ -32,6 +33,7 @@ rtl/rcc_tx_emit.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv
 rtl/rcc_tx_arbiter.sv
+rtl/rcc_grant_merge.sv
 rtl/rcc_grant_demand.sv
 rtl/rcc_grant_buckets.sv
 rtl/rcc_grant_slots.sv

@@ -1,6 +1,7 @@
 // Receive demand table of the grant scheduler: issue, banked read-modify-write and write buffers.
 module rcc_grant_demand
   import rcc_pkg::*;
+  import rcc_grant_pkg::*;
 #(
     parameter rcc_cfg_t Cfg = RccCfgFull,
     parameter type rx_evt_t = rcc_rx_evt_t,
@@ -65,18 +66,8 @@ module rcc_grant_demand
   localparam int unsigned EntryW = $bits(entry_t);
 
   // TYPES
-  typedef enum logic [2:0] {
-    OpRts      = 3'd0,
-    OpProg     = 3'd1,
-    OpSetup    = 3'd2,
-    OpTeardown = 3'd3,
-    OpPromote  = 3'd4,
-    OpRelease  = 3'd5,
-    OpRelist   = 3'd6
-  } op_kind_e;
-
   typedef struct packed {
-    op_kind_e               kind;
+    rcc_grant_op_e          kind;
     logic [FlowW-1:0] flow;
     logic [GenW-1:0]        gen;
     logic [OffsetW-1:0]     offset;
@@ -418,137 +409,36 @@ module rcc_grant_demand
   logic   s2_relist;
   logic   s2_push;
   logic   s2_demote;
-  logic   s2_gen_ok;
-  logic   s2_rem_nz;
-  logic   s2_ready_to_promote;
 
   always_comb begin
     if (s2_fwd3_q) s2_base = s3_entry_q;
     else if (s2_fwd4_q) s2_base = s4_entry_q;
     else if (s2_buf_hit_q) s2_base = s2_buf_data_q;
     else s2_base = bank_rdata[bank_of_flow(s2_op_q.flow)];
-
-    s2_new = s2_base;
-    s2_write = 1'b0;
-    s2_drop = 1'b0;
-    s2_cmd = 1'b0;
-    s2_cmd_error = 1'b0;
-    s2_slot_upd = 1'b0;
-    s2_slot_load = 1'b0;
-    s2_slot_kill = 1'b0;
-    s2_unreserve = 1'b0;
-    s2_relist = 1'b0;
-    s2_push = 1'b0;
-    s2_demote = 1'b0;
-    s2_gen_ok = !s2_base.gen_known || (s2_base.gen == s2_op_q.gen);
-    s2_rem_nz = seq_gt(s2_base.demand, s2_base.received);
-    s2_ready_to_promote = s2_base.valid && s2_base.waiting && !s2_base.active && s2_rem_nz;
-
-    unique case (s2_op_q.kind)
-      OpRts: begin
-        if (!s2_base.valid || !s2_gen_ok) begin
-          s2_drop = 1'b1;
-        end else begin
-          s2_write = 1'b1;
-          s2_new.gen = s2_op_q.gen;
-          s2_new.gen_known = 1'b1;
-          s2_new.demand = seq_max(s2_op_q.offset, s2_base.demand);
-          s2_rem_nz = s2_rem_nz || seq_gt(s2_op_q.offset, s2_base.received);
-          if (s2_base.active) begin
-            s2_slot_upd = 1'b1;
-          end else if (s2_rem_nz) begin
-            s2_new.waiting = 1'b1;
-            s2_demote = 1'b1;
-            if (!s2_base.linked) begin
-              s2_new.linked = 1'b1;
-              s2_push = 1'b1;
-            end
-          end
-        end
-      end
-      OpProg: begin
-        if (!s2_base.valid || !s2_gen_ok) begin
-          s2_drop = 1'b1;
-        end else begin
-          s2_write = 1'b1;
-          s2_new.gen = s2_op_q.gen;
-          s2_new.gen_known = 1'b1;
-          s2_new.received = seq_max(s2_op_q.offset, s2_base.received);
-          s2_slot_upd = s2_base.active;
-        end
-      end
-      OpSetup: begin
-        s2_cmd = 1'b1;
-        if (s2_base.valid) begin
-          s2_cmd_error = 1'b1;
-        end else begin
-          s2_write = 1'b1;
-          s2_new.valid = 1'b1;
-          s2_new.gen_known = 1'b0;
-          s2_new.cls = s2_op_q.cls;
-          s2_new.demand = '0;
-          s2_new.received = '0;
-          s2_new.waiting = 1'b0;
-          s2_new.active = 1'b0;
-        end
-      end
-      OpTeardown: begin
-        s2_cmd = 1'b1;
-        if (!s2_base.valid) begin
-          s2_cmd_error = 1'b1;
-        end else begin
-          s2_write = 1'b1;
-          s2_new.valid = 1'b0;
-          s2_new.waiting = 1'b0;
-          s2_new.active = 1'b0;
-          s2_slot_kill = s2_base.active;
-        end
-      end
-      OpPromote: begin
-        s2_write = 1'b1;
-        s2_new.linked = 1'b0;
-        if (s2_ready_to_promote && s2_base.cls == s2_op_q.cls) begin
-          s2_new.active = 1'b1;
-          s2_new.slot = s2_op_q.slot;
-          s2_new.waiting = 1'b0;
-          s2_slot_load = 1'b1;
-        end else if (s2_ready_to_promote) begin
-          // Set up again in another class while listed: list it there.
-          s2_new.linked = 1'b1;
-          s2_relist = 1'b1;
-          s2_unreserve = 1'b1;
-        end else begin
-          s2_new.waiting = 1'b0;
-          s2_unreserve   = 1'b1;
-        end
-      end
-      OpRelease: begin
-        if (s2_base.valid && s2_base.gen_known && s2_base.gen == s2_op_q.gen && s2_base.active &&
-            s2_base.slot == s2_op_q.slot && s2_base.cls == s2_op_q.cls) begin
-          s2_write = 1'b1;
-          s2_new.active = 1'b0;
-          if (s2_op_q.writeoff || !s2_rem_nz) begin
-            s2_new.waiting = 1'b0;
-          end else begin
-            s2_new.waiting = 1'b1;
-            if (!s2_base.linked) begin
-              s2_new.linked = 1'b1;
-              s2_push = 1'b1;
-            end
-          end
-        end
-      end
-      default: begin
-        s2_write = 1'b1;
-        if (s2_ready_to_promote && s2_base.linked) begin
-          s2_push = 1'b1;
-        end else begin
-          s2_new.linked  = 1'b0;
-          s2_new.waiting = 1'b0;
-        end
-      end
-    endcase
   end
+
+  rcc_grant_merge #(
+      .op_t   (op_t),
+      .entry_t(entry_t)
+  ) u_merge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid_i    (s2_valid_q),
+      .op_i       (s2_op_q),
+      .base_i     (s2_base),
+      .entry_o    (s2_new),
+      .write_o    (s2_write),
+      .drop_o     (s2_drop),
+      .cmd_o      (s2_cmd),
+      .cmd_error_o(s2_cmd_error),
+      .slot_upd_o (s2_slot_upd),
+      .slot_load_o(s2_slot_load),
+      .slot_kill_o(s2_slot_kill),
+      .unreserve_o(s2_unreserve),
+      .relist_o   (s2_relist),
+      .push_o     (s2_push),
+      .demote_o   (s2_demote)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
