@@ -1096,6 +1096,9 @@ The pass
    E + N.
 5. Backlog and length. backlog = post_end - snd_nxt when post_end is beyond
    snd_nxt, else 0, and len = min(MTU, backlog). If len = 0, the flow sleeps.
+   In pull and hybrid mode, when snd_nxt + len is beyond grant_end and
+   grant_end is beyond snd_nxt, the packet is cut at grant_end: len =
+   grant_end - snd_nxt.
 6. Credit. The flow is credited when snd_nxt + len is not beyond the limit of
    its effective mode: grant_end in pull mode, snd_una + window in sender
    mode, both in hybrid mode.
@@ -1108,9 +1111,9 @@ The pass
    decision and no TX write, and the flow is listed at t + UNREACH_RETRY.
    Otherwise the pass emits a data decision and updates TX as below.
 9. After a data decision, if another packet is possible (the new backlog is
-   non-zero and min(MTU, new backlog) is credited), the flow is listed at its
-   next eligible time. Otherwise it sleeps, and a wake lists it no earlier
-   than that time.
+   non-zero and the packet that step 5 would give is credited), the flow is
+   listed at its next eligible time. Otherwise it sleeps, and a wake lists it
+   no earlier than that time.
 
 A pass writes TX only when it emits a data or RTS decision. A pass without
 a decision writes nothing, and the next pass redoes the initialisation,
@@ -1182,7 +1185,8 @@ The model checks these on every decision:
 - data decisions of one generation carry contiguous seq ranges, except where
   feedback moved snd_nxt. After a NACK, seq restarts at seq_max(rewind_off,
   snd_una), and seq is never behind the snd_una the pass read.
-- len = min(MTU, backlog) at the pass.
+- len = min(MTU, backlog) at the pass, except a packet cut at the grant_end
+  that the pass read (step 5).
 - no decision of a generation has a ts more than TxPipeDepth cycles after
   the first read of CMD_STATUS that shows the TEARDOWN of that generation
   complete.
@@ -1438,9 +1442,10 @@ or written off, and only then does the slot go to the best waiting sender.
 
 A slot is freed when remaining and outstanding are both 0, on RX_TEARDOWN,
 or on a grant timeout: no grant and no RX_PROG advance for GRANT_TIMEOUT
-cycles while outstanding is non-zero. The scheduler finds a timeout within
-67 cycles after it expires. A timeout writes off the grant (granted_end =
-received_end) and counts the bytes written off. The sender then waits,
+cycles while outstanding is non-zero. The grant-slot timers of the timer
+unit find a timeout, and the scheduler takes it, within 69 cycles after it
+expires. A timeout writes off the grant (granted_end = received_end) and
+counts the bytes written off. The sender then waits,
 unlisted, for a repeated RTS, which lists it again. After a demoted sender
 drains, or after a free on completion, the sender is listed again if demand
 remains. In this build the sender's timer does not resend its RTS, so a
@@ -1471,6 +1476,13 @@ gen and cls, and its commit raises granted_end with seq_max. A grant_end is
 never beyond demand_end. An RX_PROG that raises granted_end between the
 choice and the commit does not cancel the grant, so its grant_end can lie
 behind received_end, and the sender then counts it as Duplicate.
+
+A grant that reaches demand_end ends wherever the announced demand ended,
+which need not be a boundary of the sender's packets, and the grants after a
+later RTS go on from there in MTU steps. The sender cuts a packet at
+grant_end when a whole one does not fit (step 5 of the pass), so every
+granted byte is sent. A demoted sender's slot waits for exactly those bytes,
+and it would otherwise be held until a grant timeout.
 
 A grant still inside the engine (not yet offered on m_axis_grant) is
 cancelled when its entry is torn down or its slot is freed by completion or
@@ -2088,8 +2100,10 @@ sample yet (rto = 0) uses RTO_MIN.
 Timer unit and RTO
 ------------------
 
-This build contains the timer unit, but it is not connected. No RTO check
-is raised, and the arms that the transmit pipeline makes go nowhere.
+This build contains the timer unit, but its RTO part is not connected. No
+RTO check is raised, and the arms that the transmit pipeline makes go
+nowhere. The grant-slot timers, described at the end of this section, are
+connected.
 
 The timer unit keeps, per flow, an armed bit, a check-pending bit and a
 deadline, and scans every flow at least once every 4,096 cycles. A deadline
@@ -2153,6 +2167,24 @@ deadline that the check carried. Both rules are needed. A pass can read FB
 before an ACK lands, send without arming, and leave a check that read TX
 before that send with nothing in flight. Only the post_end test keeps that
 flow's timer.
+
+Grant-slot timers
+~~~~~~~~~~~~~~~~~
+
+The timer unit also keeps one timer per active slot of the grant scheduler
+(8 classes of 8 slots), with an armed bit and the time of the slot's last
+activity. The scheduler sends, one cycle after the event:
+
+- arm: on a promotion into the slot, on a grant commit and on an RX_PROG
+  that advances received_end. The activity time is set and the timer armed.
+- clear: when the slot is freed or torn down. The timer is disarmed.
+
+A scanner visits one slot per cycle and reports a slot whose timer is armed
+and whose activity lies GRANT_TIMEOUT of its class or more in the past. A
+report is discarded when the slot was armed again after the scanner read it.
+The scheduler takes a report only while the slot still has outstanding
+bytes and was not armed in the cycle before, and then writes off the grant
+as given under slots and buckets.
 
 Pacer levels
 ------------

@@ -1,5 +1,6 @@
 rtl/rcc_pkg.sv
 rtl/rcc_tx_pkg.sv
+rtl/rcc_grant_pkg.sv
 rtl/rcc_ram_sp.sv
 rtl/rcc_fifo.sv
 rtl/rcc_fifo_dual_push.sv
@@ -33,6 +34,7 @@ rtl/rcc_tx_emit.sv
 rtl/rcc_tx_pipe.sv
 rtl/rcc_dec_queue.sv
 rtl/rcc_tx_arbiter.sv
+rtl/rcc_grant_merge.sv
 rtl/rcc_grant_demand.sv
 rtl/rcc_grant_buckets.sv
 rtl/rcc_grant_slots.sv
@@ -43,5 +45,6 @@ rtl/rcc_path_update.sv
 rtl/rcc_path_choose.sv
 rtl/rcc_path_sel.sv
 rtl/rcc_timer_bank.sv
+rtl/rcc_timer_grant.sv
 rtl/rcc_timer.sv
 rtl/rcc_top.sv

@@ -26,6 +26,11 @@ EVENT_SLACK = FB_LATENCY
 # The model's time base is aligned on one stored event time, which may itself
 # lie a cycle or two after its transfer.
 EVENT_EARLY = 4
+# An event transferred this many cycles or fewer before a command's CMD_OP
+# write, or before its completion, may apply on either side of the command.
+COMMAND_FREE_BEFORE = 16
+# Cycles from the CMD_OP write to the model's command call, at most
+COMMAND_CALL_DELAY = 8
 
 
 class History:
@@ -172,7 +177,9 @@ class FlowState:
     last_dec: int = 0  # at the transfer cycle (the sender-build rule)
     last_prog_lo: int = 0
     last_prog_hi: int = 0
-    arith_known: bool = True  # False once a decrease gate could not be decided
+    arith_known: bool = True  # False once a decrease gate or an event order could not be decided
+    arith_time: int = None  # event time of the last accepted ACK or NACK
+    modify_open: bool = False  # a MODIFY that changes R or W is running
     rtt_samples: int = 0
     decreases: int = 0
     increases: int = 0
@@ -183,11 +190,13 @@ class FlowState:
     demand_sent: int = 0
     last_len: int = 0
     last_ts: int = None
+    last_data_ts: int = None  # last_send: data decisions only
     elig_lo: int = None  # 2^-24 cycle units
     elig_hi: int = None
     interval_raw: int = None
     # bookkeeping
     post_hist: set = field(default_factory=set)
+    grant_hist: set = field(default_factory=set)  # every grant_end, where a packet may be cut
     intervals: list = field(default_factory=list)  # Fractions, cycles per byte
     modes: set = field(default_factory=set)
     settle_time: int = None
@@ -306,15 +315,25 @@ class Model:
             return (state.post_end - state.snd_nxt) & 0xFFFFFFFF
         return 0
 
+    def packet_length(self, state, mode):
+        """min(MTU, backlog), cut to grant_end in pull and hybrid mode when the
+        grant ends part-way into the packet."""
+        length = min(self.mtu, self.backlog(state))
+        if mode in (Mode.PULL, Mode.HYBRID) and length and \
+                seq_gt(seq_add(state.snd_nxt, length), state.grant_end) and \
+                seq_gt(state.grant_end, state.snd_nxt):
+            length = (state.grant_end - state.snd_nxt) & 0xFFFFFFFF
+        return length
+
     def sendable(self, state):
         """True when the flow has backlog and credit for its next packet."""
         if not state.valid:
             return False
-        backlog = self.backlog(state)
-        if backlog == 0:
+        if self.backlog(state) == 0:
             return False
-        length = min(self.mtu, backlog)
-        return self.credit_ok(state, seq_add(state.snd_nxt, length), self.flow_mode(state))
+        mode = self.flow_mode(state)
+        length = self.packet_length(state, mode)
+        return self.credit_ok(state, seq_add(state.snd_nxt, length), mode)
 
     # FEEDBACK EVENTS
     def _pipeline_drop(self, state, reason):
@@ -361,6 +380,7 @@ class Model:
             if not seq_gt(offset, state.grant_end):
                 return self._pipeline_drop(state, Drop.DUPLICATE)
             state.grant_end = offset
+            state.grant_hist.add(offset)
         elif kind == FbType.ACK:
             if seq_gt(offset, state.snd_max):
                 return self._pipeline_drop(state, Drop.RANGE)
@@ -378,6 +398,7 @@ class Model:
             if (sample is None) != (late is None):
                 state.arith_known = False
             srtt_before = (state.srtt, state.srtt_lo, state.srtt_hi)
+            self._note_arith(state, now)
             self._raise_una(state, offset)
             state.una_hist.add(now, state.snd_una)
             self._set_prog(state, now)
@@ -393,6 +414,7 @@ class Model:
         elif kind == FbType.NACK:
             if seq_gt(offset, state.snd_max) or seq_gt(state.snd_una, offset):
                 return self._pipeline_drop(state, Drop.RANGE)
+            self._note_arith(state, now)
             if not state.rewind_pending:
                 state.una_at_nack = state.snd_una
             state.last_nack_time = now
@@ -410,6 +432,14 @@ class Model:
             self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
         self._touch(state, now)
         return Drop.NONE
+
+    @staticmethod
+    def _note_arith(state, now):
+        """An ACK or NACK that a running MODIFY may precede or follow leaves R
+        and W undecided, since the two orders give different values."""
+        state.arith_time = now
+        if state.modify_open:
+            state.arith_known = False
 
     # SENDER-MODE ARITHMETIC AND DELAY ESTIMATOR
     @staticmethod
@@ -512,6 +542,7 @@ class Model:
     def _raise_una(self, state, offset):
         state.snd_una = seq_max(state.snd_una, offset)
         state.grant_end = seq_max(state.grant_end, offset)
+        state.grant_hist.add(state.grant_end)
         state.unsched_end = seq_max(state.unsched_end, offset)
 
     def apply_req(self, desc, now):
@@ -536,6 +567,7 @@ class Model:
         if idle and self.flow_mode(state) in (Mode.PULL, Mode.HYBRID):
             window_end = seq_add(state.snd_una, self.classes[state.cls].bdp)
             state.grant_end = seq_max(state.grant_end, window_end)
+            state.grant_hist.add(state.grant_end)
             state.unsched_end = window_end
         self._touch(state, now)
         return Drop.NONE
@@ -649,12 +681,18 @@ class Model:
             state.intervals = [min(state.intervals + [interval_exact(rate)]),
                                max(state.intervals + [interval_exact(rate)])]
             new_mode = self.flow_mode(state)
+            if {old_mode, new_mode} & {Mode.SENDER, Mode.HYBRID}:
+                state.modify_open = True
+                edge = now - COMMAND_CALL_DELAY - COMMAND_FREE_BEFORE
+                if state.arith_time is not None and state.arith_time >= edge:
+                    state.arith_known = False
             state.modes = set(state.modes) | {new_mode}
             state.settle_time = now
             state.unsched_before = state.unsched_end
             if old_mode == Mode.SENDER and new_mode in (Mode.PULL, Mode.HYBRID):
                 window_end = seq_add(state.snd_una, self.classes[state.cls].bdp)
                 state.grant_end = seq_max(state.grant_end, window_end)
+                state.grant_hist.add(state.grant_end)
                 state.unsched_end = window_end
             self._touch(state, now)
             return False, state.gen
@@ -662,6 +700,8 @@ class Model:
 
     def command_done(self, op, flow, done_now):
         """First CMD_STATUS read that shows a command complete."""
+        if op == CmdOp.MODIFY:
+            self.flow(flow).modify_open = False
         if op == CmdOp.TEARDOWN:
             self.flow(flow).teardown_time = done_now
         if op == CmdOp.SETUP:

@@ -106,12 +106,14 @@ async def test_unscheduled_window(dut):
     await ClockCycles(dut.clk, 1100)
 
     # The data decisions announce the whole demand, so no RTS follows them.
+    # The window ends 100 bytes into the fourth packet, which is cut there.
     host.post(flow, 10 * MTU)
-    if not await wait_for(env, lambda: len(log) >= 3, 3000):
-        env.scoreboard.error(f"expected 3 unscheduled packets, saw {len(log)} decisions")
+    if not await wait_for(env, lambda: len(log) >= 4, 3000):
+        env.scoreboard.error(f"expected 4 unscheduled packets, saw {len(log)} decisions")
     else:
-        kinds = [(d.kind, d.seq, d.len, d.unsched, d.demand) for _, _, d in log[:3]]
+        kinds = [(d.kind, d.seq, d.len, d.unsched, d.demand) for _, _, d in log[:4]]
         want = [(DecKind.DATA, k * MTU, MTU, 1, 10 * MTU) for k in range(3)]
+        want.append((DecKind.DATA, 3 * MTU, 100, 1, 10 * MTU))
         if kinds != want:
             env.scoreboard.error(f"unscheduled window decisions {kinds}, expected {want}")
         latency = log[0][1] - env.model.time.now(posts[-1])
@@ -119,20 +121,60 @@ async def test_unscheduled_window(dut):
         if latency > READY_TO_DECISION:
             env.scoreboard.error(f"first decision {latency} cycles after the POST transfer")
     await ClockCycles(dut.clk, 300)
-    if len(log) != 3:
-        env.scoreboard.error(f"uncredited flow made {len(log)} decisions, expected 3")
+    if len(log) != 4:
+        env.scoreboard.error(f"uncredited flow made {len(log)} decisions, expected 4")
 
     env.send_fb(pack_fb(FbType.GRANT, flow, gen=gen, offset=10 * MTU))
-    if not await wait_for(env, lambda: len(log) >= 10, 4000):
-        env.scoreboard.error(f"granted flow made {len(log)} decisions, expected 10")
+    if not await wait_for(env, lambda: len(log) >= 11, 4000):
+        env.scoreboard.error(f"granted flow made {len(log)} decisions, expected 11")
     else:
-        for _, _, dec in log[3:]:
+        for _, _, dec in log[4:]:
             if dec.kind != DecKind.DATA or dec.unsched:
                 env.scoreboard.error(f"scheduled packet {dec} not plain data")
-        latency = log[3][1] - env.model.time.now(grants[-1][0])
+        latency = log[4][1] - env.model.time.now(grants[-1][0])
         figure("grant_to_decision_cycles", latency, f"<={READY_TO_DECISION}")
         if latency > READY_TO_DECISION:
             env.scoreboard.error(f"first granted decision {latency} cycles after the GRANT")
+    await end_checks(env, [flow])
+    env.finish()
+
+
+@cocotb.test()
+async def test_grant_cut(dut):
+    """Grants that end part-way into a packet: the packet is cut at grant_end."""
+    env, datapath, rx, host = await bench(dut, seed=110, budget=40000, tx_stall=0.0,
+                                          receiver=False)
+    await env.regs.set_class(3, bdp=MTU)
+    flow = 0x0321
+    await env.regs.setup(flow, mode=Mode.PULL, cls=3, dest=12, path=1, rate=rate_raw(200))
+    gen = env.model.flow(flow).gen
+    log = flow_log(env, flow)
+    await ClockCycles(dut.clk, 1100)
+
+    host.post(flow, 6 * MTU)
+    if not await wait_for(env, lambda: len(log) >= 1, 3000):
+        env.scoreboard.error("the unscheduled packet was not sent")
+    await ClockCycles(dut.clk, 300)
+
+    # One grant covers a whole packet and 500 bytes of the next. Both leave
+    # without another wake, and the flow then waits.
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=gen, offset=2 * MTU + 500))
+    await wait_for(env, lambda: len(log) >= 3, 3000)
+    await ClockCycles(dut.clk, 300)
+    seen = [(d.kind, d.seq, d.len) for _, _, d in log]
+    want = [(DecKind.DATA, 0, MTU), (DecKind.DATA, MTU, MTU), (DecKind.DATA, 2 * MTU, 500)]
+    if seen != want:
+        env.scoreboard.error(f"decisions {seen}, expected {want}")
+
+    # Later packets start at the cut, and the last one ends at post_end
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=gen, offset=6 * MTU))
+    await wait_for(env, lambda: len(log) >= 7, 3000)
+    await ClockCycles(dut.clk, 300)
+    seen = [(d.kind, d.seq, d.len) for _, _, d in log[3:]]
+    want = [(DecKind.DATA, k * MTU + 500, MTU) for k in range(2, 5)]
+    want.append((DecKind.DATA, 5 * MTU + 500, MTU - 500))
+    if seen != want:
+        env.scoreboard.error(f"decisions after the second grant {seen}, expected {want}")
     await end_checks(env, [flow])
     env.finish()
 
