@@ -17,6 +17,7 @@ module rcc_ctx_banks
     input  logic    [ FlowIdW-1:0] fb_rd_flow_i,
     output logic    [CtxBanks-1:0] bank_block_o,
     output logic    [CtxBanks-1:0] drain_hold_o,
+    output logic    [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_o,
     output logic                   fb_rd_data_valid_o,
     output fb_ctx_t                fb_rd_fb_o,
     output tx_ctx_t                fb_rd_tx_o,
@@ -301,6 +302,7 @@ module rcc_ctx_banks
     end
 
     assign fb_full[bank] = fb_resv_q[bank] >= FbCountW'(FbDepth);
+    assign fb_room_o[bank] = FbCountW'(FbDepth) - fb_resv_q[bank];
 
     // A bank whose FB buffer fills is kept from the transmit pops, so that
     // its writes drain in the cycles that the feedback reads leave free.

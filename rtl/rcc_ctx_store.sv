@@ -23,6 +23,7 @@ module rcc_ctx_store
     input  evt_t                issue_evt_i,
     output logic [CtxBanks-1:0] bank_block_o,
     output logic [CtxBanks-1:0] drain_hold_o,
+    output logic [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_o,
 
     // Transmit read
     input  logic                  tx_rd_valid_i,
@@ -321,6 +322,7 @@ module rcc_ctx_store
       .fb_rd_flow_i      (issue_evt_i.flow),
       .bank_block_o      (bank_block_o),
       .drain_hold_o      (drain_hold_o),
+      .fb_room_o         (fb_room_o),
       .fb_rd_data_valid_o(fb_rd_data_valid),
       .fb_rd_fb_o        (fb_rd_fb),
       .fb_rd_tx_o        (fb_rd_tx),

@@ -37,8 +37,9 @@ module rcc_ingress
     input  logic [ StampW-1:0] rto_deadline_i,
 
     // Feedback pipeline issue
-    input  logic [CtxBanks-1:0] bank_block_i,
-    output logic [CtxBanks-1:0] fb_bank_hold_o,
+    input  logic [CtxBanks-1:0]                                     bank_block_i,
+    input  logic [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_i,
+    output logic [CtxBanks-1:0]                                     fb_bank_hold_o,
     output logic                issue_valid_o,
     output evt_t                issue_evt_o,
 
@@ -73,6 +74,16 @@ module rcc_ingress
   localparam int unsigned FbAhead = 3;
   localparam int unsigned ReqAhead = FbAhead - 1;  // a request taken with a feedback beat goes second
   localparam int unsigned IntAhead = FbAhead;
+
+  // FB write room that every bank must have before the ports open: the
+  // events held, one issue not yet in the room count, and the three events
+  // (two beats and a command or check) that can join in one cycle.
+  localparam int unsigned RoomW = $clog2(Cfg.fb_wbuf_depth + 1);
+  localparam int unsigned RoomNeed = FbAhead + 4;
+
+  if (Cfg.fb_wbuf_depth < RoomNeed) begin : g_bad_room
+    $error("rcc_ingress: fb_wbuf_depth must be at least FbAhead + 4");
+  end
 
   if (Depth < FbAhead + 2) begin : g_bad_depth
     $error("rcc_ingress: the queue must hold FbAhead + 2 events");
@@ -260,12 +271,37 @@ module rcc_ingress
     rto_evt.ts_echo = TimeW'(rto_deadline_i);
   end
 
+  // BANK ROOM
+  // Checked on registered room counts, so the check lags a cycle, and
+  // RoomNeed covers that cycle's issue and arrivals.
+  logic room_ok;
+  logic room_ok_q;
+
+  always_comb begin
+    room_ok = 1'b1;
+    for (int b = 0; b < CtxBanks; b++) begin
+      if (fb_room_i[b] < RoomW'(RoomNeed)) begin
+        room_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_ok_q <= 1'b0;
+    end else begin
+      room_ok_q <= room_ok;
+    end
+  end
+
   // QUEUE MERGE
   // Internal events take any slot the ports leave free, and after
   // 2^ShareW - 1 slots lost in a row they take one. They join only while
   // at most IntAhead events are queued, to keep their own issue bound. A
   // free slot is taken only while the ports can still be admitted, so that
-  // internal events cannot keep tready low on their own.
+  // internal events cannot keep tready low on their own. Like the ports,
+  // they wait while a bank is short of FB write room, and they join at
+  // most one event beyond the port limit.
   logic [    CountW-1:0] count;
   logic                  slot_free;
   logic [OccupancyW-1:0] held;
@@ -286,7 +322,7 @@ module rcc_ingress
   logic                  int_rto_first_q;
 
   assign held = OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries);
-  assign int_room = count <= CountW'(IntAhead);
+  assign int_room = room_ok_q && count <= CountW'(IntAhead) && held <= OccupancyW'(FbAhead + 1);
   assign int_spare = held < OccupancyW'(FbAhead - 1);
   assign ext_fb_want = fb_go && fb_to_queue;
   assign ext_req_want = req_go && req_to_queue;
@@ -438,7 +474,8 @@ module rcc_ingress
 
   // PORT ADMISSION
   // tready is registered from the number of events held next cycle, queued
-  // or in the skid buffers, so no event is taken behind more than FbAhead.
+  // or in the skid buffers, so no event is taken behind more than FbAhead,
+  // and from the FB write room of the banks.
   logic [OccupancyW-1:0] held_next;
 
   assign held_next = OccupancyW'(count) - OccupancyW'(issue_valid_o) + OccupancyW'(push) +
@@ -451,8 +488,8 @@ module rcc_ingress
       fb_accept_q  <= 1'b0;
       req_accept_q <= 1'b0;
     end else begin
-      fb_accept_q  <= held_next <= OccupancyW'(FbAhead);
-      req_accept_q <= held_next <= OccupancyW'(ReqAhead);
+      fb_accept_q  <= room_ok && held_next <= OccupancyW'(FbAhead);
+      req_accept_q <= room_ok && held_next <= OccupancyW'(ReqAhead);
     end
   end
 
@@ -513,28 +550,32 @@ module rcc_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cmd || grant_rto) && ext_want |-> int_wait_q == ShareLimit);
 
-  // Issue bound. It is checked while the time base steps by one and nothing
-  // outside ingress has held an event back in the last 2 x IssueBound
-  // cycles: no bank that ingress held was refused by the context store, and
-  // no receive or probe event waited for its output.
+  // Every bank has FB write room for all the events held
+  for (genvar b = 0; b < CtxBanks; b++) begin : g_room_check
+    a_room_covers_held :
+    assert property (@(posedge clk) disable iff (!rst_n) held <= OccupancyW'(fb_room_i[b]))
+    else $error("rcc_ingress: %0d events held with FB write room for %0d in bank %0d", held,
+                fb_room_i[b], b);
+  end
+
+  // Issue bound. It is checked while the time base steps by one and no
+  // receive or probe event has waited for its output in the last
+  // 2 x IssueBound cycles.
   localparam int unsigned HistoryW = 2 * IssueBound;
   logic [   TimeW-1:0] now_last_q;
-  logic [CtxBanks-1:0] hold_last_q;
   logic [HistoryW-1:0] outside_q;
   logic                outside_stall;
 
-  assign outside_stall = |(bank_block_i & hold_last_q) ||
-      (fb_go && fb_to_rx && (rx_full || cmd_to_rx)) || (fb_go && fb_to_probe && probe_full);
+  assign outside_stall = (fb_go && fb_to_rx && (rx_full || cmd_to_rx)) ||
+      (fb_go && fb_to_probe && probe_full);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_last_q  <= '0;
-      hold_last_q <= '0;
-      outside_q   <= '1;
+      now_last_q <= '0;
+      outside_q  <= '1;
     end else begin
-      now_last_q  <= now_i;
-      hold_last_q <= hold_q;
-      outside_q   <= {outside_q[HistoryW-2:0], outside_stall || now_i != now_last_q + TimeW'(1)};
+      now_last_q <= now_i;
+      outside_q  <= {outside_q[HistoryW-2:0], outside_stall || now_i != now_last_q + TimeW'(1)};
     end
   end
 

@@ -68,6 +68,8 @@ module rcc_top
                      timer_init_done;
 
   // INTER-UNIT SIGNALS
+  localparam int unsigned FbRoomW = $clog2(Cfg.fb_wbuf_depth + 1);
+
   logic            cmd_valid;
   logic            cmd_ready;
   rcc_cmd_t        cmd;
@@ -106,6 +108,7 @@ module rcc_top
   logic [CtxBanks-1:0] bank_block;
   logic [CtxBanks-1:0] fb_bank_hold;
   logic [CtxBanks-1:0] drain_hold;
+  logic [CtxBanks-1:0][FbRoomW-1:0] fb_room;
   logic [CtxBanks-1:0] tx_bank_hold;
 
   logic            rx_valid;
@@ -270,6 +273,7 @@ module rcc_top
       .rto_flow_i        (rto_flow),
       .rto_deadline_i    (rto_deadline),
       .bank_block_i      (bank_block),
+      .fb_room_i         (fb_room),
       .fb_bank_hold_o    (fb_bank_hold),
       .issue_valid_o     (issue_valid),
       .issue_evt_o       (issue_evt),
@@ -302,6 +306,7 @@ module rcc_top
       .issue_evt_i       (issue_evt),
       .bank_block_o      (bank_block),
       .drain_hold_o      (drain_hold),
+      .fb_room_o         (fb_room),
       .tx_rd_valid_i     (tx_rd_valid),
       .tx_rd_flow_i      (tx_rd_flow),
       .tx_rd_data_valid_o(tx_rd_data_valid),

@@ -1,7 +1,9 @@
 // Unit test harness of rcc_ingress with flat ports and its own time base.
 module tb_ingress
   import rcc_pkg::*;
-(
+#(
+    parameter int unsigned RoomW = $clog2(RccCfgFull.fb_wbuf_depth + 1)
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              port_enable_i,
@@ -20,6 +22,7 @@ module tb_ingress
     input  logic [               FlowIdW-1:0] rto_flow_i,
     input  logic [                StampW-1:0] rto_deadline_i,
     input  logic [              CtxBanks-1:0] bank_block_i,
+    input  logic [   CtxBanks*RoomW-1:0] fb_room_i,
     output logic [              CtxBanks-1:0] fb_bank_hold_o,
     output logic                              issue_valid_o,
     output logic [   $bits(rcc_fb_evt_t)-1:0] issue_evt_o,
@@ -79,6 +82,7 @@ module tb_ingress
       .rto_flow_i       (rto_flow_i),
       .rto_deadline_i   (rto_deadline_i),
       .bank_block_i     (bank_block_i),
+      .fb_room_i        (fb_room_i),
       .fb_bank_hold_o   (fb_bank_hold_o),
       .issue_valid_o    (issue_valid_o),
       .issue_evt_o      (issue_evt),
