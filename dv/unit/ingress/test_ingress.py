@@ -16,6 +16,9 @@ ISSUE_BOUND = 6  # cycles from transfer (or acceptance) to issue
 SHARE = 64  # internal events keep one issue slot in this many under load
 REPEAT = 0.25
 BANKS = 16
+FB_ROOM = 16  # FB write-buffer entries per bank
+ROOM_W = 5
+WRITE_AFTER = 11  # issue to the earliest RAM write of the event's result
 
 EV_ACK, EV_POST, EV_RTO = 1, 5, 10
 INTERNAL_OPS = {1: 6, 3: 8, 4: 9}  # command op to event kind
@@ -101,6 +104,8 @@ class Bench:
         self.cmd = None
         self.rto = None
         self.tx_read = None
+        self.one_bank = None  # feedback flows all of this bank, none repeated
+        self.held = [[] for _ in range(BANKS)]  # issue cycles of the room each bank has given
         self.issues = []  # (cycle, internal, flow)
         self.fb_taken = 0
         self.cycles = 0
@@ -110,6 +115,11 @@ class Bench:
         return self.seq
 
     def ext_flow(self):
+        if self.one_bank is not None:
+            while True:
+                self.last_flow = (self.last_flow + 1) % EXT_FLOWS
+                if bank_of(self.last_flow) == self.one_bank:
+                    return self.last_flow
         if self.rng.random() >= REPEAT:
             self.last_flow = self.rng.randrange(EXT_FLOWS)
         return self.last_flow
@@ -149,6 +159,7 @@ class Bench:
         dut.rto_flow_i.value = 0
         dut.rto_deadline_i.value = 0
         dut.bank_block_i.value = 0
+        dut.fb_room_i.value = self.room_word()
         dut.rx_ready_i.value = 1
         dut.probe_ready_i.value = 1
         for _ in range(5):
@@ -162,7 +173,9 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             # Inputs for this cycle
-            dut.bank_block_i.value = 0 if self.tx_read is None else 1 << self.tx_read
+            full = sum(1 << bank for bank in range(BANKS) if len(self.held[bank]) >= FB_ROOM)
+            dut.bank_block_i.value = full | (0 if self.tx_read is None else 1 << self.tx_read)
+            dut.fb_room_i.value = self.room_word()
             if self.fb_beat is None and self.fb_on:
                 self.fb_beat = self.new_fb()
             if self.req_beat is None and self.req_on:
@@ -209,10 +222,13 @@ class Bench:
             if self.rto is not None and int(dut.rto_ready_o.value):
                 self.model.take(self.rto[0], True, self.rto[1], now)
                 self.rto = None
+            issue_bank = None
             if int(dut.issue_valid_o.value):
                 evt = EVT.unpack(dut.issue_evt_o.value)
                 internal = self.model.issue(evt, now)
                 self.issues.append((now, internal, evt.flow))
+                issue_bank = bank_of(evt.flow)
+            self.update_room(now, issue_bank)
             if int(dut.rx_valid_o.value) and rx_ready:
                 rx = RX_EVT.unpack(dut.rx_evt_o.value)
                 if not self.model.rx:
@@ -228,6 +244,19 @@ class Bench:
             hold = int(dut.fb_bank_hold_o.value)
             free = [bank for bank in range(BANKS) if not (hold >> bank) & 1]
             self.tx_read = self.rng.choice(free) if free else None
+
+    def room_word(self):
+        return sum((FB_ROOM - len(held)) << (ROOM_W * bank) for bank, held in enumerate(self.held))
+
+    def update_room(self, now, issue_bank):
+        """Every issue takes FB write room in its bank, given back by a RAM
+        write in a later cycle without a read of that bank."""
+        for bank, held in enumerate(self.held):
+            read = bank in (issue_bank, self.tx_read)
+            if held and not read and now - held[0] >= WRITE_AFTER:
+                held.pop(0)
+        if issue_bank is not None:
+            self.held[issue_bank].append(now)
 
     async def cycles_wait(self, count):
         for _ in range(count):
@@ -359,4 +388,23 @@ async def test_receive_backpressure(dut):
     await bench.drain()
     dut._log.info(f"FIGURE ingress_receive_backpressure issued {bench.model.issued}, "
                   f"worst wait {bench.model.worst} cycles")
+    bench.check()
+
+
+@cocotb.test()
+async def test_one_bank_run(dut):
+    """Feedback of distinct flows of one bank every cycle, transmit reads every cycle: the bank
+    takes one such event every two cycles, and tready keeps every taken event in its bound."""
+    bench = Bench(dut, seed=15)
+    bench.one_bank = 5
+    await bench.start()
+    bench.fb_on = True
+    await bench.cycles_wait(100)
+    taken0, cycles0 = bench.fb_taken, bench.cycles
+    await bench.cycles_wait(4000)
+    rate = (bench.fb_taken - taken0) / (bench.cycles - cycles0)
+    dut._log.info(f"FIGURE ingress_one_bank_rate {rate:.4f}, worst wait {bench.model.worst} cycles")
+    if rate < 0.3:
+        bench.model.errors.append(f"feedback of one bank taken at {rate:.4f} per cycle")
+    await bench.drain()
     bench.check()
