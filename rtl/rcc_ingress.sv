@@ -39,7 +39,8 @@ module rcc_ingress
     // Feedback pipeline issue
     input  logic [CtxBanks-1:0]                                     bank_block_i,
     input  logic [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_i,
-    output logic [CtxBanks-1:0]                                     fb_bank_hold_o,
+    input  logic [CtxBanks-1:0]                                     drain_hold_i,
+    output logic [CtxBanks-1:0]                                     tx_bank_hold_o,
     output logic                issue_valid_o,
     output evt_t                issue_evt_o,
 
@@ -276,6 +277,8 @@ module rcc_ingress
   // RoomNeed covers that cycle's issue and arrivals.
   logic room_ok;
   logic room_ok_q;
+  logic turn_idle;  // no transmit turn under way
+  logic turn_idle_next;
 
   always_comb begin
     room_ok = 1'b1;
@@ -322,7 +325,8 @@ module rcc_ingress
   logic                  int_rto_first_q;
 
   assign held = OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries);
-  assign int_room = room_ok_q && count <= CountW'(IntAhead) && held <= OccupancyW'(FbAhead + 1);
+  assign int_room = room_ok_q && turn_idle && count <= CountW'(IntAhead) &&
+      held <= OccupancyW'(FbAhead + 1);
   assign int_spare = held < OccupancyW'(FbAhead - 1);
   assign ext_fb_want = fb_go && fb_to_queue;
   assign ext_req_want = req_go && req_to_queue;
@@ -454,7 +458,7 @@ module rcc_ingress
   assign rto_ready_o    = grant_rto;
 
   // QUEUE AND ISSUE WINDOW
-  logic [CtxBanks-1:0] window_hold;
+  logic [CtxBanks-1:0] issue_bank;
 
   rcc_ingress_window #(
       .Cfg  (Cfg),
@@ -469,7 +473,7 @@ module rcc_ingress
       .bank_block_i (bank_block_i),
       .issue_valid_o(issue_valid_o),
       .issue_evt_o  (issue_evt_o),
-      .hold_next_o  (window_hold)
+      .issue_bank_o (issue_bank)
   );
 
   // PORT ADMISSION
@@ -488,30 +492,150 @@ module rcc_ingress
       fb_accept_q  <= 1'b0;
       req_accept_q <= 1'b0;
     end else begin
-      fb_accept_q  <= room_ok && held_next <= OccupancyW'(FbAhead);
-      req_accept_q <= room_ok && held_next <= OccupancyW'(ReqAhead);
+      fb_accept_q  <= room_ok && turn_idle_next && held_next <= OccupancyW'(FbAhead);
+      req_accept_q <= room_ok && turn_idle_next && held_next <= OccupancyW'(ReqAhead);
     end
   end
 
   // BANK HOLD
-  // The transmit side avoids these banks in its next pop, so that the read
-  // it makes a cycle later meets none of the events that wait: the oldest
-  // entries, and heads and internal requests that stay. Events that flow on are not held, because every held bank can
-  // cost a class its turn in the arbiter.
-  logic [CtxBanks-1:0] hold_q;
+  // Every event holds its bank from the cycle after its transfer, or after
+  // it joins, to the cycle it issues or leaves. The transmit side avoids the
+  // held banks in its next pop, so the read that the pop makes a cycle
+  // later meets no port event that ingress holds. A command or check can
+  // meet one read, in the cycle after it joins. Banks whose FB write buffer
+  // fills are avoided too.
+  localparam int unsigned BankCountW = $clog2(Depth + 4 + 1);  // queue and both skid buffers
+
+  logic [CtxBanks-1:0][BankCountW-1:0] bank_count_q;
+  logic [CtxBanks-1:0]                 fb_in_bank;
+  logic [CtxBanks-1:0]                 req_in_bank;
+  logic [CtxBanks-1:0]                 int_in_bank;
+  logic [CtxBanks-1:0]                 fb_out_bank;
+  logic [CtxBanks-1:0]                 req_out_bank;
+  logic [CtxBanks-1:0]                 issue_out_bank;
+  logic [CtxBanks-1:0]                 hold;
+
+  assign fb_in_bank = fb_in_fire ? CtxBanks'(1) << bank_of(s_axis_fb_tdata.flow) : '0;
+  assign req_in_bank = req_in_fire ? CtxBanks'(1) << bank_of(s_axis_req_tdata.flow) : '0;
+  assign int_in_bank = (grant_cmd ? CtxBanks'(1) << bank_of(cmd_i.flow) : '0) |
+      (grant_rto ? CtxBanks'(1) << bank_of(rto_flow_i) : '0);
+  assign fb_out_bank = fb_head_valid && fb_head_ready && !grant_fb ? fb_head_bank : '0;
+  assign req_out_bank = req_head_valid && req_head_ready && !grant_req ? req_head_bank : '0;
+  assign issue_out_bank = issue_valid_o ? issue_bank : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= '0;
+      bank_count_q <= '0;
     end else begin
-      hold_q <= window_hold | (ext_fb_want && !grant_fb ? fb_head_bank : '0) |
-          (ext_req_want && !grant_req ? req_head_bank : '0) |
-          (cmd_to_queue && !grant_cmd ? CtxBanks'(1) << bank_of(cmd_i.flow) : '0) |
-          (rto_valid_i && !grant_rto ? CtxBanks'(1) << bank_of(rto_flow_i) : '0);
+      for (int b = 0; b < CtxBanks; b++) begin
+        bank_count_q[b] <= bank_count_q[b] + BankCountW'(fb_in_bank[b]) +
+            BankCountW'(req_in_bank[b]) + BankCountW'(int_in_bank[b]) -
+            BankCountW'(fb_out_bank[b]) - BankCountW'(req_out_bank[b]) -
+            BankCountW'(issue_out_bank[b]);
+      end
     end
   end
 
-  assign fb_bank_hold_o = hold_q;
+  always_comb begin
+    for (int b = 0; b < CtxBanks; b++) begin
+      hold[b] = bank_count_q[b] != '0;
+    end
+  end
+
+  // TRANSMIT TURNS
+  // A bank kept from the transmit pops for DenyLimit cycles in a row gets a
+  // turn. The ports and the internal sources close, the events of that bank
+  // already taken issue as usual, and then the pops may take the bank for
+  // TurnCycles cycles, past a filling FB write buffer too. No event of the
+  // bank is held during those cycles, so their reads delay none.
+  localparam int unsigned DenyLimit = 32;
+  localparam int unsigned TurnCycles = 8;
+  localparam int unsigned DenyW = $clog2(DenyLimit + 1);
+  localparam int unsigned TurnW = $clog2(TurnCycles + 1);
+
+  typedef enum logic [1:0] {
+    TurnIdle,
+    TurnFlush,
+    TurnOpen
+  } turn_e;
+
+  turn_e                          turn_q;
+  turn_e                          turn_next;
+  logic [CtxBanks-1:0]            turn_bank_q;  // one-hot
+  logic [   TurnW-1:0]            turn_left_q;
+  logic [CtxBanks-1:0][DenyW-1:0] deny_q;
+  logic [CtxBanks-1:0]            denied;
+  logic [CtxBanks-1:0]            starved;
+  logic [CtxBanks-1:0]            starved_first;
+  logic                           flushed;
+
+  assign denied = (hold | drain_hold_i) & ~(turn_q == TurnOpen ? turn_bank_q : '0);
+  assign flushed = (hold & turn_bank_q) == '0;
+
+  always_comb begin
+    starved_first = '0;
+    for (int b = CtxBanks - 1; b >= 0; b--) begin
+      starved[b] = deny_q[b] == DenyW'(DenyLimit);
+      if (starved[b]) begin
+        starved_first = CtxBanks'(1) << b;
+      end
+    end
+  end
+
+  always_comb begin
+    turn_next = turn_q;
+    unique case (turn_q)
+      TurnIdle: begin
+        if (starved != '0) begin
+          turn_next = TurnFlush;
+        end
+      end
+      TurnFlush: begin
+        if (flushed) begin
+          turn_next = TurnOpen;
+        end
+      end
+      TurnOpen: begin
+        if (turn_left_q == TurnW'(1)) begin
+          turn_next = TurnIdle;
+        end
+      end
+      default: begin
+        turn_next = TurnIdle;
+      end
+    endcase
+  end
+
+  assign turn_idle      = turn_q == TurnIdle;
+  assign turn_idle_next = turn_next == TurnIdle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q      <= TurnIdle;
+      turn_bank_q <= '0;
+      turn_left_q <= '0;
+      deny_q      <= '0;
+    end else begin
+      turn_q <= turn_next;
+      if (turn_q == TurnIdle) begin
+        turn_bank_q <= starved_first;
+      end
+      if (turn_q == TurnFlush) begin
+        turn_left_q <= TurnW'(TurnCycles);
+      end else if (turn_left_q != '0) begin
+        turn_left_q <= turn_left_q - TurnW'(1);
+      end
+      for (int b = 0; b < CtxBanks; b++) begin
+        if (!denied[b]) begin
+          deny_q[b] <= '0;
+        end else if (!starved[b]) begin
+          deny_q[b] <= deny_q[b] + DenyW'(1);
+        end
+      end
+    end
+  end
+
+  assign tx_bank_hold_o = denied;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -549,6 +673,31 @@ module rcc_ingress
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cmd || grant_rto) && ext_want |-> int_wait_q == ShareLimit);
+
+  // A transmit turn meets no event of its bank, and the ports stay closed
+  a_turn_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !turn_idle |-> $onehot(turn_bank_q));
+  a_turn_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_q == TurnOpen |-> (hold & turn_bank_q) == '0 && !fb_in_fire && !req_in_fire &&
+      !grant_cmd && !grant_rto)
+  else $error("rcc_ingress: event taken or queued in the bank of a transmit turn");
+  c_transmit_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_q == TurnOpen);
+
+  // The bank counts cover every event held
+  logic [OccupancyW-1:0] counted;
+
+  always_comb begin
+    counted = '0;
+    for (int b = 0; b < CtxBanks; b++) begin
+      counted = counted + OccupancyW'(bank_count_q[b]);
+    end
+  end
+
+  a_bank_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) counted == held)
+  else $error("rcc_ingress: bank counts sum to %0d, %0d events held", counted, held);
 
   // Every bank has FB write room for all the events held
   for (genvar b = 0; b < CtxBanks; b++) begin : g_room_check

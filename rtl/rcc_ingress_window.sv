@@ -18,7 +18,7 @@ module rcc_ingress_window
     input  logic [CtxBanks-1:0] bank_block_i,
     output logic                issue_valid_o,
     output evt_t                issue_evt_o,
-    output logic [CtxBanks-1:0] hold_next_o
+    output logic [CtxBanks-1:0] issue_bank_o
 );
 
   // SIZES
@@ -26,9 +26,8 @@ module rcc_ingress_window
   localparam int unsigned Depth = Cfg.fbq_depth + Cfg.issue_window;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned SlotW = $clog2(Depth);
-  localparam int unsigned HoldSlots = 3;  // oldest entries whose banks the transmit side avoids
 
-  if (Window < HoldSlots || Cfg.fbq_depth < 1) begin : g_bad_window
+  if (Window < 3 || Cfg.fbq_depth < 1) begin : g_bad_window
     $error("rcc_ingress_window: issue_window must be at least 3 and fbq_depth at least 1");
   end
 
@@ -87,12 +86,12 @@ module rcc_ingress_window
 
   assign write_slot = count_q - CountW'(issue_valid_o);
 
-  // Banks of the oldest entries that stay for the next cycle
+  // Bank of the issued event, one-hot
   always_comb begin
-    hold_next_o = '0;
-    for (int p = 0; p < HoldSlots; p++) begin
-      if (entry_valid[p] && !issue_hot[p]) begin
-        hold_next_o = hold_next_o | queue_bank[p];
+    issue_bank_o = '0;
+    for (int p = 0; p < Window; p++) begin
+      if (issue_hot[p]) begin
+        issue_bank_o = queue_bank[p];
       end
     end
   end

@@ -106,7 +106,6 @@ module rcc_top
   logic            issue_valid;
   rcc_fb_evt_t     issue_evt;
   logic [CtxBanks-1:0] bank_block;
-  logic [CtxBanks-1:0] fb_bank_hold;
   logic [CtxBanks-1:0] drain_hold;
   logic [CtxBanks-1:0][FbRoomW-1:0] fb_room;
   logic [CtxBanks-1:0] tx_bank_hold;
@@ -274,7 +273,8 @@ module rcc_top
       .rto_deadline_i    (rto_deadline),
       .bank_block_i      (bank_block),
       .fb_room_i         (fb_room),
-      .fb_bank_hold_o    (fb_bank_hold),
+      .drain_hold_i      (drain_hold),
+      .tx_bank_hold_o    (tx_bank_hold),
       .issue_valid_o     (issue_valid),
       .issue_evt_o       (issue_evt),
       .rx_valid_o        (rx_valid),
@@ -364,9 +364,6 @@ module rcc_top
       .done_valid_i(done_valid),
       .done_i      (done)
   );
-
-  // Transmit pops avoid the banks of waiting events and of filling FB write buffers
-  assign tx_bank_hold = fb_bank_hold | drain_hold;
 
   // TRANSMIT ARBITER
   rcc_tx_arbiter #(

@@ -19,6 +19,9 @@ BANKS = 16
 FB_ROOM = 16  # FB write-buffer entries per bank
 ROOM_W = 5
 WRITE_AFTER = 11  # issue to the earliest RAM write of the event's result
+DRAIN_LEVEL = 4  # buffered FB writes that keep the transmit pops from a bank
+DENY_LIMIT = 32  # cycles a bank is kept from the pops before their turn
+TURN = 8
 
 EV_ACK, EV_POST, EV_RTO = 1, 5, 10
 INTERNAL_OPS = {1: 6, 3: 8, 4: 9}  # command op to event kind
@@ -106,6 +109,9 @@ class Bench:
         self.tx_read = None
         self.one_bank = None  # feedback flows all of this bank, none repeated
         self.held = [[] for _ in range(BANKS)]  # issue cycles of the room each bank has given
+        self.last_now = 0
+        self.force_drain = 0  # banks whose FB write buffer the bench keeps filling
+        self.holds = []  # transmit hold of each cycle
         self.issues = []  # (cycle, internal, flow)
         self.fb_taken = 0
         self.cycles = 0
@@ -160,6 +166,7 @@ class Bench:
         dut.rto_deadline_i.value = 0
         dut.bank_block_i.value = 0
         dut.fb_room_i.value = self.room_word()
+        dut.drain_hold_i.value = 0
         dut.rx_ready_i.value = 1
         dut.probe_ready_i.value = 1
         for _ in range(5):
@@ -176,6 +183,7 @@ class Bench:
             full = sum(1 << bank for bank in range(BANKS) if len(self.held[bank]) >= FB_ROOM)
             dut.bank_block_i.value = full | (0 if self.tx_read is None else 1 << self.tx_read)
             dut.fb_room_i.value = self.room_word()
+            dut.drain_hold_i.value = self.drain_word()
             if self.fb_beat is None and self.fb_on:
                 self.fb_beat = self.new_fb()
             if self.req_beat is None and self.req_on:
@@ -241,16 +249,25 @@ class Bench:
                                                  f"RTS of flow {flow} at {offset}")
 
             # The transmit side pops outside the held banks and reads next cycle
-            hold = int(dut.fb_bank_hold_o.value)
+            hold = int(dut.tx_bank_hold_o.value)
+            self.holds.append((now, hold, int(dut.s_axis_fb_tready.value)))
             free = [bank for bank in range(BANKS) if not (hold >> bank) & 1]
             self.tx_read = self.rng.choice(free) if free else None
 
     def room_word(self):
         return sum((FB_ROOM - len(held)) << (ROOM_W * bank) for bank, held in enumerate(self.held))
 
+    def drain_word(self):
+        word = self.force_drain
+        for bank, held in enumerate(self.held):
+            if sum(1 for cycle in held if self.last_now - cycle >= WRITE_AFTER) >= DRAIN_LEVEL:
+                word |= 1 << bank
+        return word
+
     def update_room(self, now, issue_bank):
         """Every issue takes FB write room in its bank, given back by a RAM
         write in a later cycle without a read of that bank."""
+        self.last_now = now
         for bank, held in enumerate(self.held):
             read = bank in (issue_bank, self.tx_read)
             if held and not read and now - held[0] >= WRITE_AFTER:
@@ -407,4 +424,44 @@ async def test_one_bank_run(dut):
     if rate < 0.3:
         bench.model.errors.append(f"feedback of one bank taken at {rate:.4f} per cycle")
     await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_transmit_turn(dut):
+    """A bank kept from the transmit pops by its FB write buffer gets a turn of 8 cycles after
+    32, with both ports closed and no event of the bank queued, while feedback runs every cycle."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    bench.fb_on = bench.req_on = True
+    await bench.cycles_wait(100)
+    bench.force_drain = 1 << 3
+    start = len(bench.holds)
+    await bench.cycles_wait(2000)
+    bench.force_drain = 0
+    await bench.drain()
+    window = bench.holds[start:start + 2000]
+    runs, run, longest = [], 0, 0
+    for _, hold, _ in window:
+        if (hold >> 3) & 1:
+            run += 1
+        else:
+            if run:
+                longest = max(longest, run)
+            run = 0
+    opens = []
+    gap = 0
+    for _, hold, _ in window:
+        if not (hold >> 3) & 1:
+            gap += 1
+        elif gap:
+            opens.append(gap)
+            gap = 0
+    open_cycles = sum(opens)
+    dut._log.info(f"FIGURE ingress_turns {len(opens)} turns, open cycles {open_cycles} of "
+                  f"{len(window)}, longest hold {longest}, worst wait {bench.model.worst} cycles")
+    if not opens or longest > DENY_LIMIT + ISSUE_BOUND + 2:
+        bench.model.errors.append(f"bank 3 held up to {longest} cycles in a row, {len(opens)} turns")
+    if any(length != TURN for length in opens):
+        bench.model.errors.append(f"turns of {sorted(set(opens))} cycles, expected {TURN}")
     bench.check()
