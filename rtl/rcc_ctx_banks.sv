@@ -2,25 +2,26 @@
 module rcc_ctx_banks
   import rcc_pkg::*;
 #(
-    parameter rcc_cfg_t    Cfg        = RccCfgFull,
-    parameter type         fb_ctx_t   = rcc_fb_ctx_t,
-    parameter type         tx_ctx_t   = rcc_tx_ctx_t,
-    parameter int unsigned PinW       = 4,
-    parameter int unsigned HoldCycles = 9              // stage 1 to the FB write of an event
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter type fb_ctx_t = rcc_fb_ctx_t,
+    parameter type tx_ctx_t = rcc_tx_ctx_t,
+    parameter int unsigned PinW = 4,
+    parameter int unsigned RoomW = $clog2(Cfg.fb_wbuf_depth + 1),
+    parameter int unsigned HoldCycles = 9  // stage 1 to the FB write of an event
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic init_done_o,
 
     // Feedback read, at issue
-    input  logic                   fb_rd_valid_i,
-    input  logic    [ FlowIdW-1:0] fb_rd_flow_i,
-    output logic    [CtxBanks-1:0] bank_block_o,
-    output logic    [CtxBanks-1:0] drain_hold_o,
-    output logic    [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_o,
-    output logic                   fb_rd_data_valid_o,
-    output fb_ctx_t                fb_rd_fb_o,
-    output tx_ctx_t                fb_rd_tx_o,
+    input  logic                              fb_rd_valid_i,
+    input  logic    [ FlowIdW-1:0]            fb_rd_flow_i,
+    output logic    [CtxBanks-1:0]            bank_block_o,
+    output logic    [CtxBanks-1:0]            drain_hold_o,
+    output logic    [CtxBanks-1:0][RoomW-1:0] fb_room_o,
+    output logic                              fb_rd_data_valid_o,
+    output fb_ctx_t                           fb_rd_fb_o,
+    output tx_ctx_t                           fb_rd_tx_o,
 
     // Stage 1 of the feedback pipeline: whether the event's flow already
     // has an older event in flight
@@ -302,7 +303,7 @@ module rcc_ctx_banks
     end
 
     assign fb_full[bank] = fb_resv_q[bank] >= FbCountW'(FbDepth);
-    assign fb_room_o[bank] = FbCountW'(FbDepth) - fb_resv_q[bank];
+    assign fb_room_o[bank] = RoomW'(FbDepth) - RoomW'(fb_resv_q[bank]);
 
     // A bank whose FB buffer fills is kept from the transmit pops, so that
     // its writes drain in the cycles that the feedback reads leave free.

@@ -2,13 +2,14 @@
 module rcc_ingress
   import rcc_pkg::*;
 #(
-    parameter rcc_cfg_t Cfg        = RccCfgFull,
-    parameter type      fb_desc_t  = rcc_fb_desc_t,
-    parameter type      req_desc_t = rcc_req_desc_t,
-    parameter type      evt_t      = rcc_fb_evt_t,
-    parameter type      cmd_t      = rcc_cmd_t,
-    parameter type      rx_evt_t   = rcc_rx_evt_t,
-    parameter type      probe_t    = rcc_probe_ack_t
+    parameter rcc_cfg_t    Cfg        = RccCfgFull,
+    parameter type         fb_desc_t  = rcc_fb_desc_t,
+    parameter type         req_desc_t = rcc_req_desc_t,
+    parameter type         evt_t      = rcc_fb_evt_t,
+    parameter type         cmd_t      = rcc_cmd_t,
+    parameter type         rx_evt_t   = rcc_rx_evt_t,
+    parameter type         probe_t    = rcc_probe_ack_t,
+    parameter int unsigned RoomW      = $clog2(Cfg.fb_wbuf_depth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,12 +38,12 @@ module rcc_ingress
     input  logic [ StampW-1:0] rto_deadline_i,
 
     // Feedback pipeline issue
-    input  logic [CtxBanks-1:0]                                     bank_block_i,
-    input  logic [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_i,
-    input  logic [CtxBanks-1:0]                                     drain_hold_i,
-    output logic [CtxBanks-1:0]                                     tx_bank_hold_o,
-    output logic                issue_valid_o,
-    output evt_t                issue_evt_o,
+    input  logic [CtxBanks-1:0]            bank_block_i,
+    input  logic [CtxBanks-1:0][RoomW-1:0] fb_room_i,
+    input  logic [CtxBanks-1:0]            drain_hold_i,
+    output logic [CtxBanks-1:0]            tx_bank_hold_o,
+    output logic                           issue_valid_o,
+    output evt_t                           issue_evt_o,
 
     // Receive-side events
     output logic    rx_valid_o,
@@ -79,7 +80,6 @@ module rcc_ingress
   // FB write room that every bank must have before the ports open: the
   // events held, one issue not yet in the room count, and the three events
   // (two beats and a command or check) that can join in one cycle.
-  localparam int unsigned RoomW = $clog2(Cfg.fb_wbuf_depth + 1);
   localparam int unsigned RoomNeed = FbAhead + 4;
 
   if (Cfg.fb_wbuf_depth < RoomNeed) begin : g_bad_room
@@ -507,38 +507,43 @@ module rcc_ingress
   localparam int unsigned BankCountW = $clog2(Depth + 4 + 1);  // queue and both skid buffers
 
   logic [CtxBanks-1:0][BankCountW-1:0] bank_count_q;
+  logic [CtxBanks-1:0][BankCountW-1:0] bank_count;
   logic [CtxBanks-1:0]                 fb_in_bank;
   logic [CtxBanks-1:0]                 req_in_bank;
   logic [CtxBanks-1:0]                 int_in_bank;
   logic [CtxBanks-1:0]                 fb_out_bank;
   logic [CtxBanks-1:0]                 req_out_bank;
   logic [CtxBanks-1:0]                 issue_out_bank;
-  logic [CtxBanks-1:0]                 hold;
+  logic [CtxBanks-1:0]                 hold_q;
 
   assign fb_in_bank = fb_in_fire ? CtxBanks'(1) << bank_of(s_axis_fb_tdata.flow) : '0;
   assign req_in_bank = req_in_fire ? CtxBanks'(1) << bank_of(s_axis_req_tdata.flow) : '0;
-  assign int_in_bank = (grant_cmd ? CtxBanks'(1) << bank_of(cmd_i.flow) : '0) |
-      (grant_rto ? CtxBanks'(1) << bank_of(rto_flow_i) : '0);
+  assign int_in_bank = (grant_cmd ? CtxBanks'(1) << bank_of(
+      cmd_i.flow
+  ) : '0) | (grant_rto ? CtxBanks'(1) << bank_of(
+      rto_flow_i
+  ) : '0);
   assign fb_out_bank = fb_head_valid && fb_head_ready && !grant_fb ? fb_head_bank : '0;
   assign req_out_bank = req_head_valid && req_head_ready && !grant_req ? req_head_bank : '0;
   assign issue_out_bank = issue_valid_o ? issue_bank : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_count_q <= '0;
-    end else begin
-      for (int b = 0; b < CtxBanks; b++) begin
-        bank_count_q[b] <= bank_count_q[b] + BankCountW'(fb_in_bank[b]) +
-            BankCountW'(req_in_bank[b]) + BankCountW'(int_in_bank[b]) -
-            BankCountW'(fb_out_bank[b]) - BankCountW'(req_out_bank[b]) -
-            BankCountW'(issue_out_bank[b]);
-      end
+  always_comb begin
+    for (int b = 0; b < CtxBanks; b++) begin
+      bank_count[b] = bank_count_q[b] + BankCountW'(fb_in_bank[b]) + BankCountW'(req_in_bank[b]) +
+          BankCountW'(int_in_bank[b]) - BankCountW'(fb_out_bank[b]) -
+          BankCountW'(req_out_bank[b]) - BankCountW'(issue_out_bank[b]);
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < CtxBanks; b++) begin
-      hold[b] = bank_count_q[b] != '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_count_q <= '0;
+      hold_q       <= '0;
+    end else begin
+      bank_count_q <= bank_count;
+      for (int b = 0; b < CtxBanks; b++) begin
+        hold_q[b] <= bank_count[b] != '0;
+      end
     end
   end
 
@@ -559,18 +564,19 @@ module rcc_ingress
     TurnOpen
   } turn_e;
 
-  turn_e                          turn_q;
-  turn_e                          turn_next;
-  logic [CtxBanks-1:0]            turn_bank_q;  // one-hot
-  logic [   TurnW-1:0]            turn_left_q;
-  logic [CtxBanks-1:0][DenyW-1:0] deny_q;
-  logic [CtxBanks-1:0]            denied;
-  logic [CtxBanks-1:0]            starved;
-  logic [CtxBanks-1:0]            starved_first;
-  logic                           flushed;
+  turn_e                           turn_q;
+  logic  [CtxBanks-1:0]            open_bank_q;  // turn bank while the pops may take it
+  turn_e                           turn_next;
+  logic  [CtxBanks-1:0]            turn_bank_q;  // one-hot
+  logic  [   TurnW-1:0]            turn_left_q;
+  logic  [CtxBanks-1:0][DenyW-1:0] deny_q;
+  logic  [CtxBanks-1:0]            denied;
+  logic  [CtxBanks-1:0]            starved;
+  logic  [CtxBanks-1:0]            starved_first;
+  logic                            flushed;
 
-  assign denied = (hold | drain_hold_i) & ~(turn_q == TurnOpen ? turn_bank_q : '0);
-  assign flushed = (hold & turn_bank_q) == '0;
+  assign denied  = (hold_q | drain_hold_i) & ~open_bank_q;
+  assign flushed = (hold_q & turn_bank_q) == '0;
 
   always_comb begin
     starved_first = '0;
@@ -612,11 +618,13 @@ module rcc_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_q      <= TurnIdle;
+      open_bank_q <= '0;
       turn_bank_q <= '0;
       turn_left_q <= '0;
       deny_q      <= '0;
     end else begin
-      turn_q <= turn_next;
+      turn_q      <= turn_next;
+      open_bank_q <= turn_next == TurnOpen ? turn_bank_q : '0;
       if (turn_q == TurnIdle) begin
         turn_bank_q <= starved_first;
       end
@@ -679,7 +687,7 @@ module rcc_ingress
   assert property (@(posedge clk) disable iff (!rst_n) !turn_idle |-> $onehot(turn_bank_q));
   a_turn_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      turn_q == TurnOpen |-> (hold & turn_bank_q) == '0 && !fb_in_fire && !req_in_fire &&
+      turn_q == TurnOpen |-> (hold_q & turn_bank_q) == '0 && !fb_in_fire && !req_in_fire &&
       !grant_cmd && !grant_rto)
   else $error("rcc_ingress: event taken or queued in the bank of a transmit turn");
   c_transmit_turn :
@@ -703,8 +711,13 @@ module rcc_ingress
   for (genvar b = 0; b < CtxBanks; b++) begin : g_room_check
     a_room_covers_held :
     assert property (@(posedge clk) disable iff (!rst_n) held <= OccupancyW'(fb_room_i[b]))
-    else $error("rcc_ingress: %0d events held with FB write room for %0d in bank %0d", held,
-                fb_room_i[b], b);
+    else
+      $error(
+          "rcc_ingress: %0d events held with FB write room for %0d in bank %0d",
+          held,
+          fb_room_i[b],
+          b
+      );
   end
 
   // Issue bound. It is checked while the time base steps by one and no

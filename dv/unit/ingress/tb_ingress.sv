@@ -22,7 +22,7 @@ module tb_ingress
     input  logic [               FlowIdW-1:0] rto_flow_i,
     input  logic [                StampW-1:0] rto_deadline_i,
     input  logic [              CtxBanks-1:0] bank_block_i,
-    input  logic [   CtxBanks*RoomW-1:0] fb_room_i,
+    input  logic [        CtxBanks*RoomW-1:0] fb_room_i,
     input  logic [              CtxBanks-1:0] drain_hold_i,
     output logic [              CtxBanks-1:0] tx_bank_hold_o,
     output logic                              issue_valid_o,
