@@ -964,13 +964,14 @@ Feedback latency
 ----------------
 
 An event changes FB (the interval included) within 16 cycles of its
-transfer on s_axis_fb or s_axis_req, queueing included, unless its bank gets
-more events than the write-buffer rules below allow. The budget is split
+transfer on s_axis_fb or s_axis_req, queueing included, for any traffic.
+Ingress holds tready low rather than take an event that it could not issue
+in time, so an event that is refused has no latency yet. The budget is split
 between the two units. Ingress issues an event at most 6 cycles after its
 transfer (2 cycles without queueing), and the feedback pipeline writes FB
-exactly 10 cycles after the issue, whatever the event and the load. The write enters the bank's write
-buffer, where every later read finds it. The wake, command response and drop
-report follow one cycle after the write.
+exactly 10 cycles after the issue, whatever the event and the load. The
+write enters the bank's write buffer, where every later read finds it. The
+wake, command response and drop report follow one cycle after the write.
 
 .. list-table:: Feedback pipeline stages
    :header-rows: 1
@@ -1020,28 +1021,20 @@ decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
 reflects it.
 
 Each bank's FB write buffer has 16 entries (fb_wbuf_depth), apart from the
-six of its TX write buffer. A flow holds one entry from its first event in
-flight until its buffered write reaches the RAM, and every later write of the
-flow replaces the buffered one. The entry is not written to the RAM while an
-event of its flow is in flight, and the other entries of the bank are written
-around it in any order. One flow can therefore be hit on every cycle,
-and an event of a 17th flow of one bank waits until an entry of that bank is
-free. Sixteen entries cover the 11 cycles from an issue to the earliest RAM
-write of its result, so events of distinct flows of one bank can issue on
-consecutive cycles.
+six of its TX write buffer. An event takes an entry of its bank at issue. If
+its flow already holds one, by an older event in flight or a buffered write,
+it gives the new entry back a cycle later, and its write replaces the
+buffered one. The entry is not written to the RAM while an event of its
+flow is in flight, and the other entries of the bank are written around it
+in any order. One flow can therefore be hit on every cycle while it holds
+one entry. Sixteen entries cover the 11 cycles from an issue to the earliest
+RAM write of its result, so events of distinct flows of one bank can issue
+on consecutive cycles.
 
 A buffered write reaches the RAM only in a cycle without a read of its bank.
 While four or more FB writes wait in a bank's buffer, the transmit pipeline
 does not pop a flow of that bank, so the cycles that feedback reads leave
-free go to the buffer. Transmit passes of that bank wait instead, because
-they have no latency bound.
-
-An event of a flow with no write in the buffer takes two cycles of its bank,
-one for the read and one for the buffered write. A bank therefore keeps up
-with at most one such event every two cycles. The 16-cycle bound holds for
-runs of up to 16 events of distinct flows of one bank on consecutive cycles.
-Longer runs, at more than one such event every two cycles, queue in ingress
-and can miss it.
+free go to the buffer.
 
 Ingress holds the events of both stream ports, the flow commands and the RTO
 checks in one queue of six entries, of which the oldest four may issue. Each
@@ -1051,15 +1044,61 @@ arrival order and can issue on consecutive cycles. The tready of s_axis_fb
 is low in a cycle in which a beat taken there would have more than three
 events ahead of it in ingress, and that of s_axis_req when a beat would have
 more than two, because a request taken in the same cycle as a feedback beat
-goes behind it. The transmit pipeline does not pop a flow in the bank of an
-event that waits at the head of the queue, so a transmit read seldom keeps
-an event waiting for more than a cycle.
+goes behind it.
 
 Flow commands and RTO checks take every issue slot that the stream ports
 leave free. While the ports have events waiting, a waiting command or check
 takes one slot after every 63 slots that the ports take, so the ports keep
 at least 63 of every 64 slots. A command or check joins the queue only while
-at most three events are queued, and it issues within 6 cycles of joining.
+at most three events are queued and at most four are held in all, and it
+issues within 6 cycles of joining.
+
+Admission
+~~~~~~~~~
+
+An event of a flow with no entry in the FB write buffer takes two cycles of
+its bank, one for the read and one for the RAM write. A bank therefore keeps
+up with at most one such event every two cycles, and more than that must be
+refused at the ports. Three rules keep every event that ingress has taken
+within its 6 cycles:
+
+- Room. Both ports take a beat, and a command or RTO check joins, only if
+  every bank had at least 7 free FB write-buffer entries in the cycle
+  before. The 7 cover the three events that a beat may have ahead of it, one
+  issue not yet counted in the entries, and the three events (two beats and
+  a command or check) that can join in one cycle.
+- Bank hold. Every event holds its bank from the cycle after its transfer,
+  or after it joins, until the cycle in which it issues or leaves ingress.
+  The transmit pipeline does not pop a flow of a held bank, so the read that
+  a pop makes a cycle later never meets an event of the ports in ingress. A
+  command or check can meet one such read, in the cycle after it joins.
+- Transmit turn. A bank kept from the transmit pops for 32 cycles in a row,
+  by held events or by four buffered FB writes, gets a turn. Both ports and
+  the internal sources stop taking events, the events of that bank already
+  taken issue as usual, and then the pops may take the bank for 8 cycles
+  whatever its FB write buffer holds. The ports open again after those 8
+  cycles. One turn runs at a time, and the lowest-numbered waiting bank goes
+  first.
+
+The argument for the room rule is a count. Let R be the used entries of a
+bank and H the events held in ingress (queued or in the skid buffers). An
+issue moves one event from H to R, a RAM write or a returned entry lowers R,
+and R grows by at most one a cycle. New events join only while H is at most
+four and R was at most 9 a cycle earlier, and at most three join in one
+cycle, so R + H never exceeds 16. Every event in ingress therefore finds a
+free entry when it issues, and no event waits for write-buffer room. Events
+of distinct flows of one bank are taken at about one every two cycles
+during a long run, and the ports are closed for the rest.
+
+With the room and bank hold rules, a port event is never kept from issuing
+by its bank. The queue then issues in every cycle in which it holds an
+event, and it takes one event a cycle from the skid buffers. A beat taken
+with at most three events ahead of it issues within 2 + 3 cycles of its
+transfer, plus one cycle if a command or check joins ahead of it (at most
+one in 64 slots), which gives the 6 cycles. A command or check has at most
+three events ahead of it and can meet one transmit read, which also gives
+6 cycles from joining. During a transmit turn no event of the turn's bank is
+in ingress, so the pops in that bank delay no event.
 
 An event that ingress takes behind an RTS, RX_PROG or PROBE_ACK beat waits
 for that beat to leave, and such a beat waits for the receive side or the
@@ -1471,6 +1510,16 @@ Events on the two stream ports
 Two events of one flow on one port
    They apply in transfer order, and the second can issue in the cycle after
    the first.
+Events of distinct flows on one context bank
+   Each takes a read and a RAM write of the bank. The ports refuse beats
+   while any bank is short of FB write-buffer room (see Admission), so every
+   event taken keeps its 16-cycle bound, and the events apply in transfer
+   order as usual.
+An event and a transmit pop on one context bank
+   The event has the bank. A pop avoids a bank while ingress holds an event
+   of it or four FB writes wait in its write buffer. A bank kept from the
+   pops for 32 cycles in a row gets a transmit turn of 8 cycles, during which
+   ingress holds no event of that bank and takes none (see Admission).
 A command and an event of one flow
    As given under command order against events.
 A READ and a transmit pass of one flow
@@ -1939,10 +1988,19 @@ known-issues list says where this build falls short.
      - no flow before its eligible time, rate over 1,000 packets within 0.5%
        of the programmed rate with up to 64 flows in one slot
    * - Feedback latency
-     - 16 cycles from the transfer of a mark to the new interval in FB
+     - 16 cycles from the transfer of a mark to the new interval in FB, for
+       any traffic
    * - Path balance (needs depth samples, not in this build)
      - with one of 16 paths echoing three times the depth of the others, its
        share of new packets below 5% within 2,000 feedback events
+
+The feedback throughput target assumes flows spread over the context banks.
+Ingress keeps the latency bound by refusing beats, not by letting events
+wait (see Admission). Events of distinct flows that all fall in one bank are
+therefore taken at about one every two cycles, and a bank that feedback
+keeps from the transmit pops for 32 cycles closes both ports for the 8
+cycles of a transmit turn and the few cycles before it in which the events
+of that bank issue.
 
 
 Congestion control, timers and pacer levels
