@@ -203,10 +203,10 @@ Findings
        Transmit pops avoid a bank with four or more buffered FB writes, so
        its free cycles go to the buffer. A bank still takes at most one
        event of a distinct flow every two cycles, and longer runs above that
-       rate miss the bound (known issue).
+       rate are refused at the ports (row RL14).
      - test_pull.test_drr_shares, test_bank_runs.test_bank_run_short and
        test_bank_runs.test_bank_hot_flow. test_bank_runs.test_bank_run_long
-       fails (known issue).
+       (row RL14).
 
 Review of the landed block
 --------------------------
@@ -302,10 +302,17 @@ the README's known issues.
      - 64 paced flows of one context bank share a slot while their ACKs
        reach the same bank. Pops lose the bank to feedback and the flows fall
        8.6% below their rate. With the FB write buffers of 16 entries the
-       same case now fires the context store's 16-cycle latency assertion.
+       same case fired the context store's 16-cycle latency assertion,
+       because ACKs of distinct flows queued for write-buffer room.
      - high
-     - Open (known issue).
-     - test_pacing_bank.test_crowded_slot_one_bank.
+     - Ingress takes an event only while every bank has write-buffer room for
+       all the events it holds (row RL14), and every event holds its bank
+       from its transfer until it issues, so no event waits for room or
+       meets a transmit read. A bank kept from the pops for 32 cycles gets a
+       transmit turn of 8 cycles, in which the ports are closed and ingress
+       holds no event of that bank.
+     - test_pacing_bank.test_crowded_slot_one_bank (rate within 0.5%, no
+       latency assertion). The turn alone: test_ingress.test_transmit_turn.
    * - RL10
      - A sender's demand ends off a packet boundary, so its later grants end
        part-way into a packet. The sender sends only whole packets within
@@ -345,3 +352,31 @@ the README's known issues.
        test_tx_pacer.test_throughput (row RL7), so the two are fixed
        together.
      - test_throughput.test_throughput.
+   * - RL14
+     - GRANTs of 48 distinct flows of one context bank arrive on
+       consecutive cycles. Each takes a read and a RAM write of the
+       single-port bank, so the bank keeps up with one every two cycles. The
+       events queued in ingress and waited for write-buffer room, and the
+       later ones reached FB 17 cycles after their transfer.
+     - high
+     - Ingress admits events only while every bank has at least 7 free FB
+       write-buffer entries, which covers every event it holds and every
+       event that can join before the next check, so no event waits for
+       room. The ports refuse beats instead, and the 16-cycle bound holds
+       from the transfer for any traffic.
+     - test_bank_runs.test_bank_run_long,
+       test_ingress.test_one_bank_run.
+   * - RL15
+     - Ingress held a bank against the transmit pops only for events that
+       waited. An event that moved from its skid buffer into the queue was
+       not held, so when an older entry issued first, a pop chosen in that
+       cycle read its bank a cycle later and blocked it. With a command
+       taking a slot ahead of it, an ACK issued 7 cycles after its transfer
+       in the ingress unit test, against 6.
+     - medium
+     - Every event holds its bank from the cycle after its transfer until it
+       issues, counted per bank. The ingress issue-bound assertion no longer
+       excuses an event refused by its bank.
+     - test_ingress.test_receive_backpressure and
+       test_ingress.test_both_ports_and_commands, under the issue-bound
+       assertion.
