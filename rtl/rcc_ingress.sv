@@ -41,6 +41,7 @@ module rcc_ingress
     input  logic [CtxBanks-1:0]            bank_block_i,
     input  logic [CtxBanks-1:0][RoomW-1:0] fb_room_i,
     input  logic [CtxBanks-1:0]            drain_hold_i,
+    input  logic                           pop_wait_i,
     output logic [CtxBanks-1:0]            tx_bank_hold_o,
     output logic                           issue_valid_o,
     output evt_t                           issue_evt_o,
@@ -277,8 +278,8 @@ module rcc_ingress
   // RoomNeed covers that cycle's issue and arrivals.
   logic room_ok;
   logic room_ok_q;
-  logic turn_idle;  // no transmit turn under way
-  logic turn_idle_next;
+  logic spaced;  // events may join this cycle
+  logic spaced_next;
 
   always_comb begin
     room_ok = 1'b1;
@@ -325,7 +326,7 @@ module rcc_ingress
   logic                  int_rto_first_q;
 
   assign held = OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries);
-  assign int_room = room_ok_q && turn_idle && count <= CountW'(IntAhead) &&
+  assign int_room = room_ok_q && spaced && count <= CountW'(IntAhead) &&
       held <= OccupancyW'(FbAhead + 1);
   assign int_spare = held < OccupancyW'(FbAhead - 1);
   assign ext_fb_want = fb_go && fb_to_queue;
@@ -492,8 +493,8 @@ module rcc_ingress
       fb_accept_q  <= 1'b0;
       req_accept_q <= 1'b0;
     end else begin
-      fb_accept_q  <= room_ok && turn_idle_next && held_next <= OccupancyW'(FbAhead);
-      req_accept_q <= room_ok && turn_idle_next && held_next <= OccupancyW'(ReqAhead);
+      fb_accept_q  <= room_ok && spaced_next && held_next <= OccupancyW'(FbAhead);
+      req_accept_q <= room_ok && spaced_next && held_next <= OccupancyW'(ReqAhead);
     end
   end
 
@@ -547,97 +548,62 @@ module rcc_ingress
     end
   end
 
-  // TRANSMIT TURNS
-  // A bank kept from the transmit pops for DenyLimit cycles in a row gets a
-  // turn. The ports and the internal sources close, the events of that bank
-  // already taken issue as usual, and then the pops may take the bank for
-  // TurnCycles cycles, past a filling FB write buffer too. No event of the
-  // bank is held during those cycles, so their reads delay none.
+  // TRANSMIT SHARE
+  // A bank kept from the pops for DenyLimit cycles in a row, or for fewer
+  // while pops wait, makes the ports and internal sources space their
+  // events for SpaceCycles cycles. An event taken with nothing ahead holds
+  // its bank for two cycles, so the pops get one cycle in three of every
+  // bank and the write buffers a free cycle.
   localparam int unsigned DenyLimit = 32;
-  localparam int unsigned TurnCycles = 8;
+  localparam int unsigned WaitWeight = 4;  // a cycle in which pops wait counts this many
+  localparam int unsigned SpaceCycles = 64;
   localparam int unsigned DenyW = $clog2(DenyLimit + 1);
-  localparam int unsigned TurnW = $clog2(TurnCycles + 1);
+  localparam int unsigned SpaceW = $clog2(SpaceCycles + 1);
 
-  typedef enum logic [1:0] {
-    TurnIdle,
-    TurnFlush,
-    TurnOpen
-  } turn_e;
+  logic [CtxBanks-1:0][DenyW-1:0] deny_q;
+  logic [   DenyW-1:0]            deny_step;
+  logic [CtxBanks-1:0]            denied;
+  logic                           starved;
+  logic [  SpaceW-1:0]            space_left_q;
+  logic                           joined;
+  logic [         1:0]            joined_q;  // events joined one and two cycles ago
 
-  turn_e                           turn_q;
-  logic  [CtxBanks-1:0]            open_bank_q;  // turn bank while the pops may take it
-  turn_e                           turn_next;
-  logic  [CtxBanks-1:0]            turn_bank_q;  // one-hot
-  logic  [   TurnW-1:0]            turn_left_q;
-  logic  [CtxBanks-1:0][DenyW-1:0] deny_q;
-  logic  [CtxBanks-1:0]            denied;
-  logic  [CtxBanks-1:0]            starved;
-  logic  [CtxBanks-1:0]            starved_first;
-  logic                            flushed;
-
-  assign denied  = (hold_q | drain_hold_i) & ~open_bank_q;
-  assign flushed = (hold_q & turn_bank_q) == '0;
+  assign denied    = hold_q | drain_hold_i;
+  assign deny_step = pop_wait_i ? DenyW'(WaitWeight) : DenyW'(1);
+  assign joined    = fb_in_fire || req_in_fire || grant_cmd || grant_rto;
 
   always_comb begin
-    starved_first = '0;
-    for (int b = CtxBanks - 1; b >= 0; b--) begin
-      starved[b] = deny_q[b] == DenyW'(DenyLimit);
-      if (starved[b]) begin
-        starved_first = CtxBanks'(1) << b;
+    starved = 1'b0;
+    for (int b = 0; b < CtxBanks; b++) begin
+      if (deny_q[b] == DenyW'(DenyLimit)) begin
+        starved = 1'b1;
       end
     end
   end
 
-  always_comb begin
-    turn_next = turn_q;
-    unique case (turn_q)
-      TurnIdle: begin
-        if (starved != '0) begin
-          turn_next = TurnFlush;
-        end
-      end
-      TurnFlush: begin
-        if (flushed) begin
-          turn_next = TurnOpen;
-        end
-      end
-      TurnOpen: begin
-        if (turn_left_q == TurnW'(1)) begin
-          turn_next = TurnIdle;
-        end
-      end
-      default: begin
-        turn_next = TurnIdle;
-      end
-    endcase
-  end
-
-  assign turn_idle      = turn_q == TurnIdle;
-  assign turn_idle_next = turn_next == TurnIdle;
+  // While spacing, events join only two cycles after the last ones
+  assign spaced      = space_left_q == '0 || joined_q == 2'b00;
+  assign spaced_next = (space_left_q == '0 && !starved) || (!joined && !joined_q[0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_q      <= TurnIdle;
-      open_bank_q <= '0;
-      turn_bank_q <= '0;
-      turn_left_q <= '0;
-      deny_q      <= '0;
+      deny_q       <= '0;
+      space_left_q <= '0;
+      joined_q     <= '0;
     end else begin
-      turn_q      <= turn_next;
-      open_bank_q <= turn_next == TurnOpen ? turn_bank_q : '0;
-      if (turn_q == TurnIdle) begin
-        turn_bank_q <= starved_first;
-      end
-      if (turn_q == TurnFlush) begin
-        turn_left_q <= TurnW'(TurnCycles);
-      end else if (turn_left_q != '0) begin
-        turn_left_q <= turn_left_q - TurnW'(1);
+      joined_q <= {joined_q[0], joined};
+      if (starved) begin
+        space_left_q <= SpaceW'(SpaceCycles);
+      end else if (space_left_q != '0) begin
+        space_left_q <= space_left_q - SpaceW'(1);
       end
       for (int b = 0; b < CtxBanks; b++) begin
         if (!denied[b]) begin
           deny_q[b] <= '0;
-        end else if (!starved[b]) begin
-          deny_q[b] <= deny_q[b] + DenyW'(1);
+        end else if (deny_q[b] + deny_step >= DenyW'(DenyLimit)) begin
+          deny_q[b] <= DenyW'(DenyLimit);
+        end else begin
+          deny_q[b] <= deny_q[b] + deny_step;
         end
       end
     end
@@ -682,16 +648,14 @@ module rcc_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cmd || grant_rto) && ext_want |-> int_wait_q == ShareLimit);
 
-  // A transmit turn meets no event of its bank, and the ports stay closed
-  a_turn_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !turn_idle |-> $onehot(turn_bank_q));
-  a_turn_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      turn_q == TurnOpen |-> (hold_q & turn_bank_q) == '0 && !fb_in_fire && !req_in_fire &&
-      !grant_cmd && !grant_rto)
-  else $error("rcc_ingress: event taken or queued in the bank of a transmit turn");
-  c_transmit_turn :
-  cover property (@(posedge clk) disable iff (!rst_n) turn_q == TurnOpen);
+  // Spaced events
+  a_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) space_left_q != '0 && $past(
+      space_left_q != '0
+  ) && joined |-> joined_q == 2'b00)
+  else $error("rcc_ingress: events joined less than three cycles apart while spacing");
+  c_spacing :
+  cover property (@(posedge clk) disable iff (!rst_n) starved);
 
   // The bank counts cover every event held
   logic [OccupancyW-1:0] counted;

@@ -109,6 +109,7 @@ module rcc_top
   logic [CtxBanks-1:0] drain_hold;
   logic [CtxBanks-1:0][FbRoomW-1:0] fb_room;
   logic [CtxBanks-1:0] tx_bank_hold;
+  logic                pop_wait;
 
   logic            rx_valid;
   logic            rx_ready;
@@ -274,6 +275,7 @@ module rcc_top
       .bank_block_i      (bank_block),
       .fb_room_i         (fb_room),
       .drain_hold_i      (drain_hold),
+      .pop_wait_i        (pop_wait),
       .tx_bank_hold_o    (tx_bank_hold),
       .issue_valid_o     (issue_valid),
       .issue_evt_o       (issue_evt),
@@ -382,6 +384,7 @@ module rcc_top
       .cls_ready_i       (cls_ready),
       .cls_listed_i      (cls_listed),
       .bank_ok_o         (bank_ok),
+      .pop_wait_o        (pop_wait),
       .pop_valid_o       (pop_valid),
       .pop_cls_o         (pop_cls),
       .pop_flow_i        (pop_flow),

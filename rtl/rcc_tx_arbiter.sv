@@ -20,6 +20,7 @@ module rcc_tx_arbiter
     input  logic  [NumClassesMax-1:0] cls_ready_i,
     input  logic  [NumClassesMax-1:0] cls_listed_i,
     output logic  [     CtxBanks-1:0] bank_ok_o,
+    output logic                      pop_wait_o,
     output logic                      pop_valid_o,
     output logic  [       ClassW-1:0] pop_cls_o,
     input  logic  [      FlowIdW-1:0] pop_flow_i,
@@ -323,6 +324,19 @@ module rcc_tx_arbiter
       end
     end
   end
+
+  // Due flows listed and room for their decisions, but no pop
+  logic pop_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_wait_q <= 1'b0;
+    end else begin
+      pop_wait_q <= active_q && room && !pop_valid_o && cls_listed_i != '0;
+    end
+  end
+
+  assign pop_wait_o = pop_wait_q;
 
   // DECISION QUEUE AND OUTPUT BEAT
   logic          out_valid;

@@ -20,8 +20,9 @@ FB_ROOM = 16  # FB write-buffer entries per bank
 ROOM_W = 5
 WRITE_AFTER = 11  # issue to the earliest RAM write of the event's result
 DRAIN_LEVEL = 4  # buffered FB writes that keep the transmit pops from a bank
-DENY_LIMIT = 32  # cycles a bank is kept from the pops before their turn
-TURN = 8
+DENY_LIMIT = 32  # cycles a bank is kept from the pops before the ports space their events
+WAIT_WEIGHT = 4  # a cycle in which pops wait counts this many
+SPACING = 3  # cycles between events taken while spacing
 
 EV_ACK, EV_POST, EV_RTO = 1, 5, 10
 INTERNAL_OPS = {1: 6, 3: 8, 4: 9}  # command op to event kind
@@ -111,6 +112,7 @@ class Bench:
         self.held = [[] for _ in range(BANKS)]  # issue cycles of the room each bank has given
         self.last_now = 0
         self.force_drain = 0  # banks whose FB write buffer the bench keeps filling
+        self.pop_wait = 0  # pops wait in every cycle
         self.holds = []  # transmit hold of each cycle
         self.issues = []  # (cycle, internal, flow)
         self.fb_taken = 0
@@ -167,6 +169,7 @@ class Bench:
         dut.bank_block_i.value = 0
         dut.fb_room_i.value = self.room_word()
         dut.drain_hold_i.value = 0
+        dut.pop_wait_i.value = 0
         dut.rx_ready_i.value = 1
         dut.probe_ready_i.value = 1
         for _ in range(5):
@@ -184,6 +187,7 @@ class Bench:
             dut.bank_block_i.value = full | (0 if self.tx_read is None else 1 << self.tx_read)
             dut.fb_room_i.value = self.room_word()
             dut.drain_hold_i.value = self.drain_word()
+            dut.pop_wait_i.value = self.pop_wait
             if self.fb_beat is None and self.fb_on:
                 self.fb_beat = self.new_fb()
             if self.req_beat is None and self.req_on:
@@ -427,41 +431,45 @@ async def test_one_bank_run(dut):
     bench.check()
 
 
-@cocotb.test()
-async def test_transmit_turn(dut):
-    """A bank kept from the transmit pops by its FB write buffer gets a turn of 8 cycles after
-    32, with both ports closed and no event of the bank queued, while feedback runs every cycle."""
-    bench = Bench(dut, seed=16)
-    await bench.start()
-    bench.fb_on = bench.req_on = True
-    await bench.cycles_wait(100)
-    bench.force_drain = 1 << 3
-    start = len(bench.holds)
-    await bench.cycles_wait(2000)
-    bench.force_drain = 0
-    await bench.drain()
-    window = bench.holds[start:start + 2000]
-    runs, run, longest = [], 0, 0
-    for _, hold, _ in window:
-        if (hold >> 3) & 1:
-            run += 1
+def hold_runs(holds, bank):
+    """Longest run of cycles with the bank held, and the cycles it was free."""
+    longest, held, free = 0, 0, 0
+    for _, hold, _ in holds:
+        if (hold >> bank) & 1:
+            held += 1
+            longest = max(longest, held)
         else:
-            if run:
-                longest = max(longest, run)
-            run = 0
-    opens = []
-    gap = 0
-    for _, hold, _ in window:
-        if not (hold >> 3) & 1:
-            gap += 1
-        elif gap:
-            opens.append(gap)
-            gap = 0
-    open_cycles = sum(opens)
-    dut._log.info(f"FIGURE ingress_turns {len(opens)} turns, open cycles {open_cycles} of "
-                  f"{len(window)}, longest hold {longest}, worst wait {bench.model.worst} cycles")
-    if not opens or longest > DENY_LIMIT + ISSUE_BOUND + 2:
-        bench.model.errors.append(f"bank 3 held up to {longest} cycles in a row, {len(opens)} turns")
-    if any(length != TURN for length in opens):
-        bench.model.errors.append(f"turns of {sorted(set(opens))} cycles, expected {TURN}")
+            free += 1
+            held = 0
+    return longest, free
+
+
+@cocotb.test()
+async def test_transmit_share(dut):
+    """Feedback of distinct flows of one bank every cycle: the bank is held for at most 32
+    cycles in a row, or 8 while pops wait, before the ports take one beat every three cycles
+    for 64 cycles, so that waiting pops get at least a quarter of the bank's cycles."""
+    bench = Bench(dut, seed=16)
+    bench.one_bank = 5
+    await bench.start()
+    bench.fb_on = True
+    for wait in (0, 1):
+        bench.pop_wait = wait
+        await bench.cycles_wait(100)
+        start, taken0 = len(bench.holds), bench.fb_taken
+        await bench.cycles_wait(2000)
+        window = bench.holds[start:start + 2000]
+        longest, free = hold_runs(window, 5)
+        rate = (bench.fb_taken - taken0) / len(window)
+        taken = [cycle for cycle, (_, _, ready) in enumerate(window) if ready]
+        dut._log.info(f"FIGURE ingress_share_pops_waiting_{wait} bank free {free} of "
+                      f"{len(window)} cycles, longest hold {longest}, feedback {rate:.4f} "
+                      f"per cycle")
+        limit = DENY_LIMIT // (WAIT_WEIGHT if wait else 1) + SPACING + 1
+        if longest > limit or (wait and free < len(window) // 4):
+            bench.model.errors.append(f"pops waiting {wait}: bank 5 free in {free} of "
+                                      f"{len(window)} cycles, held up to {longest} in a row")
+    bench.pop_wait = 0
+    await bench.drain()
+    dut._log.info(f"FIGURE ingress_share_worst_wait {bench.model.worst} cycles")
     bench.check()
