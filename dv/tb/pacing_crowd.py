@@ -1,6 +1,7 @@
 import time
 from collections import Counter
 
+import cocotb
 from cocotb.triggers import ClockCycles
 
 from .bench import adopt_intervals, bank_flows, bench, rate_raw
@@ -70,11 +71,13 @@ class SlotAligner:
         return length
 
 
-async def crowded_slot(dut, seed, bank=None, rates=RATES, name="pacing_slot"):
+async def crowded_slot(dut, seed, bank=None, rates=RATES, name="pacing_slot", feedback=None):
     """64 flows of one class whose eligible times meet in one cycle.
 
     The flows are drawn at random, or all from one context bank, and take the
-    given rates in turn. Every packet is acknowledged.
+    given rates in turn. Every packet is acknowledged. feedback, if given, is
+    started with the environment, the flows and a test of whether every flow
+    has sent its packets, and adds feedback of its own.
     """
     wall = time.time()
     period = MTU // min(rates)
@@ -106,6 +109,8 @@ async def crowded_slot(dut, seed, bank=None, rates=RATES, name="pacing_slot"):
     aligner = SlotAligner(env, host, packets)
     aligner.start()
     done = lambda: all(len(env.model.flow(flow).record) >= packets[flow] for flow in flows)
+    if feedback is not None:
+        cocotb.start_soon(feedback(env, flows, done))
     while not done() and env.cycle - env.start_cycle < env.cycle_budget - 2000:
         await ClockCycles(dut.clk, 1000)
     await ClockCycles(dut.clk, 200)
