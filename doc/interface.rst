@@ -1059,8 +1059,9 @@ Admission
 An event of a flow with no entry in the FB write buffer takes two cycles of
 its bank, one for the read and one for the RAM write. A bank therefore keeps
 up with at most one such event every two cycles, and more than that must be
-refused at the ports. Three rules keep every event that ingress has taken
-within its 6 cycles:
+refused at the ports. The first two rules below keep every event that
+ingress has taken within its 6 cycles, and the third keeps a share of each
+bank for the transmit pops:
 
 - Room. Both ports take a beat, and a command or RTO check joins, only if
   every bank had at least 7 free FB write-buffer entries in the cycle
@@ -1072,13 +1073,17 @@ within its 6 cycles:
   The transmit pipeline does not pop a flow of a held bank, so the read that
   a pop makes a cycle later never meets an event of the ports in ingress. A
   command or check can meet one such read, in the cycle after it joins.
-- Transmit turn. A bank kept from the transmit pops for 32 cycles in a row,
-  by held events or by four buffered FB writes, gets a turn. Both ports and
-  the internal sources stop taking events, the events of that bank already
-  taken issue as usual, and then the pops may take the bank for 8 cycles
-  whatever its FB write buffer holds. The ports open again after those 8
-  cycles. One turn runs at a time, and the lowest-numbered waiting bank goes
-  first.
+- Transmit share. A bank is kept from the transmit pops while it is held
+  or four FB writes wait in its buffer. When the cycles in which a bank was
+  kept in a row add up to 32, where a cycle in which the arbiter had due
+  flows listed and decision room but popped none counts four, both ports
+  and the internal sources space their events for the next 64 cycles. While
+  spacing, events join only in a cycle after two cycles in which none
+  joined. An event taken with nothing ahead of it holds its bank for two
+  cycles, so every bank is then free for the pops in one cycle of three,
+  with a cycle between for the write buffers. Held by events, a bank is
+  therefore kept from waiting pops for 8 cycles before the spacing starts,
+  and the events already taken then issue within their 6 cycles.
 
 The argument for the room rule is a count. Let R be the used entries of a
 bank and H the events held in ingress (queued or in the skid buffers). An
@@ -1097,8 +1102,8 @@ with at most three events ahead of it issues within 2 + 3 cycles of its
 transfer, plus one cycle if a command or check joins ahead of it (at most
 one in 64 slots), which gives the 6 cycles. A command or check has at most
 three events ahead of it and can meet one transmit read, which also gives
-6 cycles from joining. During a transmit turn no event of the turn's bank is
-in ingress, so the pops in that bank delay no event.
+6 cycles from joining. Spacing only delays events at the ports, so it costs
+no event its bound.
 
 An event that ingress takes behind an RTS, RX_PROG or PROBE_ACK beat waits
 for that beat to leave, and such a beat waits for the receive side or the
@@ -1518,8 +1523,9 @@ Events of distinct flows on one context bank
 An event and a transmit pop on one context bank
    The event has the bank. A pop avoids a bank while ingress holds an event
    of it or four FB writes wait in its write buffer. A bank kept from the
-   pops for 32 cycles in a row gets a transmit turn of 8 cycles, during which
-   ingress holds no event of that bank and takes none (see Admission).
+   pops for 32 cycles in a row, or about 8 while pops wait, makes the ports
+   space their events for 64 cycles, so the pops get one cycle in three of
+   every bank (see Admission).
 A command and an event of one flow
    As given under command order against events.
 A READ and a transmit pass of one flow
@@ -1997,10 +2003,9 @@ known-issues list says where this build falls short.
 The feedback throughput target assumes flows spread over the context banks.
 Ingress keeps the latency bound by refusing beats, not by letting events
 wait (see Admission). Events of distinct flows that all fall in one bank are
-therefore taken at about one every two cycles, and a bank that feedback
-keeps from the transmit pops for 32 cycles closes both ports for the 8
-cycles of a transmit turn and the few cycles before it in which the events
-of that bank issue.
+therefore taken at about one every two cycles. While feedback keeps a bank
+from waiting pops, both ports take one beat every three cycles for 64
+cycles.
 
 
 Congestion control, timers and pacer levels
