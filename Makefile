@@ -82,6 +82,7 @@ run_dir = $(TEST_OUT)/$(call test_path,$(1))
 # its cases keep their module.case names.
 TEST_PARTS_test_throughput := test_pacing+test_mark_latency
 TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_level1+test_setup_burst
+TEST_PARTS_test_pacing_bank := test_crowded_slot_one_bank_flood
 
 empty :=
 space := $(empty) $(empty)
@@ -95,7 +96,7 @@ module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1
 
 # Long runs start first, so that a parallel make ends sooner.
 TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer_long tests/test_alias \
-	tests/test_pacing_slot unit/tx_pacer/test_tx_pacer
+	tests/test_pacing_slot tests/test_pacing_bank unit/tx_pacer/test_tx_pacer
 long_first = $(filter $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1)) \
 	$(filter-out $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1))
 TEST_RUNS := $(call long_first,$(foreach file,$(TEST_FILES),$(call module_runs,$(file),$(TEST_OUT))),$(TEST_OUT))
