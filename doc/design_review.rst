@@ -308,11 +308,14 @@ the README's known issues.
      - Ingress takes an event only while every bank has write-buffer room for
        all the events it holds (row RL14), and every event holds its bank
        from its transfer until it issues, so no event waits for room or
-       meets a transmit read. A bank kept from the pops for 32 cycles gets a
-       transmit turn of 8 cycles, in which the ports are closed and ingress
-       holds no event of that bank.
-     - test_pacing_bank.test_crowded_slot_one_bank (rate within 0.5%, no
-       latency assertion). The turn alone: test_ingress.test_transmit_turn.
+       meets a transmit read. A bank kept from the pops for 32 cycles, or 8
+       while pops wait, makes the ports take one event every three cycles
+       for 64 cycles, which leaves the pops one cycle in three of every
+       bank.
+     - test_pacing_bank.test_crowded_slot_one_bank and
+       test_pacing_bank.test_crowded_slot_one_bank_flood (the same flows
+       while duplicate GRANTs fill every free feedback cycle). The spacing
+       alone: test_ingress.test_transmit_share.
    * - RL10
      - A sender's demand ends off a packet boundary, so its later grants end
        part-way into a packet. The sender sends only whole packets within
