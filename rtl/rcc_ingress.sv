@@ -66,7 +66,7 @@ module rcc_ingress
   localparam int unsigned Depth = Cfg.fbq_depth + Cfg.issue_window;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned OccupancyW = CountW + 2;
-  localparam int unsigned ShareW = 6;  // internal share under load is one slot in 2^ShareW
+  localparam int unsigned ShareW = 3;  // internal share under load is one slot in 2^ShareW
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
 
