@@ -13,7 +13,7 @@ CLOCK_NS = 10
 NUM_FLOWS = 16384
 EXT_FLOWS = NUM_FLOWS // 2  # feedback and requests name flows below, internal events above
 ISSUE_BOUND = 6  # cycles from transfer (or acceptance) to issue
-SHARE = 64  # internal events keep one issue slot in this many under load
+SHARE = 8  # internal events keep one issue slot in this many under load
 REPEAT = 0.25
 BANKS = 16
 FB_ROOM = 16  # FB write-buffer entries per bank
@@ -318,7 +318,7 @@ def share_counts(issues, start, end):
 
 @cocotb.test()
 async def test_internal_share(dut):
-    """Feedback every cycle while commands and RTO checks always wait: feedback keeps 63 of 64 slots."""
+    """Feedback every cycle while commands and RTO checks always wait: feedback keeps 7 of 8 slots."""
     bench = Bench(dut, seed=11)
     await bench.start()
     bench.fb_on = True
@@ -334,9 +334,10 @@ async def test_internal_share(dut):
     dut._log.info(f"FIGURE ingress_share external {external} internal {internal} in {end - start} "
                   f"cycles, external issues between internal ones {min(gaps, default=0)} to "
                   f"{max(gaps, default=0)}")
-    # The window may let an event pass an older one blocked by its bank, so
-    # an internal event can move by a slot either way.
-    if any(gap < SHARE - 3 or gap > SHARE - 1 + 2 for gap in gaps):
+    # An internal event can meet a transmit read in the cycle after it joins
+    # and move by a slot, and one can take a slot that the ports leave free
+    # while tready is low, which shortens the gap before it.
+    if any(gap < SHARE - 4 or gap > SHARE - 1 + 2 for gap in gaps):
         bench.model.errors.append(f"{min(gaps)} to {max(gaps)} external issues between internal "
                                   f"ones, expected {SHARE - 1}")
     if internal < issued // SHARE - 1 or internal > issued // SHARE + 1:
