@@ -1048,8 +1048,8 @@ goes behind it.
 
 Flow commands and RTO checks take every issue slot that the stream ports
 leave free. While the ports have events waiting, a waiting command or check
-takes one slot after every 63 slots that the ports take, so the ports keep
-at least 63 of every 64 slots. A command or check joins the queue only while
+takes one slot after every 7 slots that the ports take, so the ports keep
+at least 7 of every 8 slots. A command or check joins the queue only while
 at most three events are queued and at most four are held in all, and it
 issues within 6 cycles of joining.
 
@@ -1099,8 +1099,10 @@ With the room and bank hold rules, a port event is never kept from issuing
 by its bank. The queue then issues in every cycle in which it holds an
 event, and it takes one event a cycle from the skid buffers. A beat taken
 with at most three events ahead of it issues within 2 + 3 cycles of its
-transfer, plus one cycle if a command or check joins ahead of it (at most
-one in 64 slots), which gives the 6 cycles. A command or check has at most
+transfer, plus one cycle if a command or check joins ahead of it. A beat
+waits for at most 5 slots, and a command or check takes at most one slot
+in 8 while the ports have events waiting, so at most one joins ahead of it,
+which gives the 6 cycles. A command or check has at most
 three events ahead of it and can meet one transmit read, which also gives
 6 cycles from joining. Spacing only delays events at the ports, so it costs
 no event its bound.
