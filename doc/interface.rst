@@ -964,9 +964,11 @@ Feedback latency
 ----------------
 
 An event changes FB (the interval included) within 16 cycles of its
-transfer on s_axis_fb or s_axis_req, queueing included, for any traffic.
-Ingress holds tready low rather than take an event that it could not issue
-in time, so an event that is refused has no latency yet. The budget is split
+transfer on s_axis_fb or s_axis_req, queueing included, for any traffic on
+the ports. Ingress holds tready low rather than take an event that it could
+not issue in time, so an event that is refused has no latency yet. The one
+exception is an event taken behind a receive or probe beat, as given at the
+end of this section. The budget is split
 between the two units. Ingress issues an event at most 6 cycles after its
 transfer (2 cycles without queueing), and the feedback pipeline writes FB
 exactly 10 cycles after the issue, whatever the event and the load. The
@@ -1102,10 +1104,10 @@ with at most three events ahead of it issues within 2 + 3 cycles of its
 transfer, plus one cycle if a command or check joins ahead of it. A beat
 waits for at most 5 slots, and a command or check takes at most one slot
 in 8 while the ports have events waiting, so at most one joins ahead of it,
-which gives the 6 cycles. A command or check has at most
-three events ahead of it and can meet one transmit read, which also gives
-6 cycles from joining. Spacing only delays events at the ports, so it costs
-no event its bound.
+which gives the 6 cycles. A command or check has at most three events ahead
+of it and can meet one transmit read, which also gives 6 cycles from
+joining. Spacing only delays events at the ports, so it costs no event its
+bound.
 
 An event that ingress takes behind an RTS, RX_PROG or PROBE_ACK beat waits
 for that beat to leave, and such a beat waits for the receive side or the
