@@ -2,13 +2,14 @@
 module rcc_ingress
   import rcc_pkg::*;
 #(
-    parameter rcc_cfg_t Cfg        = RccCfgFull,
-    parameter type      fb_desc_t  = rcc_fb_desc_t,
-    parameter type      req_desc_t = rcc_req_desc_t,
-    parameter type      evt_t      = rcc_fb_evt_t,
-    parameter type      cmd_t      = rcc_cmd_t,
-    parameter type      rx_evt_t   = rcc_rx_evt_t,
-    parameter type      probe_t    = rcc_probe_ack_t
+    parameter rcc_cfg_t    Cfg        = RccCfgFull,
+    parameter type         fb_desc_t  = rcc_fb_desc_t,
+    parameter type         req_desc_t = rcc_req_desc_t,
+    parameter type         evt_t      = rcc_fb_evt_t,
+    parameter type         cmd_t      = rcc_cmd_t,
+    parameter type         rx_evt_t   = rcc_rx_evt_t,
+    parameter type         probe_t    = rcc_probe_ack_t,
+    parameter int unsigned RoomW      = $clog2(Cfg.fb_wbuf_depth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,10 +38,13 @@ module rcc_ingress
     input  logic [ StampW-1:0] rto_deadline_i,
 
     // Feedback pipeline issue
-    input  logic [CtxBanks-1:0] bank_block_i,
-    output logic [CtxBanks-1:0] fb_bank_hold_o,
-    output logic                issue_valid_o,
-    output evt_t                issue_evt_o,
+    input  logic [CtxBanks-1:0]            bank_block_i,
+    input  logic [CtxBanks-1:0][RoomW-1:0] fb_room_i,
+    input  logic [CtxBanks-1:0]            drain_hold_i,
+    input  logic                           pop_wait_i,
+    output logic [CtxBanks-1:0]            tx_bank_hold_o,
+    output logic                           issue_valid_o,
+    output evt_t                           issue_evt_o,
 
     // Receive-side events
     output logic    rx_valid_o,
@@ -62,7 +66,7 @@ module rcc_ingress
   localparam int unsigned Depth = Cfg.fbq_depth + Cfg.issue_window;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned OccupancyW = CountW + 2;
-  localparam int unsigned ShareW = 6;  // internal share under load is one slot in 2^ShareW
+  localparam int unsigned ShareW = 3;  // internal share under load is one slot in 2^ShareW
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
 
@@ -73,6 +77,15 @@ module rcc_ingress
   localparam int unsigned FbAhead = 3;
   localparam int unsigned ReqAhead = FbAhead - 1;  // a request taken with a feedback beat goes second
   localparam int unsigned IntAhead = FbAhead;
+
+  // FB write room that every bank must have before the ports open: the
+  // events held, one issue not yet in the room count, and the three events
+  // (two beats and a command or check) that can join in one cycle.
+  localparam int unsigned RoomNeed = FbAhead + 4;
+
+  if (Cfg.fb_wbuf_depth < RoomNeed) begin : g_bad_room
+    $error("rcc_ingress: fb_wbuf_depth must be at least FbAhead + 4");
+  end
 
   if (Depth < FbAhead + 2) begin : g_bad_depth
     $error("rcc_ingress: the queue must hold FbAhead + 2 events");
@@ -260,12 +273,39 @@ module rcc_ingress
     rto_evt.ts_echo = TimeW'(rto_deadline_i);
   end
 
+  // BANK ROOM
+  // Checked on registered room counts, so the check lags a cycle, and
+  // RoomNeed covers that cycle's issue and arrivals.
+  logic room_ok;
+  logic room_ok_q;
+  logic spaced;  // events may join this cycle
+  logic spaced_next;
+
+  always_comb begin
+    room_ok = 1'b1;
+    for (int b = 0; b < CtxBanks; b++) begin
+      if (fb_room_i[b] < RoomW'(RoomNeed)) begin
+        room_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_ok_q <= 1'b0;
+    end else begin
+      room_ok_q <= room_ok;
+    end
+  end
+
   // QUEUE MERGE
   // Internal events take any slot the ports leave free, and after
   // 2^ShareW - 1 slots lost in a row they take one. They join only while
   // at most IntAhead events are queued, to keep their own issue bound. A
   // free slot is taken only while the ports can still be admitted, so that
-  // internal events cannot keep tready low on their own.
+  // internal events cannot keep tready low on their own. Like the ports,
+  // they wait while a bank is short of FB write room, and they join at
+  // most one event beyond the port limit.
   logic [    CountW-1:0] count;
   logic                  slot_free;
   logic [OccupancyW-1:0] held;
@@ -286,7 +326,8 @@ module rcc_ingress
   logic                  int_rto_first_q;
 
   assign held = OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries);
-  assign int_room = count <= CountW'(IntAhead);
+  assign int_room = room_ok_q && spaced && count <= CountW'(IntAhead) &&
+      held <= OccupancyW'(FbAhead + 1);
   assign int_spare = held < OccupancyW'(FbAhead - 1);
   assign ext_fb_want = fb_go && fb_to_queue;
   assign ext_req_want = req_go && req_to_queue;
@@ -418,7 +459,7 @@ module rcc_ingress
   assign rto_ready_o    = grant_rto;
 
   // QUEUE AND ISSUE WINDOW
-  logic [CtxBanks-1:0] window_hold;
+  logic [CtxBanks-1:0] issue_bank;
 
   rcc_ingress_window #(
       .Cfg  (Cfg),
@@ -433,12 +474,13 @@ module rcc_ingress
       .bank_block_i (bank_block_i),
       .issue_valid_o(issue_valid_o),
       .issue_evt_o  (issue_evt_o),
-      .hold_next_o  (window_hold)
+      .issue_bank_o (issue_bank)
   );
 
   // PORT ADMISSION
   // tready is registered from the number of events held next cycle, queued
-  // or in the skid buffers, so no event is taken behind more than FbAhead.
+  // or in the skid buffers, so no event is taken behind more than FbAhead,
+  // and from the FB write room of the banks.
   logic [OccupancyW-1:0] held_next;
 
   assign held_next = OccupancyW'(count) - OccupancyW'(issue_valid_o) + OccupancyW'(push) +
@@ -451,30 +493,123 @@ module rcc_ingress
       fb_accept_q  <= 1'b0;
       req_accept_q <= 1'b0;
     end else begin
-      fb_accept_q  <= held_next <= OccupancyW'(FbAhead);
-      req_accept_q <= held_next <= OccupancyW'(ReqAhead);
+      fb_accept_q  <= room_ok && spaced_next && held_next <= OccupancyW'(FbAhead);
+      req_accept_q <= room_ok && spaced_next && held_next <= OccupancyW'(ReqAhead);
     end
   end
 
   // BANK HOLD
-  // The transmit side avoids these banks in its next pop, so that the read
-  // it makes a cycle later meets none of the events that wait: the oldest
-  // entries, and heads and internal requests that stay. Events that flow on are not held, because every held bank can
-  // cost a class its turn in the arbiter.
-  logic [CtxBanks-1:0] hold_q;
+  // Every event holds its bank from the cycle after its transfer, or after
+  // it joins, to the cycle it issues or leaves. The transmit side avoids the
+  // held banks in its next pop, so the read that the pop makes a cycle
+  // later meets no port event that ingress holds. A command or check can
+  // meet one read, in the cycle after it joins. Banks whose FB write buffer
+  // fills are avoided too.
+  localparam int unsigned BankCountW = $clog2(Depth + 4 + 1);  // queue and both skid buffers
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q <= '0;
-    end else begin
-      hold_q <= window_hold | (ext_fb_want && !grant_fb ? fb_head_bank : '0) |
-          (ext_req_want && !grant_req ? req_head_bank : '0) |
-          (cmd_to_queue && !grant_cmd ? CtxBanks'(1) << bank_of(cmd_i.flow) : '0) |
-          (rto_valid_i && !grant_rto ? CtxBanks'(1) << bank_of(rto_flow_i) : '0);
+  logic [CtxBanks-1:0][BankCountW-1:0] bank_count_q;
+  logic [CtxBanks-1:0][BankCountW-1:0] bank_count;
+  logic [CtxBanks-1:0]                 fb_in_bank;
+  logic [CtxBanks-1:0]                 req_in_bank;
+  logic [CtxBanks-1:0]                 int_in_bank;
+  logic [CtxBanks-1:0]                 fb_out_bank;
+  logic [CtxBanks-1:0]                 req_out_bank;
+  logic [CtxBanks-1:0]                 issue_out_bank;
+  logic [CtxBanks-1:0]                 hold_q;
+
+  assign fb_in_bank = fb_in_fire ? CtxBanks'(1) << bank_of(s_axis_fb_tdata.flow) : '0;
+  assign req_in_bank = req_in_fire ? CtxBanks'(1) << bank_of(s_axis_req_tdata.flow) : '0;
+  assign int_in_bank = (grant_cmd ? CtxBanks'(1) << bank_of(
+      cmd_i.flow
+  ) : '0) | (grant_rto ? CtxBanks'(1) << bank_of(
+      rto_flow_i
+  ) : '0);
+  assign fb_out_bank = fb_head_valid && fb_head_ready && !grant_fb ? fb_head_bank : '0;
+  assign req_out_bank = req_head_valid && req_head_ready && !grant_req ? req_head_bank : '0;
+  assign issue_out_bank = issue_valid_o ? issue_bank : '0;
+
+  always_comb begin
+    for (int b = 0; b < CtxBanks; b++) begin
+      bank_count[b] = bank_count_q[b] + BankCountW'(fb_in_bank[b]) + BankCountW'(req_in_bank[b]) +
+          BankCountW'(int_in_bank[b]) - BankCountW'(fb_out_bank[b]) -
+          BankCountW'(req_out_bank[b]) - BankCountW'(issue_out_bank[b]);
     end
   end
 
-  assign fb_bank_hold_o = hold_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_count_q <= '0;
+      hold_q       <= '0;
+    end else begin
+      bank_count_q <= bank_count;
+      for (int b = 0; b < CtxBanks; b++) begin
+        hold_q[b] <= bank_count[b] != '0;
+      end
+    end
+  end
+
+  // TRANSMIT SHARE
+  // A bank kept from the pops for DenyLimit cycles in a row, or for fewer
+  // while pops wait, makes the ports and internal sources space their
+  // events for SpaceCycles cycles. An event taken with nothing ahead holds
+  // its bank for two cycles, so the pops get one cycle in three of every
+  // bank and the write buffers a free cycle.
+  localparam int unsigned DenyLimit = 32;
+  localparam int unsigned WaitWeight = 4;  // a cycle in which pops wait counts this many
+  localparam int unsigned SpaceCycles = 64;
+  localparam int unsigned DenyW = $clog2(DenyLimit + 1);
+  localparam int unsigned SpaceW = $clog2(SpaceCycles + 1);
+
+  logic [CtxBanks-1:0][DenyW-1:0] deny_q;
+  logic [   DenyW-1:0]            deny_step;
+  logic [CtxBanks-1:0]            denied;
+  logic                           starved;
+  logic [  SpaceW-1:0]            space_left_q;
+  logic                           joined;
+  logic [         1:0]            joined_q;  // events joined one and two cycles ago
+
+  assign denied    = hold_q | drain_hold_i;
+  assign deny_step = pop_wait_i ? DenyW'(WaitWeight) : DenyW'(1);
+  assign joined    = fb_in_fire || req_in_fire || grant_cmd || grant_rto;
+
+  always_comb begin
+    starved = 1'b0;
+    for (int b = 0; b < CtxBanks; b++) begin
+      if (deny_q[b] == DenyW'(DenyLimit)) begin
+        starved = 1'b1;
+      end
+    end
+  end
+
+  // While spacing, events join only two cycles after the last ones
+  assign spaced      = space_left_q == '0 || joined_q == 2'b00;
+  assign spaced_next = (space_left_q == '0 && !starved) || (!joined && !joined_q[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deny_q       <= '0;
+      space_left_q <= '0;
+      joined_q     <= '0;
+    end else begin
+      joined_q <= {joined_q[0], joined};
+      if (starved) begin
+        space_left_q <= SpaceW'(SpaceCycles);
+      end else if (space_left_q != '0) begin
+        space_left_q <= space_left_q - SpaceW'(1);
+      end
+      for (int b = 0; b < CtxBanks; b++) begin
+        if (!denied[b]) begin
+          deny_q[b] <= '0;
+        end else if (deny_q[b] + deny_step >= DenyW'(DenyLimit)) begin
+          deny_q[b] <= DenyW'(DenyLimit);
+        end else begin
+          deny_q[b] <= deny_q[b] + deny_step;
+        end
+      end
+    end
+  end
+
+  assign tx_bank_hold_o = denied;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -513,28 +648,60 @@ module rcc_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cmd || grant_rto) && ext_want |-> int_wait_q == ShareLimit);
 
-  // Issue bound. It is checked while the time base steps by one and nothing
-  // outside ingress has held an event back in the last 2 x IssueBound
-  // cycles: no bank that ingress held was refused by the context store, and
-  // no receive or probe event waited for its output.
+  // Spaced events
+  a_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) space_left_q != '0 && $past(
+      space_left_q != '0
+  ) && joined |-> joined_q == 2'b00)
+  else $error("rcc_ingress: events joined less than three cycles apart while spacing");
+  c_spacing :
+  cover property (@(posedge clk) disable iff (!rst_n) starved);
+
+  // The bank counts cover every event held
+  logic [OccupancyW-1:0] counted;
+
+  always_comb begin
+    counted = '0;
+    for (int b = 0; b < CtxBanks; b++) begin
+      counted = counted + OccupancyW'(bank_count_q[b]);
+    end
+  end
+
+  a_bank_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) counted == held)
+  else $error("rcc_ingress: bank counts sum to %0d, %0d events held", counted, held);
+
+  // Every bank has FB write room for all the events held
+  for (genvar b = 0; b < CtxBanks; b++) begin : g_room_check
+    a_room_covers_held :
+    assert property (@(posedge clk) disable iff (!rst_n) held <= OccupancyW'(fb_room_i[b]))
+    else
+      $error(
+          "rcc_ingress: %0d events held with FB write room for %0d in bank %0d",
+          held,
+          fb_room_i[b],
+          b
+      );
+  end
+
+  // Issue bound. It is checked while the time base steps by one and no
+  // receive or probe event has waited for its output in the last
+  // 2 x IssueBound cycles.
   localparam int unsigned HistoryW = 2 * IssueBound;
   logic [   TimeW-1:0] now_last_q;
-  logic [CtxBanks-1:0] hold_last_q;
   logic [HistoryW-1:0] outside_q;
   logic                outside_stall;
 
-  assign outside_stall = |(bank_block_i & hold_last_q) ||
-      (fb_go && fb_to_rx && (rx_full || cmd_to_rx)) || (fb_go && fb_to_probe && probe_full);
+  assign outside_stall = (fb_go && fb_to_rx && (rx_full || cmd_to_rx)) ||
+      (fb_go && fb_to_probe && probe_full);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_last_q  <= '0;
-      hold_last_q <= '0;
-      outside_q   <= '1;
+      now_last_q <= '0;
+      outside_q  <= '1;
     end else begin
-      now_last_q  <= now_i;
-      hold_last_q <= hold_q;
-      outside_q   <= {outside_q[HistoryW-2:0], outside_stall || now_i != now_last_q + TimeW'(1)};
+      now_last_q <= now_i;
+      outside_q  <= {outside_q[HistoryW-2:0], outside_stall || now_i != now_last_q + TimeW'(1)};
     end
   end
 

@@ -68,6 +68,8 @@ module rcc_top
                      timer_init_done;
 
   // INTER-UNIT SIGNALS
+  localparam int unsigned FbRoomW = $clog2(Cfg.fb_wbuf_depth + 1);
+
   logic            cmd_valid;
   logic            cmd_ready;
   rcc_cmd_t        cmd;
@@ -106,9 +108,10 @@ module rcc_top
   logic            issue_valid;
   rcc_fb_evt_t     issue_evt;
   logic [CtxBanks-1:0] bank_block;
-  logic [CtxBanks-1:0] fb_bank_hold;
   logic [CtxBanks-1:0] drain_hold;
+  logic [CtxBanks-1:0][FbRoomW-1:0] fb_room;
   logic [CtxBanks-1:0] tx_bank_hold;
+  logic                pop_wait;
 
   logic            rx_valid;
   logic            rx_ready;
@@ -292,7 +295,10 @@ module rcc_top
       .rto_flow_i        (rto_flow),
       .rto_deadline_i    (rto_deadline),
       .bank_block_i      (bank_block),
-      .fb_bank_hold_o    (fb_bank_hold),
+      .fb_room_i         (fb_room),
+      .drain_hold_i      (drain_hold),
+      .pop_wait_i        (pop_wait),
+      .tx_bank_hold_o    (tx_bank_hold),
       .issue_valid_o     (issue_valid),
       .issue_evt_o       (issue_evt),
       .rx_valid_o        (rx_valid),
@@ -325,6 +331,7 @@ module rcc_top
       .issue_evt_i       (issue_evt),
       .bank_block_o      (bank_block),
       .drain_hold_o      (drain_hold),
+      .fb_room_o         (fb_room),
       .tx_rd_valid_i     (tx_rd_valid),
       .tx_rd_flow_i      (tx_rd_flow),
       .tx_rd_data_valid_o(tx_rd_data_valid),
@@ -385,9 +392,6 @@ module rcc_top
       .done_i      (done)
   );
 
-  // Transmit pops avoid the banks of waiting events and of filling FB write buffers
-  assign tx_bank_hold = fb_bank_hold | drain_hold;
-
   // TRANSMIT ARBITER
   rcc_tx_arbiter #(
       .Cfg          (Cfg),
@@ -405,6 +409,7 @@ module rcc_top
       .cls_ready_i       (cls_ready),
       .cls_listed_i      (cls_listed),
       .bank_ok_o         (bank_ok),
+      .pop_wait_o        (pop_wait),
       .pop_valid_o       (pop_valid),
       .pop_cls_o         (pop_cls),
       .pop_flow_i        (pop_flow),

@@ -13,9 +13,16 @@ CLOCK_NS = 10
 NUM_FLOWS = 16384
 EXT_FLOWS = NUM_FLOWS // 2  # feedback and requests name flows below, internal events above
 ISSUE_BOUND = 6  # cycles from transfer (or acceptance) to issue
-SHARE = 64  # internal events keep one issue slot in this many under load
+SHARE = 8  # internal events keep one issue slot in this many under load
 REPEAT = 0.25
 BANKS = 16
+FB_ROOM = 16  # FB write-buffer entries per bank
+ROOM_W = 5
+WRITE_AFTER = 11  # issue to the earliest RAM write of the event's result
+DRAIN_LEVEL = 4  # buffered FB writes that keep the transmit pops from a bank
+DENY_LIMIT = 32  # cycles a bank is kept from the pops before the ports space their events
+WAIT_WEIGHT = 4  # a cycle in which pops wait counts this many
+SPACING = 3  # cycles between events taken while spacing
 
 EV_ACK, EV_POST, EV_RTO = 1, 5, 10
 INTERNAL_OPS = {1: 6, 3: 8, 4: 9}  # command op to event kind
@@ -101,6 +108,12 @@ class Bench:
         self.cmd = None
         self.rto = None
         self.tx_read = None
+        self.one_bank = None  # feedback flows all of this bank, none repeated
+        self.held = [[] for _ in range(BANKS)]  # issue cycles of the room each bank has given
+        self.last_now = 0
+        self.force_drain = 0  # banks whose FB write buffer the bench keeps filling
+        self.pop_wait = 0  # pops wait in every cycle
+        self.holds = []  # transmit hold of each cycle
         self.issues = []  # (cycle, internal, flow)
         self.fb_taken = 0
         self.cycles = 0
@@ -110,6 +123,11 @@ class Bench:
         return self.seq
 
     def ext_flow(self):
+        if self.one_bank is not None:
+            while True:
+                self.last_flow = (self.last_flow + 1) % EXT_FLOWS
+                if bank_of(self.last_flow) == self.one_bank:
+                    return self.last_flow
         if self.rng.random() >= REPEAT:
             self.last_flow = self.rng.randrange(EXT_FLOWS)
         return self.last_flow
@@ -149,6 +167,9 @@ class Bench:
         dut.rto_flow_i.value = 0
         dut.rto_deadline_i.value = 0
         dut.bank_block_i.value = 0
+        dut.fb_room_i.value = self.room_word()
+        dut.drain_hold_i.value = 0
+        dut.pop_wait_i.value = 0
         dut.rx_ready_i.value = 1
         dut.probe_ready_i.value = 1
         for _ in range(5):
@@ -162,7 +183,11 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             # Inputs for this cycle
-            dut.bank_block_i.value = 0 if self.tx_read is None else 1 << self.tx_read
+            full = sum(1 << bank for bank in range(BANKS) if len(self.held[bank]) >= FB_ROOM)
+            dut.bank_block_i.value = full | (0 if self.tx_read is None else 1 << self.tx_read)
+            dut.fb_room_i.value = self.room_word()
+            dut.drain_hold_i.value = self.drain_word()
+            dut.pop_wait_i.value = self.pop_wait
             if self.fb_beat is None and self.fb_on:
                 self.fb_beat = self.new_fb()
             if self.req_beat is None and self.req_on:
@@ -209,10 +234,13 @@ class Bench:
             if self.rto is not None and int(dut.rto_ready_o.value):
                 self.model.take(self.rto[0], True, self.rto[1], now)
                 self.rto = None
+            issue_bank = None
             if int(dut.issue_valid_o.value):
                 evt = EVT.unpack(dut.issue_evt_o.value)
                 internal = self.model.issue(evt, now)
                 self.issues.append((now, internal, evt.flow))
+                issue_bank = bank_of(evt.flow)
+            self.update_room(now, issue_bank)
             if int(dut.rx_valid_o.value) and rx_ready:
                 rx = RX_EVT.unpack(dut.rx_evt_o.value)
                 if not self.model.rx:
@@ -225,9 +253,31 @@ class Bench:
                                                  f"RTS of flow {flow} at {offset}")
 
             # The transmit side pops outside the held banks and reads next cycle
-            hold = int(dut.fb_bank_hold_o.value)
+            hold = int(dut.tx_bank_hold_o.value)
+            self.holds.append((now, hold, int(dut.s_axis_fb_tready.value)))
             free = [bank for bank in range(BANKS) if not (hold >> bank) & 1]
             self.tx_read = self.rng.choice(free) if free else None
+
+    def room_word(self):
+        return sum((FB_ROOM - len(held)) << (ROOM_W * bank) for bank, held in enumerate(self.held))
+
+    def drain_word(self):
+        word = self.force_drain
+        for bank, held in enumerate(self.held):
+            if sum(1 for cycle in held if self.last_now - cycle >= WRITE_AFTER) >= DRAIN_LEVEL:
+                word |= 1 << bank
+        return word
+
+    def update_room(self, now, issue_bank):
+        """Every issue takes FB write room in its bank, given back by a RAM
+        write in a later cycle without a read of that bank."""
+        self.last_now = now
+        for bank, held in enumerate(self.held):
+            read = bank in (issue_bank, self.tx_read)
+            if held and not read and now - held[0] >= WRITE_AFTER:
+                held.pop(0)
+        if issue_bank is not None:
+            self.held[issue_bank].append(now)
 
     async def cycles_wait(self, count):
         for _ in range(count):
@@ -268,7 +318,7 @@ def share_counts(issues, start, end):
 
 @cocotb.test()
 async def test_internal_share(dut):
-    """Feedback every cycle while commands and RTO checks always wait: feedback keeps 63 of 64 slots."""
+    """Feedback every cycle while commands and RTO checks always wait: feedback keeps 7 of 8 slots."""
     bench = Bench(dut, seed=11)
     await bench.start()
     bench.fb_on = True
@@ -284,9 +334,10 @@ async def test_internal_share(dut):
     dut._log.info(f"FIGURE ingress_share external {external} internal {internal} in {end - start} "
                   f"cycles, external issues between internal ones {min(gaps, default=0)} to "
                   f"{max(gaps, default=0)}")
-    # The window may let an event pass an older one blocked by its bank, so
-    # an internal event can move by a slot either way.
-    if any(gap < SHARE - 3 or gap > SHARE - 1 + 2 for gap in gaps):
+    # An internal event can meet a transmit read in the cycle after it joins
+    # and move by a slot, and one can take a slot that the ports leave free
+    # while tready is low, which shortens the gap before it.
+    if any(gap < SHARE - 4 or gap > SHARE - 1 + 2 for gap in gaps):
         bench.model.errors.append(f"{min(gaps)} to {max(gaps)} external issues between internal "
                                   f"ones, expected {SHARE - 1}")
     if internal < issued // SHARE - 1 or internal > issued // SHARE + 1:
@@ -359,4 +410,67 @@ async def test_receive_backpressure(dut):
     await bench.drain()
     dut._log.info(f"FIGURE ingress_receive_backpressure issued {bench.model.issued}, "
                   f"worst wait {bench.model.worst} cycles")
+    bench.check()
+
+
+@cocotb.test()
+async def test_one_bank_run(dut):
+    """Feedback of distinct flows of one bank every cycle, transmit reads every cycle: the bank
+    takes one such event every two cycles, and tready keeps every taken event in its bound."""
+    bench = Bench(dut, seed=15)
+    bench.one_bank = 5
+    await bench.start()
+    bench.fb_on = True
+    await bench.cycles_wait(100)
+    taken0, cycles0 = bench.fb_taken, bench.cycles
+    await bench.cycles_wait(4000)
+    rate = (bench.fb_taken - taken0) / (bench.cycles - cycles0)
+    dut._log.info(f"FIGURE ingress_one_bank_rate {rate:.4f}, worst wait {bench.model.worst} cycles")
+    if rate < 0.3:
+        bench.model.errors.append(f"feedback of one bank taken at {rate:.4f} per cycle")
+    await bench.drain()
+    bench.check()
+
+
+def hold_runs(holds, bank):
+    """Longest run of cycles with the bank held, and the cycles it was free."""
+    longest, held, free = 0, 0, 0
+    for _, hold, _ in holds:
+        if (hold >> bank) & 1:
+            held += 1
+            longest = max(longest, held)
+        else:
+            free += 1
+            held = 0
+    return longest, free
+
+
+@cocotb.test()
+async def test_transmit_share(dut):
+    """Feedback of distinct flows of one bank every cycle: the bank is held for at most 32
+    cycles in a row, or 8 while pops wait, before the ports take one beat every three cycles
+    for 64 cycles, so that waiting pops get at least a quarter of the bank's cycles."""
+    bench = Bench(dut, seed=16)
+    bench.one_bank = 5
+    await bench.start()
+    bench.fb_on = True
+    for wait in (0, 1):
+        bench.pop_wait = wait
+        await bench.cycles_wait(100)
+        start, taken0 = len(bench.holds), bench.fb_taken
+        await bench.cycles_wait(2000)
+        window = bench.holds[start:start + 2000]
+        longest, free = hold_runs(window, 5)
+        rate = (bench.fb_taken - taken0) / len(window)
+        taken = [cycle for cycle, (_, _, ready) in enumerate(window) if ready]
+        dut._log.info(f"FIGURE ingress_share_pops_waiting_{wait} bank free {free} of "
+                      f"{len(window)} cycles, longest hold {longest}, feedback {rate:.4f} "
+                      f"per cycle")
+        limit = DENY_LIMIT // (WAIT_WEIGHT if wait else 1) + SPACING + 1
+        if longest > limit or (wait and free < len(window) // 4):
+            bench.model.errors.append(f"pops waiting {wait}: bank 5 free in {free} of "
+                                      f"{len(window)} cycles, held up to {longest} in a row")
+    bench.pop_wait = 0
+    await bench.drain()
+    dut._log.info(f"FIGURE ingress_share_worst_wait {bench.model.worst} cycles")
     bench.check()
