@@ -43,6 +43,11 @@ module rcc_tx_pacer
   // Spacings are clamped to a quarter of the stamp range, so a time further
   // ahead is a past time read across the wrap and is due now.
   localparam logic [StampW-1:0] FutureLimit = StampW'((64'd1 << (Cfg.stamp_w - 2)) + 64'd1);
+  // A restart that skips the time RAM queue reaches level 0 a cycle later.
+  // Level-0 room shrinks by at most one per cycle, so with this much room it
+  // never goes to level 1, whose walkers could read its time before its
+  // queued store lands.
+  localparam int unsigned DirectRoom = 4;
 
 
   // Delay from now to a stored or next time, at least one cycle
@@ -157,6 +162,8 @@ module rcc_tx_pacer
   logic [1:0][FlowW-1:0] op_flow;
   logic [1:0][StampW-1:0] op_stamp;
   logic [1:0][ClassW-1:0] op_cls;
+  logic done_near;
+  logic direct_valid;
 
   always_comb begin
     done_insert = 1'b0;
@@ -192,12 +199,18 @@ module rcc_tx_pacer
     op_cls[0] = done_far ? done_insert_cls : done_q.cls;
 
     // A restart on a listed flow stores its time only. The entry keeps its
-    // place, and a later cascade reads the new time.
+    // place, and a later cascade reads the new time. A restart on an idle
+    // flow takes level-0 port 0 when no reinsert does and its class has
+    // room, and only its store is queued. Restarts at one per cycle would
+    // otherwise need every insert grant of the time RAM.
     wake_event = wake_valid_q && !same_flow;
+    done_near = done_insert && !done_far;
+    direct_valid = wake_event && wake_idle && wake_q.restart && !done_near
+        && (level0_room[wake_q.cls] >= DelayW'(DirectRoom));
     op_valid[1] = wake_event && (wake_idle || (wake_listed && wake_q.restart));
     op_read[1] = wake_idle && !wake_q.restart;
     op_far[1] = 1'b0;
-    op_insert[1] = wake_idle && wake_q.restart;
+    op_insert[1] = wake_idle && wake_q.restart && !direct_valid;
     op_flow[1] = wake_flow;
     op_stamp[1] = now_stamp;
     op_cls[1] = wake_q.cls;
@@ -259,8 +272,11 @@ module rcc_tx_pacer
 
   // TIME RAM
   logic init_done;
-  logic time_busy;
-  logic l1_hold;
+  logic time_hold;
+  logic [1:0] l1_credit;
+  logic l1_reappend_want;
+  logic l1_insert_grant;
+  logic [1:0] l1_reserved;
   logic [TimeBanks-1:0] walk_req;
   logic [TimeBanks-1:0][TimeRowW-1:0] walk_row;
   logic [TimeBanks-1:0] time_crowded;
@@ -280,13 +296,14 @@ module rcc_tx_pacer
       .DelayW   (DelayW),
       .TimeBanks(TimeBanks),
       .TimeRowW (TimeRowW),
-      .Reach    (Reach)
+      .Reach    (Reach),
+      .PipeFlows(PipeSlots)
   ) u_time (
       .clk        (clk),
       .rst_n      (rst_n),
       .now_stamp_i(now_stamp),
       .init_done_o(init_done),
-      .busy_o     (time_busy),
+      .hold_o     (time_hold),
       .op_valid_i (op_valid),
       .op_read_i  (op_read),
       .op_far_i   (op_far),
@@ -295,7 +312,10 @@ module rcc_tx_pacer
       .op_stamp_i (op_stamp),
       .op_cls_i   (op_cls),
       .room_i     (level0_room),
-      .l1_hold_i  (l1_hold),
+      .l1_credit_i(l1_credit),
+      .l1_reappend_want_i(l1_reappend_want),
+      .l1_insert_grant_o(l1_insert_grant),
+      .l1_reserved_o(l1_reserved),
       .walk_req_i (walk_req),
       .walk_row_i (walk_row),
       .crowded_o  (time_crowded),
@@ -313,23 +333,23 @@ module rcc_tx_pacer
   assign init_done_o = init_done;
 
   // INSERT REQUESTS
-  logic done_insert_q;
-  logic [FlowW-1:0] done_insert_flow_q;
-  logic [ClassW-1:0] done_insert_cls_q;
-  logic [StampW-1:0] done_insert_stamp_q;
+  logic near_insert_q;
+  logic [FlowW-1:0] near_flow_q;
+  logic [ClassW-1:0] near_cls_q;
+  logic [StampW-1:0] near_stamp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_insert_q <= 1'b0;
+      near_insert_q <= 1'b0;
     end else begin
-      done_insert_q <= done_insert && !done_far;
+      near_insert_q <= done_near || direct_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    done_insert_flow_q  <= done_flow;
-    done_insert_cls_q   <= done_insert_cls;
-    done_insert_stamp_q <= done_insert_stamp;
+    near_flow_q  <= done_near ? done_flow : wake_flow;
+    near_cls_q   <= done_near ? done_insert_cls : wake_q.cls;
+    near_stamp_q <= done_near ? done_insert_stamp : now_stamp;
   end
 
   logic [1:0] ins_valid;
@@ -347,6 +367,11 @@ module rcc_tx_pacer
   logic [1:0][ClassW-1:0] casc_cls;
   logic [1:0][DelayW-1:0] casc_delay;
   logic far_valid;
+  logic [1:0] port_free;
+  logic [1:0] port_casc;  // a cascaded flow is inserted on this port
+  logic [1:0] port_group;  // cascade output group of that flow
+  logic share_single;
+  logic share_group_q;  // group served first when both want one free port
 
   assign wake_ins_near = is_near(
       wake_ins_stamp, now_stamp
@@ -355,29 +380,62 @@ module rcc_tx_pacer
   ) <= level0_room[wake_ins_cls]);
   assign far_valid = wake_ins_valid && !wake_ins_near;
 
-  assign casc_ready[0] = !done_insert_q && !ins_busy;
-  assign casc_ready[1] = !(wake_ins_valid && wake_ins_near) && !ins_busy;
+  assign port_free[0] = !near_insert_q && !ins_busy;
+  assign port_free[1] = !(wake_ins_valid && wake_ins_near) && !ins_busy;
+
+  // Cascade port sharing
+  // A pass ends in almost every cycle at full load, so port 0 is rarely free.
+  // Either group therefore takes whichever port is free, and the two groups
+  // alternate when only one is. A group bound to port 0 would stop its
+  // walkers, and with them every later level-1 cascade.
+  always_comb begin
+    logic single_port;
+    logic single_group;
+    casc_ready = '0;
+    port_casc = '0;
+    port_group = 2'b10;
+    single_port = port_free[1];
+    single_group = (casc_valid == 2'b11) ? share_group_q : casc_valid[1];
+    share_single = 1'b0;
+    if (port_free == 2'b11) begin
+      casc_ready = 2'b11;
+      port_casc  = casc_valid;
+    end else if (port_free != '0) begin
+      casc_ready[single_group] = 1'b1;
+      port_casc[single_port] = casc_valid[single_group];
+      port_group[single_port] = single_group;
+      share_single = (casc_valid == 2'b11);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_group_q <= 1'b0;
+    end else if (share_single) begin
+      share_group_q <= !share_group_q;
+    end
+  end
 
   always_comb begin
-    ins_valid[0] = done_insert_q;
-    ins_flow[0]  = done_insert_flow_q;
-    ins_cls[0]   = done_insert_cls_q;
-    ins_delay[0] = delay_to(done_insert_stamp_q, now_stamp);
-    if (!done_insert_q) begin
-      ins_valid[0] = casc_valid[0] && casc_ready[0];
-      ins_flow[0]  = casc_flow[0];
-      ins_cls[0]   = casc_cls[0];
-      ins_delay[0] = casc_delay[0];
+    ins_valid[0] = near_insert_q;
+    ins_flow[0]  = near_flow_q;
+    ins_cls[0]   = near_cls_q;
+    ins_delay[0] = delay_to(near_stamp_q, now_stamp);
+    if (!near_insert_q) begin
+      ins_valid[0] = port_casc[0];
+      ins_flow[0]  = casc_flow[port_group[0]];
+      ins_cls[0]   = casc_cls[port_group[0]];
+      ins_delay[0] = casc_delay[port_group[0]];
     end
     ins_valid[1] = wake_ins_valid && wake_ins_near;
     ins_flow[1]  = wake_ins_flow;
     ins_cls[1]   = wake_ins_cls;
     ins_delay[1] = delay_to(wake_ins_stamp, now_stamp);
     if (!(wake_ins_valid && wake_ins_near)) begin
-      ins_valid[1] = casc_valid[1] && casc_ready[1];
-      ins_flow[1]  = casc_flow[1];
-      ins_cls[1]   = casc_cls[1];
-      ins_delay[1] = casc_delay[1];
+      ins_valid[1] = port_casc[1];
+      ins_flow[1]  = casc_flow[port_group[1]];
+      ins_cls[1]   = casc_cls[port_group[1]];
+      ins_delay[1] = casc_delay[port_group[1]];
     end
   end
 
@@ -398,8 +456,11 @@ module rcc_tx_pacer
       .ins_valid_i   ({time_far_valid, far_valid}),
       .ins_flow_i    ({far_flow, wake_ins_flow}),
       .ins_stamp_i   ({far_stamp, wake_ins_stamp}),
-      .ins_hold_o    (l1_hold),
       .room_i        (level0_room),
+      .reserved_i    (l1_reserved),
+      .insert_grant_i(l1_insert_grant),
+      .credit_o      (l1_credit),
+      .reappend_want_o(l1_reappend_want),
       .time_req_o    (walk_req),
       .time_row_o    (walk_row),
       .time_crowded_i(time_crowded),
@@ -457,9 +518,9 @@ module rcc_tx_pacer
       .link_wr_data_o (link_wr_data)
   );
 
-  // Pops stop while the insert or time queues fill, so the stores and inserts
-  // of every flow still in the pipeline find room.
-  assign hold_pops = ins_full || time_busy || !init_done;
+  // Pops stop while the level-0 insert queues or the time RAM queues fill, so
+  // the stores and inserts of every flow still in the pipeline find room.
+  assign hold_pops = ins_full || time_hold || !init_done;
 
   rcc_ready_list #(
       .Cfg      (Cfg),
@@ -550,6 +611,17 @@ module rcc_tx_pacer
     assert property (insert_unlisted_p)
     else $error("rcc_tx_pacer: flow listed twice");
   end
+
+  // Every cascaded flow that leaves the walker is inserted on one port
+  property cascade_taken_p;
+    @(posedge clk) disable iff (!rst_n) $countones(
+        casc_valid & casc_ready
+    ) == $countones(
+        port_casc
+    );
+  endproperty
+  assert property (cascade_taken_p)
+  else $error("rcc_tx_pacer: cascaded flow taken without a level-0 port");
 
   property inserts_distinct_p;
     @(posedge clk) disable iff (!rst_n) (ins_valid == 2'b11) |-> (ins_flow[0] != ins_flow[1]);

@@ -7,13 +7,14 @@ module rcc_tx_pacer_time
     parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
     parameter int unsigned TimeBanks = 4,
     parameter int unsigned TimeRowW = FlowW - $clog2(TimeBanks),
-    parameter int unsigned Reach = 960  // longest delay sent to level 0
+    parameter int unsigned Reach = 960,  // longest delay sent to level 0
+    parameter int unsigned PipeFlows = 20  // flows between pop and done
 ) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic [StampW-1:0] now_stamp_i,
     output logic              init_done_o,
-    output logic              busy_o,
+    output logic              hold_o,
 
     // Ops of the done and the wake side, in that order within a cycle
     input logic [1:0]             op_valid_i,
@@ -25,7 +26,13 @@ module rcc_tx_pacer_time
     input logic [1:0][ClassW-1:0] op_cls_i,
 
     input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
-    input logic                                   l1_hold_i,
+
+    // Level-1 insert queue room: entries it can take this cycle, and whether
+    // its walkers wait to put a head back
+    input  logic [1:0] l1_credit_i,
+    input  logic       l1_reappend_want_i,
+    output logic       l1_insert_grant_o,
+    output logic [1:0] l1_reserved_o,
 
     // Reads of the level-1 walkers, ahead of the ops
     input  logic [TimeBanks-1:0]               walk_req_i,
@@ -53,11 +60,20 @@ module rcc_tx_pacer_time
   localparam int unsigned L0Slots = Cfg.l0_slots;
   // A RAM request made in a cycle has its data RamLatency cycles later.
   localparam int unsigned ReadDelay = RamLatency;
-  // Every flow in the pipeline can still add one store after pops stop.
-  localparam int unsigned TimeQueueDepth = 32;
-  localparam int unsigned TimeQueueBusy = 8;
-  localparam int unsigned TimeCountW = $clog2(TimeQueueDepth + 1);
+  // Walkers skip a bank from CrowdedLevel queued ops. A bank reads for a
+  // walker a cycle after that choice and takes at most two ops per cycle, so
+  // a bank at PriorityLevel is never read by a walker.
   localparam int unsigned CrowdedLevel = 4;
+  localparam int unsigned PriorityLevel = CrowdedLevel + 2;
+  // Pops stop while all queues together hold TotalHold ops or more. At that
+  // total some queue is at PriorityLevel, so an op issues in every such
+  // cycle, and only the dones of flows already in the pipeline can add to
+  // the total.
+  localparam int unsigned TotalHold = TimeBanks * (PriorityLevel - 1) + 1;
+  localparam int unsigned TotalBound = TotalHold + 1 + PipeFlows;
+  localparam int unsigned TimeQueueDepth = TotalBound + 2;
+  localparam int unsigned TimeCountW = $clog2(TimeQueueDepth + 1);
+  localparam int unsigned TotalW = $clog2(TimeBanks * TimeQueueDepth + 1);
   localparam logic [StampW-1:0] StampMask =
       (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
   // Spacings are clamped to a quarter of the stamp range, so a time further
@@ -178,19 +194,40 @@ module rcc_tx_pacer_time
   // ISSUE
   // Plain stores issue in every bank at once. One insert-making op and one
   // far store issue per cycle over all banks, so wake inserts reach the
-  // wheel one at a time.
+  // wheel one at a time. Every insert-making op holds a level-1 entry from
+  // its grant until it leaves, because room in level 0 may shrink meanwhile.
+  // Inserts come first, then far stores. A head that the walkers must put
+  // back goes ahead of far stores while no queue is at PriorityLevel, so
+  // neither starves.
+  logic any_insert;
+  logic any_priority;
+  logic reappend_first;
+  logic [2:0] far_need;
+  logic far_room;
+
+  always_comb begin
+    any_priority = 1'b0;
+    for (int j = 0; j < TimeBanks; j++) begin
+      if (tq_count[j] >= TimeCountW'(PriorityLevel)) any_priority = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
       // A far store that waited until its time came near goes to level 0
       // when that has room for it.
       head_near[j] = is_near(tq_head[j].stamp, now_stamp_i) &&
           (delay_to(tq_head[j].stamp, now_stamp_i) < room_i[tq_head[j].cls]);
-      // Only an op that may end in level 1 waits for room there.
-      want_insert[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
-          && (((tq_head[j].op == OpRead) && !l1_hold_i)
-              || ((tq_head[j].op == OpStoreInsert) && (head_near[j] || !l1_hold_i))
+      want_insert[j] = init_done_q && !tq_empty[j] && !walk_req_i[j] && (l1_credit_i != '0)
+          && ((tq_head[j].op == OpRead) || (tq_head[j].op == OpStoreInsert)
               || ((tq_head[j].op == OpStoreFar) && head_near[j]));
-      want_far[j] = init_done_q && !tq_empty[j] && !walk_req_i[j] && !l1_hold_i
+    end
+    any_insert = (want_insert != '0);
+    reappend_first = l1_reappend_want_i && !any_priority;
+    far_need = 3'd1 + 3'(any_insert) + 3'(reappend_first);
+    far_room = (3'(l1_credit_i) >= far_need);
+    for (int j = 0; j < TimeBanks; j++) begin
+      want_far[j] = init_done_q && !tq_empty[j] && !walk_req_i[j] && far_room
           && (tq_head[j].op == OpStoreFar) && !head_near[j];
     end
     grant_insert = '0;
@@ -207,7 +244,6 @@ module rcc_tx_pacer_time
         grant_far[TimeBankW'(far_priority_q+TimeBankW'(k))] = 1'b1;
       end
     end
-    busy_o = 1'b0;
     for (int j = 0; j < TimeBanks; j++) begin
       tq_pop[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
           && ((tq_head[j].op == OpStore) || grant_insert[j] || grant_far[j]);
@@ -217,9 +253,31 @@ module rcc_tx_pacer_time
                    : walk_req_i[j] ? walk_row_i[j] : tq_head[j].flow[FlowW-1:TimeBankW];
       time_wdata[j].stamp = init_done_q ? tq_head[j].stamp : '0;
       time_wdata[j].cls = init_done_q ? tq_head[j].cls : '0;
-      if (tq_count[j] >= TimeCountW'(TimeQueueBusy)) busy_o = 1'b1;
     end
   end
+
+  assign l1_insert_grant_o = any_insert;
+
+  // POP HOLD
+  // The total can grow by two per cycle, so a registered compare two below
+  // TotalHold holds pops in every cycle in which the total is at TotalHold.
+  logic [TotalW-1:0] total;
+  logic hold_q;
+
+  always_comb begin
+    total = '0;
+    for (int j = 0; j < TimeBanks; j++) total = total + TotalW'(tq_count[j]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b1;
+    end else begin
+      hold_q <= (total >= TotalW'(TotalHold - 2));
+    end
+  end
+
+  assign hold_o = hold_q;
 
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
@@ -304,6 +362,11 @@ module rcc_tx_pacer_time
 
   assign wake_word = wake_pipe_read_q[ReadDelay-1] ? time_rdata[wake_pipe_bank_q[ReadDelay-1]]
                                                    : wake_pipe_word_q[ReadDelay-1];
+  always_comb begin
+    l1_reserved_o = '0;
+    for (int j = 0; j < ReadDelay; j++) l1_reserved_o = l1_reserved_o + 2'(wake_pipe_valid_q[j]);
+  end
+
   assign ins_valid_o = wake_pipe_valid_q[ReadDelay-1];
   assign ins_flow_o = wake_pipe_flow_q[ReadDelay-1];
   assign ins_stamp_o = wake_word.stamp;
@@ -334,6 +397,26 @@ module rcc_tx_pacer_time
   endproperty
   assert property (no_op_in_init_p)
   else $error("rcc_tx_pacer_time: op or walker read before init done");
+
+  // Queue bound of the timing bounds in the specification
+  property total_bound_p;
+    @(posedge clk) disable iff (!rst_n) 32'(total) <= TotalBound;
+  endproperty
+  assert property (total_bound_p)
+  else $error("rcc_tx_pacer_time: %0d ops queued, beyond the bound of %0d", total, TotalBound);
+
+  // A queue at PriorityLevel is never read by a walker, so some op issues.
+  property priority_progress_p;
+    @(posedge clk) disable iff (!rst_n) any_priority |-> (tq_pop != '0);
+  endproperty
+  assert property (priority_progress_p)
+  else $error("rcc_tx_pacer_time: a queue at the priority level and no op issued");
+
+  property one_level1_entry_p;
+    @(posedge clk) disable iff (!rst_n) (l1_credit_i == '0) |-> (grant_insert == '0) && (grant_far == '0);
+  endproperty
+  assert property (one_level1_entry_p)
+  else $error("rcc_tx_pacer_time: level-1 insert granted without room");
 
   // A walker read and an op never meet in one bank.
   property walk_first_p;

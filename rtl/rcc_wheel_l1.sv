@@ -20,8 +20,14 @@ module rcc_wheel_l1
     input  logic [                1:0]             ins_valid_i,
     input  logic [                1:0][ FlowW-1:0] ins_flow_i,
     input  logic [                1:0][StampW-1:0] ins_stamp_i,
-    output logic                                   ins_hold_o,
     input  logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
+
+    // Queue room: entries held by time RAM inserts in flight, the insert
+    // granted this cycle, and the entries free for this cycle's grants
+    input  logic [1:0] reserved_i,
+    input  logic       insert_grant_i,
+    output logic [1:0] credit_o,
+    output logic       reappend_want_o,
 
     // Time RAM reads of the walkers, ahead of the pacer's own ops
     output logic [TimeBanks-1:0]               time_req_o,
@@ -50,11 +56,10 @@ module rcc_wheel_l1
   localparam int unsigned LinkRows = Cfg.num_flows / TimeBanks;
   localparam int unsigned ReadDelay = RamLatency;
   localparam int unsigned WriteStage = ReadDelay - 1;  // insert pipeline stage that writes
+  // Queued and reserved entries stay below QueueDepth, so the queue pops in
+  // every cycle it is not empty and one entry is free in every cycle.
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  // The pacer stops far inserts here. Two more can still come out of its
-  // time RAM pipeline, and one re-append per cycle may join them.
-  localparam int unsigned QueueHoldLevel = 4;
   localparam int unsigned SumW = StampW + 2;
   localparam logic [SumW-1:0] SpanLimit = SumW'((64'(Slots) + 64'd1) << Shift);
   localparam logic [StampW-1:0] StampMask =
@@ -119,6 +124,13 @@ module rcc_wheel_l1
   logic [ReadDelay-1:0][Stripes-1:0] load_q;
   logic [Stripes:0] walk_busy;
 
+  // Cascade start: inserts queued before the start was due, and heads of
+  // the started slot not yet read
+  logic fence_q;
+  logic [QueueCountW-1:0] fence_left_q;
+  logic [Stripes-1:0] start_pend_q;
+  logic [SlotW-1:0] start_slot_q;
+
   // RAMS
   logic [Stripes-1:0] head_req;
   logic [Stripes-1:0] head_we;
@@ -161,8 +173,10 @@ module rcc_wheel_l1
 
   // CASCADE START
   // Slot j starts Lead cycles into slot j-1, or at once when the engine is
-  // behind. The insert queue drains first, so no insert for slot j is still
-  // on its way when its heads are read.
+  // behind. From then on, near times go to slot j+1, and every other time is
+  // for a later slot already. The start waits only for the inserts queued
+  // before, so inserts never stop for it. Its head reads take the head RAM
+  // ports that the inserts leave free, over the next few cycles.
   logic [SlotW-1:0] now_slot;
   logic [Shift-1:0] now_offset;
   logic [SlotW-1:0] slot_rel;
@@ -186,7 +200,7 @@ module rcc_wheel_l1
   assign rewound = init_done_i && !slot_rel[SlotW-1] && (slot_rel > SlotW'(2));
 
   always_comb begin
-    stripes_idle = 1'b1;
+    stripes_idle = (start_pend_q == '0);
     for (int p = 0; p < Stripes; p++) begin
       if (walk_busy[p]) stripes_idle = 1'b0;
       for (int j = 0; j < ReadDelay; j++) begin
@@ -198,12 +212,29 @@ module rcc_wheel_l1
   logic queue_empty;
   logic [QueueCountW-1:0] queue_count;
   queue_entry_t queue_head;
+  logic [1:0] push_total;
+  logic [SlotW-1:0] near_slot;
 
-  assign start_due = init_done_i && time_ok && stripes_idle;
-  assign drained = queue_empty && (ip_valid_q == '0);
+  // An insert issued last cycle writes its head a cycle from now.
+  assign drained = fence_q && (fence_left_q == '0)
+      && !(ip_valid_q[0] && !ip_over_q[0] && (ip_slot_q[0] == next_slot_q));
+  assign start_due = init_done_i && time_ok && stripes_idle && !rewound;
   assign start = start_due && drained;
   assign over_start = start && (next_slot_q == '0) && over_valid_q && !walk_busy[Stripes];
-  assign ins_hold_o = (queue_count >= QueueCountW'(QueueHoldLevel)) || start_due;
+  assign near_slot = fence_q ? SlotW'(next_slot_q + 1'b1) : next_slot_q;
+
+  // QUEUE ROOM
+  logic signed [QueueCountW+2:0] room_left;
+  logic [2:0] credit_used;
+
+  always_comb begin
+    room_left = (QueueCountW + 3)'(QueueDepth - 1) - (QueueCountW + 3)'(queue_count)
+        - (QueueCountW + 3)'(reserved_i) + (QueueCountW + 3)'(!queue_empty);
+    if (room_left < 0) credit_o = '0;
+    else if (room_left > 3) credit_o = 2'd3;
+    else credit_o = 2'(room_left);
+    credit_used = 3'(insert_grant_i) + 3'(ins_valid_i[1]);
+  end
 
   // WALKERS
   logic reappend_ok;
@@ -220,7 +251,7 @@ module rcc_wheel_l1
   logic [FlowW-1:0] w_link;
   logic [BankW-1:0] w_bank;
 
-  assign reappend_ok = !ins_hold_o && (ins_valid_i != 2'b11);
+  assign reappend_ok = (3'(credit_o) > credit_used) && (ins_valid_i != 2'b11);
   assign next_write_valid = ip_valid_q[WriteStage-1];
   assign next_write_bank = bank_of_flow(ip_flow_q[WriteStage-1]);
 
@@ -251,6 +282,7 @@ module rcc_wheel_l1
       .time_cls_i        (time_cls_i),
       .room_i            (room_i),
       .reappend_ok_i     (reappend_ok),
+      .reappend_want_o   (reappend_want_o),
       .reappend_valid_o  (reappend_valid),
       .reappend_flow_o   (reappend_flow),
       .reappend_stamp_o  (reappend_stamp),
@@ -276,12 +308,12 @@ module rcc_wheel_l1
     for (int i = 0; i < 2; i++) begin
       source[i].flow = ins_flow_i[i];
       source[i].over = (kind_of(ins_stamp_i[i], now_stamp_i) == KindOver);
-      source[i].slot = (kind_of(ins_stamp_i[i], now_stamp_i) == KindNear) ? next_slot_q :
+      source[i].slot = (kind_of(ins_stamp_i[i], now_stamp_i) == KindNear) ? near_slot :
           slot_of(ins_stamp_i[i]);
     end
     source[2].flow = reappend_flow;
     source[2].over = (kind_of(reappend_stamp, now_stamp_i) == KindOver);
-    source[2].slot = (kind_of(reappend_stamp, now_stamp_i) == KindNear) ? next_slot_q :
+    source[2].slot = (kind_of(reappend_stamp, now_stamp_i) == KindNear) ? near_slot :
         slot_of(reappend_stamp);
     source_valid = {reappend_valid, ins_valid_i};
     push_first = 1'b0;
@@ -297,6 +329,7 @@ module rcc_wheel_l1
         queue_second = source[i];
       end
     end
+    push_total = 2'(push_first) + 2'(push_second);
   end
 
   rcc_fifo_dual_push #(
@@ -341,7 +374,9 @@ module rcc_wheel_l1
         issue_fwd = 1'b1;
       end
     end
-    if (queue_head.over) issue_link = over_valid_q ? over_head_q : queue_head.flow;
+    // The overflow walk takes the list as it stands, so an insert in its
+    // first cycle begins a new list.
+    if (queue_head.over) issue_link = (over_valid_q && !over_start) ? over_head_q : queue_head.flow;
     else issue_link = queue_head.flow;
     for (int j = ReadDelay - 2; j >= 0; j--) begin
       if (!queue_head.over && ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)
@@ -360,12 +395,22 @@ module rcc_wheel_l1
       ? head_rdata[ip_stripe_q[WriteStage]] : ip_link_q[WriteStage];
 
   // RAM PORTS
+  // Head RAM ports go to the insert write, then the insert read, then the
+  // head reads of a started slot.
+  logic [Stripes-1:0] start_want;
+  logic [Stripes-1:0] start_read;
+  logic [SlotW-1:0] start_slot;
+
+  assign start_want = start ? occ_q[next_slot_q] : start_pend_q;
+  assign start_slot = start ? next_slot_q : start_slot_q;
+
   always_comb begin
     for (int p = 0; p < Stripes; p++) begin
       head_req[p] = 1'b0;
       head_we[p] = 1'b0;
       head_addr[p] = queue_head.slot;
       head_wdata[p] = w_flow;
+      start_read[p] = 1'b0;
       if (w_valid && !ip_over_q[WriteStage] && (ip_stripe_q[WriteStage] == StripeW'(p))) begin
         head_req[p]  = 1'b1;
         head_we[p]   = 1'b1;
@@ -373,9 +418,10 @@ module rcc_wheel_l1
       end else if (queue_pop && !queue_head.over && (issue_stripe == StripeW'(p)) && issue_occ
                    && !issue_fwd) begin
         head_req[p] = 1'b1;
-      end else if (start && occ_q[next_slot_q][p]) begin
-        head_req[p]  = 1'b1;
-        head_addr[p] = next_slot_q;
+      end else if (start_want[p]) begin
+        head_req[p]   = 1'b1;
+        head_addr[p]  = start_slot;
+        start_read[p] = 1'b1;
       end
     end
     for (int b = 0; b < TimeBanks; b++) begin
@@ -409,6 +455,10 @@ module rcc_wheel_l1
       over_valid_q <= 1'b0;
       ip_valid_q <= '0;
       load_q <= '0;
+      fence_q <= 1'b0;
+      fence_left_q <= '0;
+      start_pend_q <= '0;
+      start_slot_q <= '0;
     end else begin
       // The engine follows the clock until the RAMs are ready.
       if (!init_done_i) next_slot_q <= now_slot + 1'b1;
@@ -427,8 +477,20 @@ module rcc_wheel_l1
       ip_valid_q[0] <= queue_pop;
       for (int j = 1; j < ReadDelay; j++) ip_valid_q[j] <= ip_valid_q[j-1];
 
-      load_q[0] <= '0;
-      if (start) load_q[0] <= occ_q[next_slot_q];
+      // Inserts queued before the fence, this cycle's pushes included
+      if (!init_done_i || rewound || start) begin
+        fence_q <= 1'b0;
+      end else if (start_due && !fence_q) begin
+        fence_q <= 1'b1;
+        fence_left_q <= queue_count + QueueCountW'(push_total) - QueueCountW'(queue_pop);
+      end else if (fence_q && queue_pop && (fence_left_q != '0)) begin
+        fence_left_q <= fence_left_q - 1'b1;
+      end
+
+      start_pend_q <= start_want & ~start_read;
+      if (start) start_slot_q <= next_slot_q;
+
+      load_q[0] <= start_read;
       for (int j = 1; j < ReadDelay; j++) load_q[j] <= load_q[j-1];
     end
   end
@@ -468,6 +530,28 @@ module rcc_wheel_l1
   endproperty
   assert property (insert_room_p)
   else $error("rcc_wheel_l1: insert queue overflow");
+
+  property queue_reserve_p;
+    @(posedge clk) disable iff (!rst_n)
+      (32'(queue_count) + 32'(reserved_i)) <= QueueDepth - 1;
+  endproperty
+  assert property (queue_reserve_p)
+  else $error("rcc_wheel_l1: insert queue and reserved entries beyond its room");
+
+  property credit_use_p;
+    @(posedge clk) disable iff (!rst_n)
+      (32'(credit_used) + 32'(reappend_valid && reappend_ok)) <= 32'(credit_o);
+  endproperty
+  assert property (credit_use_p)
+  else $error("rcc_wheel_l1: more inserts taken than the queue has room for");
+
+  // No insert is issued for a slot whose heads are read.
+  property start_fenced_p;
+    @(posedge clk) disable iff (!rst_n)
+      (queue_pop && !queue_head.over && start) |-> (queue_head.slot != next_slot_q);
+  endproperty
+  assert property (start_fenced_p)
+  else $error("rcc_wheel_l1: insert into the slot being started");
 
   // A walker step never reads a link bank that an insert writes.
   property link_port_p;

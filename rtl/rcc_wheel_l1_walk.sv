@@ -35,6 +35,7 @@ module rcc_wheel_l1_walk
     // Heads that level 0 cannot take yet go back into the wheel
     input  logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
     input  logic                                   reappend_ok_i,
+    output logic                                   reappend_want_o,
     output logic                                   reappend_valid_o,
     output logic [          FlowW-1:0]             reappend_flow_o,
     output logic [         StampW-1:0]             reappend_stamp_o,
@@ -154,6 +155,7 @@ module rcc_wheel_l1_walk
       out_flow_o[g] = out_head[g].flow;
       out_cls_o[g] = out_head[g].cls;
     end
+    reappend_want_o = (!out_empty[0] && !out_fits[0]) || (!out_empty[1] && !out_fits[1]);
     reappend = '0;
     if (!out_empty[0] && !out_fits[0] && reappend_ok_i) begin
       reappend[0] = 1'b1;
