@@ -3,7 +3,7 @@
 import cocotb
 
 from pacer_bench import (CONFIGS, DISCARD, REINSERT, SLEEP, Bench, all_flows_level1, link_bank,
-                         steady_state)
+                         run_until_empty, steady_state)
 
 
 @cocotb.test()
@@ -230,3 +230,44 @@ async def test_all_flows_level1(dut):
     # Setup wakes come one per two cycles, so that the setup holds no pops
     # (test_tx_pacer_long.test_setup_burst covers one per cycle).
     await all_flows_level1(bench, setup_gap=2)
+
+
+@cocotb.test()
+async def test_one_time_bank(dut):
+    """Wakes of sleeping far flows at one per cycle and far reinserts, all in one time RAM bank."""
+    bench = Bench(dut, seed=37, budget=200000)
+    await bench.reset()
+    rng = bench.rng
+    flow_bits = bench.cfg["flows"].bit_length() - 1
+    same_bank = [flow for flow in range(bench.cfg["flows"]) if link_bank(flow, flow_bits, 2) == 0]
+    sleepers = same_bank[:1500]
+    cyclers = same_bank[1500:1900]
+    bench.popped = lambda flow, cls: bench.in_flight.append([bench.cycle + 6, flow, cls])
+    phase = {"sleep": True}
+
+    def chooser(flow, cls):
+        if flow in sleeper_set and phase["sleep"]:
+            return SLEEP, bench.now + rng.randint(4000, 9000)
+        if flow in sleeper_set:
+            return SLEEP, bench.now + 50
+        return REINSERT, bench.now + rng.randint(1000, 3000)
+
+    sleeper_set = set(sleepers)
+
+    # Sleepers go to sleep with far times, cyclers keep reinserting far
+    for flow in sleepers + cyclers:
+        await bench.step(wake=(flow, rng.randint(0, 7), True), done=bench.next_done(chooser))
+    while any(flow in bench.model.listed or flow in bench.model.pipe for flow in sleepers):
+        await bench.step(done=bench.next_done(chooser))
+
+    # Every sleeper is woken at one per cycle, each wake a time RAM read in
+    # the same bank as the far stores of the cyclers
+    phase["sleep"] = False
+    for flow in sleepers:
+        await bench.step(wake=(flow, bench.model.stored.get(flow, (0, 0))[1], False),
+                         done=bench.next_done(chooser))
+    for flow in cyclers:
+        sleeper_set.add(flow)
+    await run_until_empty(bench, chooser, 200000)
+    cocotb.log.info(f"one time RAM bank: {bench.model.pops} pops, {bench.model.inserts} inserts")
+    bench.finish()
