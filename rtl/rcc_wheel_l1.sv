@@ -353,20 +353,32 @@ module rcc_wheel_l1
   // avoids the head RAM written this cycle. An insert right behind one to
   // the same list takes its flow as the old head, since the RAM read cannot
   // see that write yet.
+  //
+  // An insert for the next turn of a slot that is starting begins a new
+  // list, and it avoids the stripes whose old head is still to be read, so
+  // its write never lands first. At most one write and two such reads are
+  // open, so a stripe is always left.
   logic [StripeW-1:0] issue_stripe;
   logic issue_occ;
   logic issue_fwd;
   logic [FlowW-1:0] issue_link;
+  logic [Stripes-1:0] stripe_blocked;
 
   assign queue_pop = !queue_empty;
 
   always_comb begin
-    issue_stripe = stripe_rr_q;
-    if (ip_valid_q[WriteStage] && !ip_over_q[WriteStage]
-        && (ip_stripe_q[WriteStage] == issue_stripe)) begin
-      issue_stripe = issue_stripe + 1'b1;
+    for (int p = 0; p < Stripes; p++) begin
+      stripe_blocked[p] = (ip_valid_q[WriteStage] && !ip_over_q[WriteStage]
+                           && (ip_stripe_q[WriteStage] == StripeW'(p)))
+          || (start_pend_q[p] && (queue_head.slot == start_slot_q));
     end
-    issue_occ = occ_q[queue_head.slot][issue_stripe];
+    issue_stripe = stripe_rr_q;
+    for (int k = Stripes - 1; k >= 0; k--) begin
+      if (!stripe_blocked[StripeW'(stripe_rr_q+StripeW'(k))]) begin
+        issue_stripe = StripeW'(stripe_rr_q + StripeW'(k));
+      end
+    end
+    issue_occ = occ_q[queue_head.slot][issue_stripe] && !(start && (queue_head.slot == next_slot_q));
     issue_fwd = 1'b0;
     for (int j = ReadDelay - 2; j >= 0; j--) begin
       if (ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)
@@ -545,13 +557,23 @@ module rcc_wheel_l1
   assert property (credit_use_p)
   else $error("rcc_wheel_l1: more inserts taken than the queue has room for");
 
-  // No insert is issued for a slot whose heads are read.
-  property start_fenced_p;
+  // An insert never writes a head that a start has still to read.
+  property start_read_first_p;
     @(posedge clk) disable iff (!rst_n)
-      (queue_pop && !queue_head.over && start) |-> (queue_head.slot != next_slot_q);
+      (queue_pop && !queue_head.over && (queue_head.slot == start_slot_q))
+      |-> !start_pend_q[issue_stripe];
   endproperty
-  assert property (start_fenced_p)
-  else $error("rcc_wheel_l1: insert into the slot being started");
+  assert property (start_read_first_p)
+  else $error("rcc_wheel_l1: insert into a stripe whose old head is not read yet");
+
+  // The start reads every old head at once, bar the one being written.
+  property start_cycle_read_p;
+    @(posedge clk) disable iff (!rst_n)
+      (queue_pop && !queue_head.over && start && (queue_head.slot == next_slot_q))
+      |-> !start_want[issue_stripe] || start_read[issue_stripe];
+  endproperty
+  assert property (start_cycle_read_p)
+  else $error("rcc_wheel_l1: insert into a started stripe before its old head is read");
 
   // A walker step never reads a link bank that an insert writes.
   property link_port_p;
