@@ -287,16 +287,24 @@ the README's known issues.
        flows return to level 1 at one per cycle, fill the pacer's time RAM
        queues, hold pops and leave far releases up to 13,150 cycles late.
      - medium
-     - Open (known issue).
-     - test_tx_pacer_long.test_setup_burst.
+     - A restart on an idle flow is inserted into level 0 directly when no
+       reinsert takes the port, and only its store is queued. A cascade
+       start no longer stops level-1 inserts, and level-1 queue entries are
+       held from the grant, so one frees in every cycle. Pops are held while
+       the time RAM queues together hold 21 ops, which bounds each queue at
+       42 for any sequence of wakes (specification, Pacer levels), and an
+       assertion checks the bound.
+     - test_tx_pacer_long.test_setup_burst, test_tx_pacer.test_throughput,
+       test_tx_pacer.test_one_time_bank, and the bound assertion in every
+       test.
    * - RL8
      - Invariant 3 had no figure, and the throughput run saw due flows wait
        longer than its own bound.
      - medium
      - The specification gives the service bound of a due flow, and the
        scoreboard checks it on every decision of every top-level test. Flows
-       posted just after setup in the throughput run still exceed it (known
-       issue, row RL13).
+       posted just after setup in the throughput run exceeded it until the
+       fix of row RL13.
      - Scoreboard of every top-level test, test_throughput.test_throughput.
    * - RL9
      - 64 paced flows of one context bank share a slot while their ACKs
@@ -339,9 +347,7 @@ the README's known issues.
        went to level 1 while the level-0 cursors lagged after the posts get
        no decision for the rest of the run.
      - high
-     - Open (known issue). Letting a cascaded flow take either free port
-       cures the throughput run, but the pacer's time RAM queue then
-       overflows during the one-per-cycle restart wakes of
-       test_tx_pacer.test_throughput (row RL7), so the two are fixed
-       together.
-     - test_throughput.test_throughput.
+     - Both cascade output groups take whichever level-0 insert port is
+       free, and alternate when only one is. This loads level 1 harder, so
+       it landed with the queue bound of row RL7.
+     - test_throughput.test_throughput (service bound).

@@ -1246,6 +1246,9 @@ Timing bounds
 - A flow listed for a time already due can become poppable up to 3 cycles
   after that time, and the flows of one slot become poppable from 3 cycles
   after the slot's time at one flow per 3 cycles.
+- The pacer holds pops while its time RAM queues together hold 21 ops or
+  more (see Pacer levels), which bounds every queue for any sequence of
+  wakes.
 - A pass made late by a crowded slot changes no rate. Over 1,000 packets a
   flow's rate stays within 0.5% of its programmed rate while up to 64 flows
   share a slot.
@@ -2098,3 +2101,52 @@ through level 1 at intervals of 16,700 cycles and pops free to take one flow
 per cycle, a flow is popped no later than 16 cycles after its time (`make
 test`, test_tx_pacer.test_all_flows_level1, where the flows are set up one
 per two cycles).
+
+A cascade start never stops level-1 inserts. From the cycle in which slot
+k+1 is due to start, near times that go to level 1 are placed in slot k+2,
+and every other time already belongs to a later slot. The start waits for
+the inserts queued before that cycle, and the slot's list heads are read
+over the next few cycles on the head RAM ports that inserts leave free.
+Both cascade output groups take whichever level-0 insert port is free, and
+they alternate when only one is. A near reinsert or a restart wake uses a
+port in every cycle at full load, so a group tied to one port would stop its
+walkers and every later cascade.
+
+The pacer keeps the stored times in four time RAM banks, each with a queue
+of ops. A done adds at most one op (the store of a sleep or a far
+reinsert), and so does a wake (the read of a plain wake on an idle flow, or
+the store of a restart). A restart on an idle flow is inserted into level 0
+directly, in a cycle in which no reinsert takes the port and its class has
+room. Otherwise the restart queues an op that stores its time and then
+inserts it. Each bank issues its ops in order, one per cycle. Over all banks,
+one op that inserts and one far store issue per cycle. The level-1 walkers
+read the same banks and skip a bank while its queue holds 4 or more ops.
+
+Level 1 takes one insert per cycle from a queue of 8 entries. An op that may
+insert into level 1 issues only when an entry is free for it and holds that
+entry until its insert leaves the time RAM. Queued and held entries stay
+below 8, so an entry frees in every cycle. Inserts come first, then far
+stores. A cascaded flow that level 0 cannot take yet goes back to level 1
+ahead of the far stores while no time RAM queue holds 6 or more ops.
+
+Pops are held (cls_ready low) in every cycle in which the four time RAM
+queues together hold 21 ops or more. Wakes cannot be refused, and with this
+rule no time RAM queue ever holds more than 42 ops, for any sequence of
+wakes and dones. An assertion checks the bound. We argue it as follows:
+
+- With 21 ops or more queued, some queue holds at least 6. No walker reads
+  that bank, because the walkers chose their reads a cycle earlier, when it
+  held at least 4. A level-1 entry is free, so its head op or an op of
+  another bank issues in that cycle.
+- The ops that issue therefore offset the wakes, at most one per cycle, and
+  only dones add to the total. While pops are held, those are the dones of
+  flows already between pop and done, at most 20 (the size of the pacer's
+  table of such flows).
+- The total grows by at most two per cycle, so it is at most 22 in the
+  first cycle at 21 or more. It adds at most 20 before it falls below 21
+  again, which gives 42.
+
+Each queue has 44 entries. With every flow of the full build set up at one
+restart per cycle while the first passes reinsert into level 1, pops keep
+up, and afterwards every flow is popped within 16 cycles of its time (`make
+test`, test_tx_pacer_long.test_setup_burst).
