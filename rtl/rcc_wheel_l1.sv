@@ -193,11 +193,22 @@ module rcc_wheel_l1
   assign time_ok = (slot_rel == '0) || slot_rel[SlotW-1]
       || ((slot_rel == SlotW'(1)) && (now_offset >= Shift'(Lead)));
 
-  // The cursor runs at most two slots ahead of the clock, so a larger lead
-  // means the time base was written back. The cursor then restarts at the
-  // current slot, because new inserts go to slots it has already passed.
-  logic rewound;
-  assign rewound = init_done_i && !slot_rel[SlotW-1] && (slot_rel > SlotW'(2));
+  // A write of the time base shows as a stamp that did not step by one. The
+  // cascade then restarts at the current slot, and a sweep starts every slot
+  // once more, whatever its time, in cycles in which no slot is due. Each
+  // listed flow is so read against the new time base and goes to level 0 or
+  // back to the slot of its time. A sweep start needs no fence, because a
+  // near time never goes to the slot it starts.
+  logic [StampW-1:0] stamp_next_q;
+  logic jumped;
+  logic sweep_q;
+  logic [SlotW:0] sweep_left_q;
+  logic [SlotW-1:0] sweep_slot_q;
+  logic due_start;
+  logic sweep_start;
+  logic [SlotW-1:0] started_slot;
+
+  assign jumped = init_done_i && (now_stamp_i != stamp_next_q);
 
   always_comb begin
     stripes_idle = (start_pend_q == '0);
@@ -218,9 +229,12 @@ module rcc_wheel_l1
   // An insert issued last cycle writes its head a cycle from now.
   assign drained = fence_q && (fence_left_q == '0)
       && !(ip_valid_q[0] && !ip_over_q[0] && (ip_slot_q[0] == next_slot_q));
-  assign start_due = init_done_i && time_ok && stripes_idle && !rewound;
-  assign start = start_due && drained;
-  assign over_start = start && (next_slot_q == '0) && over_valid_q && !walk_busy[Stripes];
+  assign start_due = init_done_i && time_ok && stripes_idle && !jumped;
+  assign due_start = start_due && drained;
+  assign sweep_start = init_done_i && sweep_q && stripes_idle && !jumped && !start_due;
+  assign start = due_start || sweep_start;
+  assign started_slot = due_start ? next_slot_q : sweep_slot_q;
+  assign over_start = start && (started_slot == '0) && over_valid_q && !walk_busy[Stripes];
   assign near_slot = fence_q ? SlotW'(next_slot_q + 1'b1) : next_slot_q;
 
   // QUEUE ROOM
@@ -378,7 +392,7 @@ module rcc_wheel_l1
         issue_stripe = StripeW'(stripe_rr_q + StripeW'(k));
       end
     end
-    issue_occ = occ_q[queue_head.slot][issue_stripe] && !(start && (queue_head.slot == next_slot_q));
+    issue_occ = occ_q[queue_head.slot][issue_stripe] && !(start && (queue_head.slot == started_slot));
     issue_fwd = 1'b0;
     for (int j = ReadDelay - 2; j >= 0; j--) begin
       if (ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)
@@ -413,8 +427,8 @@ module rcc_wheel_l1
   logic [Stripes-1:0] start_read;
   logic [SlotW-1:0] start_slot;
 
-  assign start_want = start ? occ_q[next_slot_q] : start_pend_q;
-  assign start_slot = start ? next_slot_q : start_slot_q;
+  assign start_want = start ? occ_q[started_slot] : start_pend_q;
+  assign start_slot = start ? started_slot : start_slot_q;
 
   always_comb begin
     for (int p = 0; p < Stripes; p++) begin
@@ -471,13 +485,30 @@ module rcc_wheel_l1
       fence_left_q <= '0;
       start_pend_q <= '0;
       start_slot_q <= '0;
+      stamp_next_q <= '0;
+      sweep_q <= 1'b0;
+      sweep_left_q <= '0;
+      sweep_slot_q <= '0;
     end else begin
+      stamp_next_q <= (now_stamp_i + 1'b1) & StampMask;
+      if (!init_done_i) begin
+        sweep_q <= 1'b0;
+      end else if (jumped) begin
+        sweep_q <= 1'b1;
+        sweep_left_q <= (SlotW + 1)'(Slots);
+        sweep_slot_q <= now_slot + 1'b1;
+      end else if (sweep_start) begin
+        sweep_slot_q <= sweep_slot_q + 1'b1;
+        sweep_left_q <= sweep_left_q - 1'b1;
+        if (sweep_left_q == (SlotW + 1)'(1)) sweep_q <= 1'b0;
+      end
+
       // The engine follows the clock until the RAMs are ready.
       if (!init_done_i) next_slot_q <= now_slot + 1'b1;
-      else if (rewound) next_slot_q <= now_slot;
-      else if (start) next_slot_q <= next_slot_q + 1'b1;
+      else if (jumped) next_slot_q <= now_slot;
+      else if (due_start) next_slot_q <= next_slot_q + 1'b1;
 
-      if (start) occ_q[next_slot_q] <= '0;
+      if (start) occ_q[started_slot] <= '0;
       if (queue_pop && !queue_head.over) begin
         occ_q[queue_head.slot][issue_stripe] <= 1'b1;
       end
@@ -490,7 +521,7 @@ module rcc_wheel_l1
       for (int j = 1; j < ReadDelay; j++) ip_valid_q[j] <= ip_valid_q[j-1];
 
       // Inserts queued before the fence, this cycle's pushes included
-      if (!init_done_i || rewound || start) begin
+      if (!init_done_i || jumped || due_start) begin
         fence_q <= 1'b0;
       end else if (start_due && !fence_q) begin
         fence_q <= 1'b1;
@@ -500,7 +531,7 @@ module rcc_wheel_l1
       end
 
       start_pend_q <= start_want & ~start_read;
-      if (start) start_slot_q <= next_slot_q;
+      if (start) start_slot_q <= started_slot;
 
       load_q[0] <= start_read;
       for (int j = 1; j < ReadDelay; j++) load_q[j] <= load_q[j-1];
@@ -569,7 +600,7 @@ module rcc_wheel_l1
   // The start reads every old head at once, bar the one being written.
   property start_cycle_read_p;
     @(posedge clk) disable iff (!rst_n)
-      (queue_pop && !queue_head.over && start && (queue_head.slot == next_slot_q))
+      (queue_pop && !queue_head.over && start && (queue_head.slot == started_slot))
       |-> !start_want[issue_stripe] || start_read[issue_stripe];
   endproperty
   assert property (start_cycle_read_p)
@@ -584,10 +615,11 @@ module rcc_wheel_l1
   assert property (link_port_p)
   else $error("rcc_wheel_l1: walker step and insert write in one link bank");
 
-  // A slot insert never targets a slot whose cascade has started.
+  // Outside a sweep, a slot insert never targets a slot whose cascade has
+  // started.
   property slot_open_p;
     @(posedge clk) disable iff (!rst_n)
-      (queue_pop && !queue_head.over && init_done_i && (slot_rel == SlotW'(2)))
+      (queue_pop && !queue_head.over && init_done_i && !sweep_q && (slot_rel == SlotW'(2)))
       |-> (queue_head.slot != SlotW'(next_slot_q - 1'b1));
   endproperty
   assert property (slot_open_p)
