@@ -20,6 +20,10 @@ L1_SPAN = 1 << 20
 # overflow walk, which the specification bounds at 2^21 cycles.
 RESTART_BOUND = 1 << 21
 
+# After a write of the time base, a flow in level 1 or the overflow list whose
+# time is then past leaves within this many cycles.
+TIME_WRITE_BOUND = 1 << 14
+
 # The arbiter keeps at most this many flows between pop and done.
 MAX_IN_FLIGHT = 16
 
@@ -246,6 +250,23 @@ class Bench:
         await RisingEdge(dut.clk)
         self.now += 1
         dut.now_i.value = self.now
+
+    async def write_time(self, delta):
+        """Move the time base by delta cycles, as a write of TIME_LO and TIME_HI does.
+
+        One cycle passes with no input, so that the free-running time of
+        skip() starts from the new value.
+        """
+        dut = self.dut
+        dut.wake_valid_i.value = 0
+        dut.done_valid_i.value = 0
+        dut.pop_valid_i.value = 0
+        self.now += delta
+        dut.now_i.value = self.now
+        await RisingEdge(dut.clk)
+        self.now += 1
+        dut.now_i.value = self.now
+        self.last_ready = 0
 
     async def skip(self, limit):
         """Let time run freely until a class turns ready or limit cycles pass.

@@ -3,8 +3,9 @@ import os
 
 import cocotb
 
-from pacer_bench import (DISCARD, L1_SPAN, REACH, REINSERT, SLEEP, Bench, all_flows_level1,
-                         check_far_lateness, list_at, random_bank_ok, run_until_empty)
+from pacer_bench import (DISCARD, L1_SPAN, REACH, REINSERT, SLEEP, TIME_WRITE_BOUND, Bench,
+                         all_flows_level1, check_far_lateness, list_at, random_bank_ok,
+                         run_until_empty)
 
 
 @cocotb.test()
@@ -132,3 +133,96 @@ async def test_setup_burst(dut):
     bench = Bench(dut, seed=31, budget=200000)
     await bench.reset()
     await all_flows_level1(bench, setup_gap=1)
+
+
+
+def watch_pops(bench):
+    """First pop cycle of every flow from now on."""
+    popped = {}
+    original = bench.model.pop
+
+    def watch(now, flow, cls, bank_ok):
+        popped.setdefault(flow, now)
+        original(now, flow, cls, bank_ok)
+
+    bench.model.pop = watch
+    return popped
+
+
+def last_far_lateness(bench, flows):
+    last = {}
+    for entry in bench.model.far_lateness:
+        if entry[1] in flows:
+            last[entry[1]] = entry
+    return last
+
+
+@cocotb.test()
+async def test_time_base_forward(dut):
+    """A forward write of the time base by more than half the wheel: every listed flow is read in the new base."""
+    bench = Bench(dut, seed=41, budget=200000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(53 * n + 11) % bench.cfg["flows"] for n in range(300)]
+    plan = {flow: rng.randint(REACH + 100, 300000) for flow in flows[:280]}
+    plan.update({flow: rng.randint(L1_SPAN + 1000, L1_SPAN + 100000) for flow in flows[280:]})
+    chooser = await list_at(bench, plan, lambda flow: flow % 8)
+    for _ in range(500):
+        await bench.step(done=bench.next_done(chooser))
+
+    # 1,500 level-1 slots ahead: the times in level 1 are past, the overflow
+    # times still ahead. Each flow that leaves is listed again while the
+    # sweep runs.
+    jump = 1500 * 512
+    await bench.write_time(jump)
+    jumped_at = bench.now
+    popped = watch_pops(bench)
+    again = set()
+
+    def after_jump(flow, cls):
+        if flow in again:
+            return SLEEP, bench.now + 50
+        again.add(flow)
+        return REINSERT, bench.now + rng.randint(REACH + 100, 200000)
+
+    await run_until_empty(bench, after_jump, 2 * L1_SPAN)
+    past = [flow for flow in flows if plan[flow] < jump]
+    waits = [popped.get(flow, bench.now) - jumped_at for flow in past]
+    late = [entry for entry in last_far_lateness(bench, again).values() if entry[0] > 16]
+    cocotb.log.info(f"time base forward: {len(past)} past flows out {max(waits)} cycles after the write, "
+                    f"{len(again)} flows listed again, "
+                    f"{len(late)} of them later than 16 cycles")
+    if len(again) != len(flows):
+        bench.model.error(f"{len(flows) - len(again)} flows never left after the write")
+    if max(waits) > TIME_WRITE_BOUND:
+        bench.model.error(f"a past flow left {max(waits)} cycles after the write")
+    if late:
+        bench.model.error(f"{len(late)} releases late by more than 16, first {late[0]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_time_base_backward(dut):
+    """A backward write of the time base: flows in level 1 leave at their stored time in the new base."""
+    bench = Bench(dut, seed=43, now_start=1 << 24, budget=200000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(61 * n + 7) % bench.cfg["flows"] for n in range(200)]
+    # Far enough that none has reached level 0 at the write, where a flow
+    # keeps the delay it has left.
+    plan = {flow: rng.randint(20000, 100000) for flow in flows}
+    chooser = await list_at(bench, plan, lambda flow: flow % 8)
+    for _ in range(500):
+        await bench.step(done=bench.next_done(chooser))
+
+    await bench.write_time(-300 * 512)
+    bench.model.far_lateness.clear()
+    await run_until_empty(bench, chooser, 2 * L1_SPAN)
+    last = last_far_lateness(bench, set(flows))
+    worst = max((entry[0] for entry in last.values()), default=0)
+    cocotb.log.info(f"time base backward: {len(last)} flows left, lateness max {worst}")
+    if len(last) != len(flows):
+        bench.model.error(f"{len(flows) - len(last)} flows never left after the write")
+    if worst > 16:
+        bench.model.error(f"a flow left {worst} cycles after its stored time")
+    bench.finish()
