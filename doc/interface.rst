@@ -296,7 +296,9 @@ Time
 The time base ``now`` is a 64-bit count of clock cycles. It is 0 in the first
 cycle after reset and grows by one every cycle. Software can write it (TIME_LO
 then TIME_HI), for example to start a test near a wrap, but only while no
-flow is set up. The ts field of a decision is the full 64-bit time.
+flow is set up. A flow torn down can still be listed in the pacer, and Pacer
+levels gives what a write does to it. The ts field of a decision is the full
+64-bit time.
 
 A per-flow stored time (elig, last_send, idle_since, last_prog, last_dec)
 holds bits [31:0] of now. Only its low stamp_w bits are significant, and a
@@ -2150,3 +2152,23 @@ Each queue has 44 entries. With every flow of the full build set up at one
 restart per cycle while the first passes reinsert into level 1, pops keep
 up, and afterwards every flow is popped within 16 cycles of its time (`make
 test`, test_tx_pacer_long.test_setup_burst).
+
+A write of the time base shows in the pacer as a time that did not step by
+one. A flow listed in level 0 then keeps the delay it had left. Level 1
+starts again at the current slot, and a sweep starts each of its 2,048 slots
+once more, whatever its time, in the cycles in which no slot is due. The
+sweep walks the overflow list when it passes slot 0. Each flow it finds is
+read against the new time base and goes to level 0 or back to the slot of
+its time, so a flow listed in level 1 or the overflow list leaves at its
+stored time in the new base, and a flow whose time has passed leaves soon
+after the write. The sweep takes about two cycles per empty slot. We
+measured:
+
+- after a write 1,500 slots ahead, with 300 flows listed, every flow whose
+  time had passed left within 2,430 cycles of the write, and every flow
+  listed during the sweep left within 16 cycles of its time. The test
+  requires 2^14 cycles (`make test`,
+  test_tx_pacer_long.test_time_base_forward).
+- after a write 300 slots back, every flow in level 1 left within 16 cycles
+  of its stored time in the new base (`make test`,
+  test_tx_pacer_long.test_time_base_backward).
