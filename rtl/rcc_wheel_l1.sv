@@ -200,7 +200,7 @@ module rcc_wheel_l1
   // back to the slot of its time. A sweep start needs no fence, because a
   // near time never goes to the slot it starts.
   logic [StampW-1:0] stamp_next_q;
-  logic jumped;
+  logic jump_q;  // the time stepped other than by one last cycle
   logic sweep_q;
   logic [SlotW:0] sweep_left_q;
   logic [SlotW-1:0] sweep_slot_q;
@@ -208,7 +208,6 @@ module rcc_wheel_l1
   logic sweep_start;
   logic [SlotW-1:0] started_slot;
 
-  assign jumped = init_done_i && (now_stamp_i != stamp_next_q);
 
   always_comb begin
     stripes_idle = (start_pend_q == '0);
@@ -229,9 +228,9 @@ module rcc_wheel_l1
   // An insert issued last cycle writes its head a cycle from now.
   assign drained = fence_q && (fence_left_q == '0)
       && !(ip_valid_q[0] && !ip_over_q[0] && (ip_slot_q[0] == next_slot_q));
-  assign start_due = init_done_i && time_ok && stripes_idle && !jumped;
+  assign start_due = init_done_i && time_ok && stripes_idle && !jump_q;
   assign due_start = start_due && drained;
-  assign sweep_start = init_done_i && sweep_q && stripes_idle && !jumped && !start_due;
+  assign sweep_start = init_done_i && sweep_q && stripes_idle && !jump_q && !start_due;
   assign start = due_start || sweep_start;
   assign started_slot = due_start ? next_slot_q : sweep_slot_q;
   assign over_start = start && (started_slot == '0) && over_valid_q && !walk_busy[Stripes];
@@ -486,14 +485,17 @@ module rcc_wheel_l1
       start_pend_q <= '0;
       start_slot_q <= '0;
       stamp_next_q <= '0;
+      jump_q <= 1'b0;
       sweep_q <= 1'b0;
       sweep_left_q <= '0;
       sweep_slot_q <= '0;
     end else begin
+      // Registered, so the compare stays off the start path
       stamp_next_q <= (now_stamp_i + 1'b1) & StampMask;
+      jump_q <= init_done_i && (now_stamp_i != stamp_next_q);
       if (!init_done_i) begin
         sweep_q <= 1'b0;
-      end else if (jumped) begin
+      end else if (jump_q) begin
         sweep_q <= 1'b1;
         sweep_left_q <= (SlotW + 1)'(Slots);
         sweep_slot_q <= now_slot + 1'b1;
@@ -505,7 +507,7 @@ module rcc_wheel_l1
 
       // The engine follows the clock until the RAMs are ready.
       if (!init_done_i) next_slot_q <= now_slot + 1'b1;
-      else if (jumped) next_slot_q <= now_slot;
+      else if (jump_q) next_slot_q <= now_slot;
       else if (due_start) next_slot_q <= next_slot_q + 1'b1;
 
       if (start) occ_q[started_slot] <= '0;
@@ -521,7 +523,7 @@ module rcc_wheel_l1
       for (int j = 1; j < ReadDelay; j++) ip_valid_q[j] <= ip_valid_q[j-1];
 
       // Inserts queued before the fence, this cycle's pushes included
-      if (!init_done_i || jumped || due_start) begin
+      if (!init_done_i || jump_q || due_start) begin
         fence_q <= 1'b0;
       end else if (start_due && !fence_q) begin
         fence_q <= 1'b1;
