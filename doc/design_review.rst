@@ -295,8 +295,8 @@ the README's known issues.
        42 for any sequence of wakes (specification, Pacer levels), and an
        assertion checks the bound.
      - test_tx_pacer_long.test_setup_burst, test_tx_pacer.test_throughput,
-       test_tx_pacer.test_one_time_bank, and the bound assertion in every
-       test.
+       test_tx_pacer.test_one_time_bank, and the bound assertion, which
+       runs in every test that contains the pacer.
    * - RL8
      - Invariant 3 had no figure, and the throughput run saw due flows wait
        longer than its own bound.
@@ -349,5 +349,5 @@ the README's known issues.
      - high
      - Both cascade output groups take whichever level-0 insert port is
        free, and alternate when only one is. This loads level 1 harder, so
-       it landed with the queue bound of row RL7.
+       it needs the queue bound of row RL7.
      - test_throughput.test_throughput (service bound).
