@@ -35,13 +35,18 @@ module tb_ctx_store
     output rcc_fb_ctx_t                           fb_wr_data_o
 );
 
-  // The store is held in reset from time zero until the testbench has pulsed
-  // rst_n, so a random start state never reaches its assertions unreset.
+  // The store is held in reset from time zero until the testbench has held
+  // rst_n low, so a random start state never reaches its assertions unreset.
+  // A low level at a clock edge counts as well as a falling edge, because a
+  // two-state simulator starts rst_n at 0 and sees no edge when it is driven
+  // low.
   logic reset_seen = 1'b0;
   logic store_rst_n;
 
-  always @(negedge rst_n) begin
-    reset_seen <= 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
   end
 
   assign store_rst_n = rst_n && reset_seen;
