@@ -82,6 +82,7 @@ run_dir = $(TEST_OUT)/$(call test_path,$(1))
 # its cases keep their module.case names.
 TEST_PARTS_test_throughput := test_pacing+test_mark_latency
 TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_level1+test_setup_burst
+TEST_PARTS_test_alias := test_spacing_clamp
 
 empty :=
 space := $(empty) $(empty)
@@ -150,11 +151,13 @@ test: test-run
 # The test modules run again under Verilator with line and branch coverage,
 # on one build per test configuration. dv/coverage_report.py merges the data
 # and fails a file under rtl/ below COVERAGE_MIN percent of its lines or
-# branches, the total below it, and a module that did not run. Exclusions
-# go in COVERAGE_WAIVERS, each with its reason.
+# branches, the total below it, a module that did not run, and a cover point
+# of COVERAGE_PLAN that its test did not hit. Exclusions go in
+# COVERAGE_WAIVERS, each with its reason.
 COV_OUT := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_WAIVERS := dv/coverage_waivers.vlt
+COVERAGE_PLAN := dv/test_plan.rst
 VERILATOR_COV = verilator -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
 	--coverage-line --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-LDFLAGS "-Wl,-rpath,$$(cocotb-config --lib-dir) -L$$(cocotb-config --lib-dir) -lcocotbvpi_verilator" \
@@ -185,7 +188,7 @@ coverage-run: $(COV_RUNS)
 
 coverage: coverage-run
 	$(PYTHON) dv/coverage_report.py --min $(COVERAGE_MIN) --known dv/known_issues.txt \
-		--out $(COV_OUT) $(COV_RUNS)
+		--waivers $(COVERAGE_WAIVERS) --plan $(COVERAGE_PLAN) --out $(COV_OUT) $(COV_RUNS)
 
 # MUTANTS
 # The rows of dv/mutants/mutants.csv are deliberate test bugs, each run on its

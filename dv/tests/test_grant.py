@@ -3,6 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb import cover
 from tb.desc import GRANT_DESC, CmdOp
 from tb.env import Env, figure
 from tb.regs import Regs
@@ -381,6 +382,7 @@ async def test_teardown_drops_grants(dut):
         offered = GRANT_DESC.unpack(int(dut.m_axis_grant_tdata.value))
         rx.allowed_after_teardown[flow] = (offered.grant_end, offered.gen, offered.cls)
         env.log.info("grant on the port at teardown: end %d", offered.grant_end)
+        cover.hit("grant_on_port_at_rx_teardown")
     drops_before = await env.regs.read64(CNT_RX_DROPS)
     env.send_fb(rx_prog_word(flow, 21, 4096))
     env.send_fb(rts_word(flow, 21, 131072))

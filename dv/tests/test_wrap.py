@@ -1,6 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb import cover
 from tb.bench import adopt_intervals, bench, rate_raw
 from tb.desc import DecKind, Drop, FbType, Mode, pack_fb, pack_req
 from tb.env import figure
@@ -60,6 +61,8 @@ async def test_time_base_wrap_64(dut):
         env.scoreboard.error(f"TIME reads {now:#x} after the wrap")
     wrapped = sum(1 for f in flows for ts, _, _ in env.model.flow(f).record if ts >= 1 << 64)
     figure("wrap64_decisions_after_wrap", wrapped)
+    if wrapped:
+        cover.hit("decisions_across_time_base_wrap")
     if wrapped == 0:
         env.scoreboard.error("no decision after the 64-bit wrap")
     figure("wrap64_worst_rate_error", f"{rate_errors(env, flows):.5f}", "0.005")
@@ -79,6 +82,8 @@ async def test_stored_time_wrap_32(dut):
     if error > 0.005:
         env.scoreboard.error(f"rate error {error:.5f} across the stored-time wrap")
     figure("wrap32_early_decisions", env.scoreboard.early, "0")
+    if any(ts >= 5 << 32 for f in flows for ts, _, _ in env.model.flow(f).record):
+        cover.hit("decisions_across_stored_time_wrap")
     await end_checks(env, flows)
     env.finish()
 

@@ -8,6 +8,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from tb import cover
+
 SPRAY, FLOWLET = 1, 2
 NUM_PATHS = 16
 CHOOSE_LATENCY = 5
@@ -460,6 +462,7 @@ async def test_all_paths_down(dut):
         responses, _ = await bench.step(choose=(dest, n % NUM_PATHS, policy, n % 4 == 0))
         for _, _, none in responses:
             assert none, "a choice found a path"
+            cover.hit("choice_with_all_paths_down")
     await bench.idle(600)
     probes = bench.probes[start:]
     previous = bench.probes[start - 1][1:] if start else None
