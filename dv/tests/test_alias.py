@@ -82,3 +82,41 @@ async def test_idle_past_alias(dut):
     for flow in (aliased, half):
         await env.regs.check_flow(flow)
     env.finish()
+
+
+@cocotb.test()
+async def test_spacing_clamp(dut):
+    """The lowest rate spaces two packets by the clamp of 2^(stamp_w - 2) cycles, not less."""
+    clamp = 1 << (STAMP_W - 2)
+    env, datapath, rx, host = await bench(dut, seed=502, budget=clamp + 30000, tx_stall=0.0)
+    flow = 0x0303
+    await env.regs.setup(flow, mode=Mode.PULL, cls=1, dest=1, path=1, rate=256)
+    state = env.model.flow(flow)
+    state.record = []
+    await adopt_intervals(env, [flow])
+    if state.interval_raw is not None and MTU * state.interval_raw <= clamp << 24:
+        env.scoreboard.error(f"interval {state.interval_raw:#x} spaces an MTU within the clamp")
+    host.post(flow, 2 * MTU)
+    await ClockCycles(dut.clk, 3000)
+    if len(state.record) != 1:
+        env.scoreboard.error(f"flow sent {len(state.record)} packets before the clamp, expected 1")
+        env.finish()
+        return
+    await env.drain(limit=5000, quiet_cycles=300)
+
+    # Sleep until shortly before the clamp ends, then watch the second packet
+    first = state.record[0][0]
+    await env.idle(first + clamp - 2000 - env.now())
+    await ClockCycles(dut.clk, 2000 + LEVEL0_SPAN + 2 * READY_TO_DECISION)
+    if len(state.record) != 2:
+        env.scoreboard.error(f"flow sent {len(state.record)} packets by the clamp's end, "
+                             f"expected 2")
+    else:
+        gap = state.record[1][0] - first
+        figure("clamp_gap_cycles", gap, f"{clamp} to {clamp + READY_TO_DECISION}")
+        if not clamp <= gap <= clamp + READY_TO_DECISION:
+            env.scoreboard.error(f"second packet {gap} cycles after the first, clamp {clamp}")
+    await env.drain(limit=5000, quiet_cycles=300)
+    await env.regs.check_flow(flow)
+    await env.regs.teardown(flow)
+    env.finish()
