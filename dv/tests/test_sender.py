@@ -3,7 +3,6 @@ import copy
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from tb import cover
 from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
 from tb.env import figure
@@ -470,8 +469,6 @@ async def test_mode_change_back_to_back(dut):
                                      f"the MODIFY among {len(events)} events: {wants}")
                 continue
             place = matches[-1]
-            if 0 < place < len(events):
-                cover.hit("modify_between_events_of_one_flow")
             accepted[place] = accepted.get(place, 0) + 1
             # Continue from the order the engine took
             chosen = dict(outcomes)[place]
