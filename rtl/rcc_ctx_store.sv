@@ -7,7 +7,8 @@ module rcc_ctx_store
     parameter type      fb_ctx_t  = rcc_fb_ctx_t,
     parameter type      tx_ctx_t  = rcc_tx_ctx_t,
     parameter type      wake_t    = rcc_wake_t,
-    parameter type      cmd_rsp_t = rcc_cmd_rsp_t
+    parameter type      cmd_rsp_t = rcc_cmd_rsp_t,
+    parameter int unsigned TimerQueueDepth = 8  // timer requests, checks in flight included
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,6 +56,8 @@ module rcc_ctx_store
     output logic     [ StampW-1:0]  timer_req_check_o,
     output logic                    rto_event_o,
     output logic                    rts_resend_o,
+    input  logic                    check_take_i,
+    output logic                    check_room_o,
 
     // Path selector samples and failures
     output logic                    sample_valid_o,
@@ -101,10 +104,12 @@ module rcc_ctx_store
   localparam int unsigned FbLatBound = 16;  // transfer to FB write, any load
   localparam int unsigned SampleStages = 3;  // issue to the sample in rcc_delay_est
   localparam int unsigned SampleW = 24;
+  localparam int unsigned StageSpan = StageRto + 2;  // effective RTO of the timer request
+  localparam int unsigned StageDeadline = StageSpan + 1;
 
   if (StageApply != SampleStages || StageVar != StageRecip || StageRto >= StageWrite ||
-      2 * StageRto - StageData > StageWrite) begin : g_stage_check
-    $error("rcc_ctx_store: RTT sample or rto stage out of step with the pipeline");
+      2 * StageRto - StageData > StageWrite || StageDeadline > StageWrite) begin : g_stage_check
+    $error("rcc_ctx_store: RTT sample, rto or timer stage out of step with the pipeline");
   end
 
   // Event fields the pipeline keeps
@@ -142,6 +147,7 @@ module rcc_ctx_store
     rcc_drop_e                drop_reason;
     logic                     report;
     logic [FbLatW-1:0]        lat;
+    rcc_fb_timer_t            timer;
   } result_t;
 
   // REQUESTS
@@ -182,6 +188,10 @@ module rcc_ctx_store
   always_comb begin
     issue_rec.args   = issue_evt_i.args;
     issue_rec.offset = issue_evt_i.offset;
+    // A check carries the deadline it fired at in the offset field
+    if (issue_evt_i.kind == EvRtoCheck) begin
+      issue_rec.offset = issue_evt_i.ts_echo[OffsetW-1:0];
+    end
     issue_rec.flow   = issue_evt_i.flow;
     issue_rec.gen    = issue_evt_i.gen;
     issue_rec.kind   = issue_evt_i.kind;
@@ -387,6 +397,7 @@ module rcc_ctx_store
   fb_ctx_t               apply_fb_q;
   logic    [OffsetW-1:0] apply_una_bdp_q;
   tx_ctx_t               apply_tx_q;
+  logic    [ StampW-1:0] apply_idle_q;  // elapsed(event time, TX.idle_since)
   logic                  apply_chain_q;
   logic                  apply_chain2_q;
 
@@ -395,6 +406,7 @@ module rcc_ctx_store
       apply_fb_q      <= fwd_fb;
       apply_una_bdp_q <= fwd_una_bdp;
       apply_tx_q      <= fb_rd_tx;
+      apply_idle_q    <= elapsed(ev_q[StageData].stamp, fb_rd_tx.idle_since, Cfg.stamp_w);
       apply_chain_q   <= fwd_chain;
       apply_chain2_q  <= fwd_chain2;
     end
@@ -486,6 +498,7 @@ module rcc_ctx_store
       .fb_i              (apply_fb_q),
       .una_bdp_i         (apply_una_bdp_q),
       .tx_i              (apply_tx_q),
+      .idle_elapsed_i    (apply_idle_q),
       .chain_i           (apply_chain_q),
       .chain2_i          (apply_chain2_q),
       .settled_rate_i    (result_q[StageRecip].fb.rate),
@@ -510,7 +523,8 @@ module rcc_ctx_store
       .drop_o            (result.drop),
       .drop_reason_o     (result.drop_reason),
       .sample_o          (result.sample),
-      .first_o           (result.first)
+      .first_o           (result.first),
+      .timer_o           (result.timer)
   );
 
   // The sample waits a cycle for the rate stage
@@ -537,6 +551,42 @@ module rcc_ctx_store
     end
   end
 
+  // RTO BACKOFF AND TIMER DEADLINE
+  // An RTO sets rto = min(2 x effective RTO, RTO_MAX) from the rto it
+  // closes with. Two stages later the timer request takes the effective RTO
+  // of the written rto, and a stage after that its deadline.
+  logic [StampW-1:0] backoff_min;
+  logic [StampW-1:0] backoff_max;
+  logic [  StampW:0] backoff_twice;
+  logic [  StampW:0] backoff_min_twice;
+  logic [StampW-1:0] rto_backoff;
+  logic [StampW-1:0] span_min;
+  logic [StampW-1:0] span_max;
+  logic [StampW-1:0] span_rto;
+
+  always_comb begin
+    backoff_min       = cls_cfg_i[result_q[StageRto].fb.cls].rto_min;
+    backoff_max       = cls_cfg_i[result_q[StageRto].fb.cls].rto_max;
+    backoff_twice     = {rto_in, 1'b0};
+    backoff_min_twice = {backoff_min, 1'b0};
+    if (rto_in < backoff_min) begin
+      rto_backoff = (backoff_min_twice > {1'b0, backoff_max}) ? backoff_max :
+          backoff_min_twice[StampW-1:0];
+    end else begin
+      rto_backoff = (backoff_twice > {1'b0, backoff_max}) ? backoff_max :
+          backoff_twice[StampW-1:0];
+    end
+
+    span_min = cls_cfg_i[result_q[StageSpan-1].fb.cls].rto_min;
+    span_max = cls_cfg_i[result_q[StageSpan-1].fb.cls].rto_max;
+    span_rto = result_q[StageSpan-1].fb.rto;
+    if (span_rto < span_min) begin
+      span_rto = span_min;
+    end else if (span_rto > span_max) begin
+      span_rto = span_max;
+    end
+  end
+
   // RECIPROCAL STAGES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,7 +607,15 @@ module rcc_ctx_store
           result_q[stage].fb.rttvar <= result_q[stage-1].sample ? var_next : var_in;
         end
         if (stage == StageRto + 1) begin
-          result_q[stage].fb.rto <= result_q[stage-1].sample ? rto_next : rto_in;
+          result_q[stage].fb.rto <= result_q[stage-1].sample ? rto_next :
+              (result_q[stage-1].timer.backoff ? rto_backoff : rto_in);
+        end
+        if (stage == StageSpan) begin
+          result_q[stage].timer.span <= span_rto;
+        end
+        if (stage == StageDeadline) begin
+          result_q[stage].timer.deadline <= result_q[stage-1].timer.deadline +
+              result_q[stage-1].timer.span;
         end
       end
     end
@@ -603,29 +661,55 @@ module rcc_ctx_store
   end
 
   // TIMER AND PATH OUTPUTS
-  // The feedback pipeline does not act on RTO checks or report depth
-  // samples yet.
-  assign timer_req_valid_o    = 1'b0;
-  assign timer_req_kind_o     = TimerRefresh;
-  assign timer_req_flow_o     = '0;
-  assign timer_req_deadline_o = '0;
-  assign timer_req_check_o    = '0;
-  assign rto_event_o          = 1'b0;
-  assign rts_resend_o         = 1'b0;
-  assign sample_valid_o       = 1'b0;
-  assign sample_dest_o        = '0;
-  assign sample_path_o        = '0;
-  assign sample_qdepth_o      = '0;
-  assign sample_ack_o         = 1'b0;
-  assign fail_valid_o         = 1'b0;
-  assign fail_dest_o          = '0;
-  assign fail_path_o          = '0;
+  // Timer requests leave from the write stage through their queue. An RTO
+  // and its path failure are reported with the other side effects.
+  rcc_fb_timer #(
+      .Depth  (TimerQueueDepth),
+      .timer_t(rcc_fb_timer_t)
+  ) u_fb_timer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check_take_i  (check_take_i),
+      .check_room_o  (check_room_o),
+      .valid_i       (write_valid),
+      .flow_i        (write_result.flow),
+      .timer_i       (write_result.timer),
+      .req_valid_o   (timer_req_valid_o),
+      .req_ready_i   (timer_req_ready_i),
+      .req_kind_o    (timer_req_kind_o),
+      .req_flow_o    (timer_req_flow_o),
+      .req_deadline_o(timer_req_deadline_o),
+      .req_check_o   (timer_req_check_o)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rto_event_o  <= 1'b0;
+      rts_resend_o <= 1'b0;
+      fail_valid_o <= 1'b0;
+    end else begin
+      rto_event_o  <= write_valid && write_result.timer.rto_event;
+      rts_resend_o <= write_valid && write_result.timer.rts_resend;
+      fail_valid_o <= write_valid && write_result.timer.rto_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fail_dest_o <= DestIdW'(write_fb.dest);
+    fail_path_o <= write_result.timer.fail_path;
+  end
+
+  assign sample_valid_o  = 1'b0;
+  assign sample_dest_o   = '0;
+  assign sample_path_o   = '0;
+  assign sample_qdepth_o = '0;
+  assign sample_ack_o    = 1'b0;
 
   // Global registers other than MTU, and event fields for the path
   // selector, are read by units that are not built.
   logic unused_inputs;
 
-  assign unused_inputs = ^{glb_cfg_i, timer_req_ready_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
+  assign unused_inputs = ^{glb_cfg_i, issue_evt_i.qdepth, issue_evt_i.path, recip_valid,
                            write_result.una_bdp, write_result.sample, write_result.first,
                            write_result.rtt, write_result.dev};
 

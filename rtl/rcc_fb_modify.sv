@@ -23,6 +23,7 @@ module rcc_fb_modify
     input fb_ctx_t                     fb_i,
     input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
+    input logic          [ StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
     input logic                        chain_i,    // the event in the rate stage is of this flow
     input logic                        chain2_i,   // the event a stage past it is
 
@@ -56,7 +57,8 @@ module rcc_fb_modify
     output logic                    drop_o,
     output rcc_drop_e               drop_reason_o,
     output logic                    sample_o,       // srtt took a sample
-    output logic                    first_o         // and it was the first
+    output logic                    first_o,        // and it was the first
+    output rcc_fb_timer_t           timer_o
 );
 
   // RULES
@@ -76,14 +78,18 @@ module rcc_fb_modify
   logic                    set_rate;
   logic                    set_window;
   logic                    sample;
+  rcc_fb_timer_t           rules_timer;
+  logic                    rto_cut;
 
   rcc_fb_rules #(
+      .Cfg     (Cfg),
       .fb_ctx_t(fb_ctx_t),
       .tx_ctx_t(tx_ctx_t)
   ) u_rules (
       .clk          (clk),
       .rst_n        (rst_n),
       .cls_cfg_i    (cls_cfg_i),
+      .mtu_i        (mtu_i),
       .valid_i      (valid_i),
       .kind_i       (kind_i),
       .gen_i        (gen_i),
@@ -95,6 +101,7 @@ module rcc_fb_modify
       .fb_i         (fb_i),
       .una_bdp_i    (una_bdp_i),
       .tx_i         (tx_i),
+      .idle_elapsed_i(idle_elapsed_i),
       .rtt_ok_i     (rtt_ok_i),
       .rtt_above_i  (rtt_above_i),
       .srtt_next_i  (srtt_next_i),
@@ -113,7 +120,9 @@ module rcc_fb_modify
       .increase_o   (increase),
       .set_rate_o   (set_rate),
       .set_window_o (set_window),
-      .sample_o     (sample)
+      .sample_o     (sample),
+      .timer_o      (rules_timer),
+      .rto_cut_o    (rto_cut)
   );
 
   assign early_fb_o      = rules_fb;
@@ -145,6 +154,8 @@ module rcc_fb_modify
       .set_rate_i        (set_rate),
       .set_window_i      (set_window),
       .sample_i          (sample),
+      .timer_i           (rules_timer),
+      .rto_cut_i         (rto_cut),
       .stamp_i           (stamp_i),
       .srtt_i            (fb_i.srtt),
       .chain_i           (chain_i),
@@ -166,7 +177,8 @@ module rcc_fb_modify
       .drop_o            (drop_o),
       .drop_reason_o     (drop_reason_o),
       .sample_o          (sample_o),
-      .first_o           (first_o)
+      .first_o           (first_o),
+      .timer_o           (timer_o)
   );
 
   // ASSERTIONS

@@ -28,6 +28,8 @@ module rcc_fb_rate
     input logic                    set_rate_i,
     input logic                    set_window_i,
     input logic                    sample_i,
+    input rcc_fb_timer_t           timer_i,
+    input logic                    rto_cut_i,      // an RTO: R = min(R, RATE_MIN), W = MTU
     input logic      [ StampW-1:0] stamp_i,
     input logic      [ StampW-1:0] srtt_i,         // srtt before the event
     input logic                    chain_i,        // the event in this stage is of the flow
@@ -53,7 +55,8 @@ module rcc_fb_rate
     output logic                    drop_o,
     output rcc_drop_e               drop_reason_o,
     output logic                    sample_o,       // srtt took a sample
-    output logic                    first_o         // and it was the first
+    output logic                    first_o,        // and it was the first
+    output rcc_fb_timer_t           timer_o
 );
 
   localparam logic [StampW-1:0] StampMask =
@@ -79,6 +82,7 @@ module rcc_fb_rate
     logic [GenW-1:0]    rsp_gen;
     logic               drop;
     rcc_drop_e          drop_reason;
+    rcc_fb_timer_t      timer;
   } base_t;
 
   typedef struct packed {
@@ -97,6 +101,7 @@ module rcc_fb_rate
   limits_t               limits_q;
   logic                  congestion_q;
   logic                  increase_q;
+  logic                  rto_cut_q;
   logic                  sample_q;
   logic                  first_q;
   logic    [ StampW-1:0] stamp_q;
@@ -121,6 +126,7 @@ module rcc_fb_rate
     base.rsp_gen      = rsp_gen_i;
     base.drop         = drop_i;
     base.drop_reason  = drop_reason_i;
+    base.timer        = timer_i;
     limits.rate_min   = cls_cfg_i[fb_i.cls].rate_min;
     limits.rate_max   = cls_cfg_i[fb_i.cls].rate_max;
     limits.ai_rate    = cls_cfg_i[fb_i.cls].ai_rate;
@@ -143,6 +149,7 @@ module rcc_fb_rate
       limits_q     <= limits;
       congestion_q <= congestion_i;
       increase_q   <= increase_i;
+      rto_cut_q    <= rto_cut_i;
       sample_q     <= sample_i;
       first_q      <= srtt_i == '0;
       stamp_q      <= stamp_i;
@@ -273,6 +280,9 @@ module rcc_fb_rate
     if (increase_q) begin
       rate_zero = inc_zero;
     end
+    if (rto_cut_q) begin
+      rate_zero = (rate_q < limits_q.rate_min) ? (rate_q == '0) : (limits_q.rate_min == '0);
+    end
   end
 
   always_comb begin
@@ -287,6 +297,11 @@ module rcc_fb_rate
     if (increase_q) begin
       rate_new   = rate_inc;
       window_new = window_inc;
+    end
+    if (rto_cut_q) begin
+      rate_new     = (rate_q < limits_q.rate_min) ? rate_q : limits_q.rate_min;
+      window_new   = mtu_q;
+      last_dec_new = stamp_q;
     end
   end
 
@@ -315,6 +330,7 @@ module rcc_fb_rate
   assign drop_reason_o = base_q.drop_reason;
   assign sample_o      = sample_q;
   assign first_o       = first_q;
+  assign timer_o       = base_q.timer;
   // The sums are clamped below their carry
   logic unused_bits;
 
@@ -339,6 +355,11 @@ module rcc_fb_rate
   a_one_direction :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !(congestion_q && increase_q))
   else $error("rcc_fb_rate: congestion and increase on one event");
+
+  a_cut_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q && rto_cut_q |-> !congestion_q && !increase_q && base_q.write)
+  else $error("rcc_fb_rate: RTO cut on an event that also changes the rate");
 `endif
 
 endmodule

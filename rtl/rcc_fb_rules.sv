@@ -2,12 +2,14 @@
 module rcc_fb_rules
   import rcc_pkg::*;
 #(
-    parameter type fb_ctx_t = rcc_fb_ctx_t,
-    parameter type tx_ctx_t = rcc_tx_ctx_t
+    parameter rcc_cfg_t Cfg      = RccCfgFull,
+    parameter type      fb_ctx_t = rcc_fb_ctx_t,
+    parameter type      tx_ctx_t = rcc_tx_ctx_t
 ) (
     input logic                             clk,
     input logic                             rst_n,
     input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
+    input logic         [         LenW-1:0] mtu_i,
 
     // Event, and the flow's words as of every older event
     input logic                        valid_i,
@@ -21,6 +23,7 @@ module rcc_fb_rules
     input fb_ctx_t                     fb_i,
     input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
+    input logic          [ StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
 
     // RTT sample of the event, and srtt after it
     input logic                     rtt_ok_i,
@@ -45,7 +48,11 @@ module rcc_fb_rules
     output logic increase_o,
     output logic set_rate_o,    // SETUP or MODIFY sets the rate
     output logic set_window_o,  // SETUP sets window and last_dec
-    output logic sample_o       // srtt took a sample
+    output logic sample_o,      // srtt took a sample
+
+    // Timer outcome, and the rate and window cut of an RTO
+    output rcc_fb_timer_t timer_o,
+    output logic          rto_cut_o
 );
 
   localparam logic [OffsetW-1:0] GrantReach = OffsetW'(1) << 30;
@@ -101,6 +108,7 @@ module rcc_fb_rules
   logic                    off_gt_post;
   logic                    nxt_gt_una;
   logic                    una_eq_post;
+  logic                    off_post_gt_grant;
   logic                    bdp_gt_grant;
   logic      [  ModeW-1:0] mode_now;
   logic      [  ModeW-1:0] mode_new;
@@ -120,6 +128,7 @@ module rcc_fb_rules
   assign off_gt_post    = later(offset_i, fb_i.post_end);
   assign nxt_gt_una     = !tx_stale && later(tx_i.snd_nxt, fb_i.snd_una);
   assign una_eq_post    = fb_i.snd_una == fb_i.post_end;
+  assign off_post_gt_grant = later(fb_i.post_end, fb_i.grant_end);
   assign bdp_gt_grant   = later(una_bdp_i, fb_i.grant_end);
   assign mode_now       = effective_mode(fb_i.mode, cls_cfg_i[fb_i.cls].mode);
   assign mode_new       = effective_mode(args_i.mode, cls_cfg_i[fb_i.cls].mode);
@@ -145,6 +154,103 @@ module rcc_fb_rules
   assign congestion  = cc_mode && (((kind_i == EvCnp) && checks_pass) || nack_accept ||
       (ack_advance && (ecn_i || cnp_i || (rtt_ok_i && rtt_above_i[fb_i.cls]))));
   assign increase = cc_mode && ack_advance && !congestion;
+
+  // RTO CHECK
+  // A check acts when the flow waits and both its last progress and the
+  // time it left idle lie an effective RTO back. With nothing in flight the
+  // pass would raise snd_nxt to snd_una, so the backlog and its credit are
+  // taken from snd_una. Each elapsed time is compared with all three
+  // candidates of the clamp, and the clamp picks the answer.
+  logic [ StampW-1:0] rto_low;
+  logic [ StampW-1:0] rto_high;
+  logic               rto_below;
+  logic               rto_above;
+  logic [ StampW-1:0] prog_elapsed;
+  logic               prog_reached;
+  logic               idle_reached;
+  logic               idle_later;
+  logic [OffsetW-1:0] mtu;
+  logic [OffsetW-1:0] backlog;
+  logic               backlog_full;
+  logic               grant_fits;
+  logic               window_fits;
+  logic               in_flight;
+  logic               starved;
+  logic               waiting;
+  logic               reached;
+  logic               rto_check;
+  logic               rto_act;
+  logic               progress;
+
+  function automatic logic covers(logic [StampW-1:0] span, logic below, logic above,
+                                  logic [StampW-1:0] low, logic [StampW-1:0] high,
+                                  logic [StampW-1:0] rto);
+    if (below) begin
+      return span >= low;
+    end
+    if (above) begin
+      return span >= high;
+    end
+    return span >= rto;
+  endfunction
+
+  assign rto_low      = cls_cfg_i[fb_i.cls].rto_min;
+  assign rto_high     = cls_cfg_i[fb_i.cls].rto_max;
+  assign rto_below    = fb_i.rto < rto_low;
+  assign rto_above    = fb_i.rto > rto_high;
+  assign prog_elapsed = elapsed(stamp_i, fb_i.last_prog, Cfg.stamp_w);
+  assign prog_reached = covers(prog_elapsed, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
+  assign idle_reached = covers(idle_elapsed_i, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
+  assign idle_later   = !tx_stale && (idle_elapsed_i < prog_elapsed);
+
+  assign mtu          = OffsetW'(mtu_i);
+  assign backlog      = fb_i.post_end - fb_i.snd_una;
+  assign backlog_full = backlog >= mtu;
+  assign grant_fits   = backlog_full ? !later(fb_i.snd_una + mtu, fb_i.grant_end) :
+      !off_post_gt_grant;
+  assign window_fits  = backlog_full ? (fb_i.window >= mtu) : (fb_i.window >= backlog);
+
+  assign in_flight = !tx_stale && later(tx_i.snd_max, fb_i.snd_una);
+  assign starved = credit_mode(mode_now) && !una_eq_post &&
+      !(grant_fits && ((mode_now != ModeHybrid) || window_fits));
+  assign waiting = fb_i.valid && (in_flight || starved);
+  assign reached = prog_reached && (tx_stale || idle_reached);
+  assign rto_check = kind_i == EvRtoCheck;
+  assign rto_act = rto_check && waiting && reached;
+  assign progress = ack_advance || (nack_accept && off_gt_una);
+
+  // Every check is answered. A check that acts re-arms from the event time
+  // with the doubled RTO, one that finds the time not reached re-arms from
+  // the later of last_prog and idle_since, and one that finds the flow not
+  // waiting re-arms from the event time, or disarms when nothing is in
+  // flight or unsent. Progress refreshes from the event time.
+  rcc_fb_timer_t timer;
+
+  always_comb begin
+    timer          = '0;
+    timer.deadline = stamp_i;
+    timer.check    = offset_i;
+    timer.kind     = TimerRefresh;
+    if (rto_check) begin
+      timer.request = 1'b1;
+      timer.answer  = 1'b1;
+      timer.kind    = TimerRearm;
+      if (!fb_i.valid || (!waiting && una_eq_post)) begin
+        timer.kind = TimerDisarm;
+      end else if (waiting && !reached) begin
+        timer.deadline = idle_later ? tx_i.idle_since : fb_i.last_prog;
+      end
+      timer.backoff    = rto_act;
+      timer.rto_event  = rto_act && in_flight;
+      timer.rts_resend = rto_act && !in_flight;
+      timer.fail_path  = tx_i.path;
+    end else if (progress) begin
+      timer.request = 1'b1;
+    end
+  end
+
+  assign timer_o   = timer;
+  assign rto_cut_o = rto_act && in_flight && cc_mode;
 
   // APPLY
   result_t result;
@@ -325,6 +431,22 @@ module rcc_fb_rules
         result.rsp = 1'b1;
       end
 
+      // A check that acts rewinds data in flight, or else has the next pass
+      // resend the RTS. Both move last_prog to the check time.
+      EvRtoCheck: begin
+        if (rto_act) begin
+          result.fb.last_prog = stamp_i;
+          if (in_flight) begin
+            result.fb.rewind_off = fb_i.snd_una;
+            result.fb.rewind_cnt = fb_i.rewind_cnt + RewindCntW'(1);
+          end else begin
+            result.fb.rts_cnt = fb_i.rts_cnt + RtsCntW'(1);
+          end
+          result.write = 1'b1;
+          result.wake  = 1'b1;
+        end
+      end
+
       default: begin
         result.drop        = 1'b1;
         result.drop_reason = DropUnsupported;
@@ -353,7 +475,8 @@ module rcc_fb_rules
   assign set_window_o  = set_window;
   assign sample_o      = sample;
 
-  // The rules read only the offsets and generation of the TX word
+  // The rules read only the offsets, generation, path and idle time of the
+  // TX word
   logic unused_bits;
 
   assign unused_bits = ^tx_i;
@@ -375,6 +498,16 @@ module rcc_fb_rules
       {result.write, result.wake, result.rsp, result.drop}
   ))
   else $error("rcc_fb_rules: unknown outcome");
+
+  a_check_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && rto_check |-> timer.request && timer.answer && !result.drop && !result.rsp)
+  else $error("rcc_fb_rules: RTO check without an answer");
+
+  a_act_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && rto_act |-> fb_i.valid && result.write && (timer.kind == TimerRearm))
+  else $error("rcc_fb_rules: RTO acted on a flow that does not wait");
 
   a_set_window_written :
   assert property (@(posedge clk) disable iff (!rst_n)

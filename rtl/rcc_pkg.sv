@@ -20,6 +20,7 @@ package rcc_pkg;
   localparam int unsigned IntervalFracW = 24;
   localparam int unsigned EligFracW = 24;
   localparam int unsigned RewindCntW = 4;
+  localparam int unsigned RtsCntW = 4;
   localparam int unsigned ModeW = 2;
   localparam int unsigned PolicyW = 2;
 
@@ -249,6 +250,7 @@ package rcc_pkg;
   // FB is written by the feedback pipeline alone, TX by the transmit
   // pipeline alone. READ returns both, FB first.
   typedef struct packed {
+    logic [RtsCntW-1:0]    rts_cnt;   // RTS resends requested, modulo 16
     logic [IntervalW-1:0]  interval;
     logic [StampW-1:0]     last_prog;
     logic [StampW-1:0]     rto;
@@ -273,6 +275,7 @@ package rcc_pkg;
   } rcc_fb_ctx_t;
 
   typedef struct packed {
+    logic [RtsCntW-1:0]    rts_cnt;   // RTS resends applied, modulo 16
     logic [StampW-1:0]     idle_since;
     logic [RewindCntW-1:0] rewind_cnt;
     logic [StampW-1:0]     last_send;
@@ -421,6 +424,22 @@ package rcc_pkg;
     TimerRearm   = 2'd2,
     TimerClear   = 2'd3
   } rcc_timer_kind_e;
+
+  // Timer outcome of one feedback event, carried to the write stage. The
+  // deadline starts as its base time and gains the effective RTO after the
+  // rto stage.
+  typedef struct packed {
+    logic               request;     // a timer request leaves with the write
+    logic               answer;      // it answers an RTO check
+    rcc_timer_kind_e    kind;
+    logic [StampW-1:0]  deadline;
+    logic [StampW-1:0]  span;        // effective RTO after the rto stage
+    logic [StampW-1:0]  check;       // deadline the check carried
+    logic               backoff;     // rto = min(2 x effective RTO, RTO_MAX)
+    logic               rto_event;   // rewind of data in flight
+    logic               rts_resend;
+    logic [PathW-1:0]   fail_path;
+  } rcc_fb_timer_t;
 
   typedef struct packed {
     logic               valid;
