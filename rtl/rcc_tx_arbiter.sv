@@ -130,6 +130,7 @@ module rcc_tx_arbiter
       .probe_dec_dest_i    (probe_dec_dest_i),
       .probe_dec_path_i    (probe_dec_path_i),
       .timer_req_valid_o   (timer_req_valid_o),
+      .timer_req_ready_i   (timer_req_ready_i),
       .timer_req_flow_o    (timer_req_flow_o),
       .timer_req_deadline_o(timer_req_deadline_o),
       .push_valid_o        (push_valid),
@@ -362,9 +363,6 @@ module rcc_tx_arbiter
   assign m_axis_tx_tdata  = beat;
   assign m_axis_tx_tvalid = out_valid;
 
-  // Arms do not wait on the timer yet
-  logic unused_timer_ready;
-  assign unused_timer_ready = timer_req_ready_i;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -50,11 +50,13 @@ module rcc_tx_credit
   tx_ctx_t tx_in;
   logic    fresh;
   logic    rewind;
+  logic    resend;
 
   assign fb_in  = fb_i;
   assign tx_in  = tx_i;
   assign fresh  = tx_in.gen != fb_in.gen;
   assign rewind = !fresh && (fb_in.rewind_cnt != tx_in.rewind_cnt);
+  assign resend = !fresh && (fb_in.rts_cnt != tx_in.rts_cnt);
 
   always_comb begin
     ctx_d             = '0;
@@ -75,6 +77,8 @@ module rcc_tx_credit
     ctx_d.window      = fb_in.window;
     ctx_d.interval    = fb_in.interval;
     ctx_d.rewind_cnt  = fb_in.rewind_cnt;
+    ctx_d.rts_cnt     = fb_in.rts_cnt;
+    ctx_d.rts_resend  = resend;
     if (fresh) begin
       ctx_d.nxt_sel     = fb_in.snd_una;
       ctx_d.snd_max     = fb_in.snd_una;
@@ -146,10 +150,14 @@ module rcc_tx_credit
     diff_d.unsched_end = ctx_q.unsched_end;
     diff_d.interval = ctx_q.interval;
     diff_d.rewind_cnt = ctx_q.rewind_cnt;
+    diff_d.rts_cnt = ctx_q.rts_cnt;
     diff_d.since_elig = elapsed(ctx_q.now[StampW-1:0], ctx_q.elig, Cfg.stamp_w);
     diff_d.lag_limit = (ctx_cls_cfg.max_lag > SpanClamp) ? SpanClamp : ctx_cls_cfg.max_lag;
     diff_d.quarters = quarters(ctx_q.last_len, ctx_q.interval);
-    diff_d.rts_want = seq_gt(ctx_q.post_end, ctx_q.demand_sent);
+    // An RTS resend takes demand_sent back to the raised snd_nxt
+    diff_d.rts_want = ctx_q.rts_resend ?
+        (seq_gt(ctx_q.post_end, ctx_q.nxt_sel) && seq_gt(ctx_q.post_end, ctx_q.snd_una)) :
+        seq_gt(ctx_q.post_end, ctx_q.demand_sent);
     diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
     diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
     diff_d.fits_window_post = fits(ctx_q.snd_una + ctx_q.window - ctx_q.post_end);
@@ -215,6 +223,7 @@ module rcc_tx_credit
     space_d.window_end = diff_q.window_end;
     space_d.interval = diff_q.interval;
     space_d.rewind_cnt = diff_q.rewind_cnt;
+    space_d.rts_cnt = diff_q.rts_cnt;
     space_d.since_elig = diff_q.since_elig;
     space_d.lag_edge = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
     {space_d.part_hi, space_d.part_lo} = parts_of(diff_q.quarters);

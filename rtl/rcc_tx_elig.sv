@@ -53,6 +53,7 @@ module rcc_tx_elig
     elig_d.grant_end = space_i.grant_end;
     elig_d.window_end = space_i.window_end;
     elig_d.rewind_cnt = space_i.rewind_cnt;
+    elig_d.rts_cnt = space_i.rts_cnt;
     elig_d.prod = spacing(space_i.part_lo, space_i.part_hi, SpanClamp);
     elig_d.since_frac = {2'b00, space_i.since_elig, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.lag_frac = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
@@ -150,6 +151,7 @@ module rcc_tx_elig
     make_d.path = elig_q.path;
     make_d.post_end = elig_q.post_end;
     make_d.rewind_cnt = elig_q.rewind_cnt;
+    make_d.rts_cnt = elig_q.rts_cnt;
     make_d.lag = !lag_gap[GapW-1];
     make_d.last_prod = elig_q.prod;
     make_d.elig_wide = elig_q.elig_wide;

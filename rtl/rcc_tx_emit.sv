@@ -169,6 +169,7 @@ module rcc_tx_emit
     emit_d.tx.snd_max = make_q.snd_max_new;
     emit_d.tx.demand_sent = make_q.post_end;
     emit_d.tx.rewind_cnt = make_q.rewind_cnt;
+    emit_d.tx.rts_cnt = make_q.rts_cnt;
     if (make_data) begin
       emit_d.tx.elig       = elig_new[WideW-1:EligFracW];
       emit_d.tx.elig_frac  = elig_new[EligFracW-1:0];

@@ -63,6 +63,7 @@ module rcc_tx_pipe
 
     // Timer arm with an absolute deadline
     output logic               timer_req_valid_o,
+    input  logic               timer_req_ready_i,
     output logic [FlowIdW-1:0] timer_req_flow_o,
     output logic [ StampW-1:0] timer_req_deadline_o,
 
@@ -96,6 +97,12 @@ module rcc_tx_pipe
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PendingW = $clog2(StageWrite + 1);
   localparam int unsigned BusyW = $clog2(StageWrite + 1);
+  localparam int unsigned ArmDepth = 32;
+  localparam int unsigned ArmCountW = $clog2(ArmDepth + 1);
+
+  if (ArmDepth < StageWrite + 2) begin : g_arm_depth_check
+    $error("rcc_tx_pipe: arm queue of %0d cannot cover the passes in flight", ArmDepth);
+  end
 
   // The write stage ends a pass, so it must come TxPipeDepth cycles after
   // the pop, as the service bound counts
@@ -181,7 +188,54 @@ module rcc_tx_pipe
   end
 
   assign queue_used = (QueueCountW + 1)'(pending) + (QueueCountW + 1)'(queue_count_i);
-  assign room_o     = queue_used < (QueueCountW + 1)'(QueueDepth);
+
+  // ARM QUEUE
+  // Every pass in flight may arm, so a pop waits while the queue lacks room
+  // for all of them and one more. The room is formed a cycle ahead from the
+  // count and the passes in flight, with one more pass allowed for the pop
+  // of this cycle, to keep the sum off the pop path.
+  typedef struct packed {
+    logic [FlowIdW-1:0] flow;
+    logic [StampW-1:0]  deadline;
+  } arm_t;
+
+  logic                 arm_valid;
+  arm_t                 arm_in;
+  arm_t                 arm_out;
+  logic                 arm_full;
+  logic                 arm_empty;
+  logic [ArmCountW-1:0] arm_count;
+  logic                 arm_room_q;
+
+  rcc_fifo #(
+      .T    (arm_t),
+      .Depth(ArmDepth)
+  ) u_arms (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (arm_valid),
+      .data_i (arm_in),
+      .full_o (arm_full),
+      .pop_i  (timer_req_valid_o && timer_req_ready_i),
+      .data_o (arm_out),
+      .empty_o(arm_empty),
+      .count_o(arm_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_room_q <= 1'b0;
+    end else begin
+      arm_room_q <= ((ArmCountW + 1)'(arm_count) + (ArmCountW + 1)'(arm_valid) +
+                     (ArmCountW + 1)'(pending) + (ArmCountW + 1)'(2)) <= (ArmCountW + 1)'(ArmDepth);
+    end
+  end
+
+  assign room_o = (queue_used < (QueueCountW + 1)'(QueueDepth)) && arm_room_q;
+
+  assign timer_req_valid_o    = !arm_empty;
+  assign timer_req_flow_o     = arm_out.flow;
+  assign timer_req_deadline_o = arm_out.deadline;
 
   // STEPS 1 AND 2: CONTEXT AND CREDIT
   rcc_tx_ctx_word_t   ctx_q;
@@ -255,9 +309,9 @@ module rcc_tx_pipe
       .refund_valid_o      (refund_valid_o),
       .refund_cls_o        (refund_cls_o),
       .refund_o            (refund_o),
-      .timer_req_valid_o   (timer_req_valid_o),
-      .timer_req_flow_o    (timer_req_flow_o),
-      .timer_req_deadline_o(timer_req_deadline_o),
+      .timer_req_valid_o   (arm_valid),
+      .timer_req_flow_o    (arm_in.flow),
+      .timer_req_deadline_o(arm_in.deadline),
       .push_valid_o        (push_valid_o),
       .push_dec_o          (push_dec_o),
       .done_valid_o        (done_valid_o),
@@ -314,6 +368,11 @@ module rcc_tx_pipe
     assert property (@(posedge clk) disable iff (!rst_n) bank_busy[b] <= BusyW'(tx_wbuf_free_i[b]))
     else $error("rcc_tx_pipe: TX write buffer of bank %0d overcommitted", b);
   end
+
+  // An arm is never refused
+  a_arm_room :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !arm_full)
+  else $error("rcc_tx_pipe: timer arm queue overflow");
 
   // Decision queue room covers every decision still in the pipeline
   a_queue_room :

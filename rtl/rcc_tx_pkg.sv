@@ -99,6 +99,8 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    window;
     logic [IntervalW-1:0]  interval;
     logic [RewindCntW-1:0] rewind_cnt;
+    logic [RtsCntW-1:0]    rts_cnt;
+    logic                  rts_resend;         // FB.rts_cnt differs from TX
     logic [OffsetW-1:0]    nxt_sel;
     logic [OffsetW-1:0]    snd_max;
     logic [OffsetW-1:0]    demand_sent;
@@ -133,6 +135,7 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    unsched_end;
     logic [IntervalW-1:0]  interval;
     logic [RewindCntW-1:0] rewind_cnt;
+    logic [RtsCntW-1:0]    rts_cnt;
     logic [StampW-1:0]     since_elig;
     logic [StampW-1:0]     lag_limit;
     rcc_tx_quarters_t      quarters;           // last_len x interval
@@ -172,6 +175,7 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    window_end;         // credit assertion only
     logic [IntervalW-1:0]  interval;
     logic [RewindCntW-1:0] rewind_cnt;
+    logic [RtsCntW-1:0]    rts_cnt;
     logic [StampW-1:0]     since_elig;
     logic [LagW-1:0]       lag_edge;
     logic [PartW-1:0]      part_lo;
@@ -223,6 +227,7 @@ package rcc_tx_pkg;
     logic [OffsetW-1:0]    grant_end;          // credit assertion only
     logic [OffsetW-1:0]    window_end;         // credit assertion only
     logic [RewindCntW-1:0] rewind_cnt;
+    logic [RtsCntW-1:0]    rts_cnt;
     logic [ProdW-1:0]      prod;
     logic [GapW-1:0]       since_frac;         // since_elig - elig_frac
     logic [GapW-1:0]       lag_frac;           // lag edge - elig_frac
@@ -273,6 +278,7 @@ package rcc_tx_pkg;
     logic [PathW-1:0]      path;
     logic [OffsetW-1:0]    post_end;
     logic [RewindCntW-1:0] rewind_cnt;
+    logic [RtsCntW-1:0]    rts_cnt;
     logic                  lag;
     logic [ProdW-1:0]      last_prod;    // spacing of the last packet
     logic [WideW-1:0]      elig_wide;
