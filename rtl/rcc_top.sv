@@ -91,6 +91,8 @@ module rcc_top
   logic [StampW-1:0]  timer_req_check;
   logic               rto_event;
   logic               rts_resend;
+  logic               rto_take;
+  logic               check_room;
 
   logic               sample_valid;
   logic [DestIdW-1:0] sample_dest;
@@ -326,6 +328,8 @@ module rcc_top
       .timer_req_check_o   (timer_req_check),
       .rto_event_o         (rto_event),
       .rts_resend_o        (rts_resend),
+      .check_take_i        (rto_take),
+      .check_room_o        (check_room),
       .sample_valid_o      (sample_valid),
       .sample_dest_o       (sample_dest),
       .sample_path_o       (sample_path),
@@ -536,21 +540,20 @@ module rcc_top
       .fb_req_deadline_i(timer_req_deadline),
       .fb_req_check_i   (timer_req_check),
       .rto_valid_o      (timer_rto_valid),
-      .rto_ready_i      (1'b0),
+      .rto_ready_i      (rto_ready),
       .rto_flow_o       (timer_rto_flow),
       .rto_deadline_o   (timer_rto_deadline)
   );
 
-  // NOT YET CONNECTED
-  // RTO checks are held in the timer until the feedback pipeline acts on
-  // them, and the counters of RTOs, resent RTS and path failures are not
-  // wired.
-  assign rto_valid    = 1'b0;
-  assign rto_flow     = '0;
-  assign rto_deadline = '0;
+  // A check goes to ingress only while the feedback pipeline keeps room
+  // for its answer, which stays so until ingress takes it.
+  assign rto_valid    = timer_rto_valid && check_room;
+  assign rto_flow     = timer_rto_flow;
+  assign rto_deadline = timer_rto_deadline;
+  assign rto_take     = rto_valid && rto_ready;
 
+  // The counters of RTOs and resent RTS are not wired yet
   logic unused_top;
-  assign unused_top = ^{rto_ready, timer_rto_valid, timer_rto_flow, timer_rto_deadline,
-                        rto_event, rts_resend, path_fail, path_fail_path};
+  assign unused_top = ^{rto_event, rts_resend, path_fail, path_fail_path};
 
 endmodule
