@@ -56,6 +56,7 @@ INTERVAL_W = 40
 INTERVAL_FRAC_W = 24
 ELIG_FRAC_W = 24
 REWIND_CNT_W = 4
+RTS_CNT_W = 4
 MODE_W = 2
 POLICY_W = 2
 
@@ -170,6 +171,7 @@ GRANT_DESC = Struct("rcc_grant_desc_t", [
 
 # FLOW CONTEXT WORDS
 FB_CTX = Struct("rcc_fb_ctx_t", [
+    ("rts_cnt", RTS_CNT_W),
     ("interval", INTERVAL_W),
     ("last_prog", STAMP_W),
     ("rto", STAMP_W),
@@ -194,6 +196,7 @@ FB_CTX = Struct("rcc_fb_ctx_t", [
 ])
 
 TX_CTX = Struct("rcc_tx_ctx_t", [
+    ("rts_cnt", RTS_CNT_W),
     ("idle_since", STAMP_W),
     ("rewind_cnt", REWIND_CNT_W),
     ("last_send", STAMP_W),

@@ -30,6 +30,16 @@ module tb_ctx_store
     output logic         [       ClassW-1:0]      drop_cls_o,
     output logic                                  fb_lat_valid_o,
     output logic         [       FbLatW-1:0]      fb_lat_o,
+    output logic                                  timer_req_valid_o,
+    output logic         [                  1:0]  timer_req_kind_o,
+    output logic         [      FlowIdW-1:0]      timer_req_flow_o,
+    output logic         [       StampW-1:0]      timer_req_deadline_o,
+    output logic         [       StampW-1:0]      timer_req_check_o,
+    output logic                                  rto_event_o,
+    output logic                                  rts_resend_o,
+    output logic                                  fail_valid_o,
+    output logic         [      DestIdW-1:0]      fail_dest_o,
+    output logic         [        PathW-1:0]      fail_path_o,
     output logic                                  fb_wr_valid_o,
     output logic         [      FlowIdW-1:0]      fb_wr_flow_o,
     output rcc_fb_ctx_t                           fb_wr_data_o
@@ -46,6 +56,8 @@ module tb_ctx_store
 
   assign store_rst_n = rst_n && reset_seen;
 
+  rcc_timer_kind_e timer_kind;
+
   // The store reads only the MTU of the global registers
   rcc_glb_cfg_t glb_cfg;
 
@@ -60,7 +72,10 @@ module tb_ctx_store
       .fb_ctx_t (rcc_fb_ctx_t),
       .tx_ctx_t (rcc_tx_ctx_t),
       .wake_t   (rcc_wake_t),
-      .cmd_rsp_t(rcc_cmd_rsp_t)
+      .cmd_rsp_t(rcc_cmd_rsp_t),
+      // Checks here are counted at issue, up to one a cycle, and the timer
+      // takes every request, so the queue covers the pipeline depth.
+      .TimerQueueDepth(16)
   ) u_dut (
       .clk               (clk),
       .rst_n             (store_rst_n),
@@ -88,9 +103,29 @@ module tb_ctx_store
       .drop_valid_o      (drop_valid_o),
       .drop_reason_o     (drop_reason_o),
       .drop_cls_o        (drop_cls_o),
+      .timer_req_valid_o   (timer_req_valid_o),
+      .timer_req_ready_i   (1'b1),
+      .timer_req_kind_o    (timer_kind),
+      .timer_req_flow_o    (timer_req_flow_o),
+      .timer_req_deadline_o(timer_req_deadline_o),
+      .timer_req_check_o   (timer_req_check_o),
+      .rto_event_o         (rto_event_o),
+      .rts_resend_o        (rts_resend_o),
+      .check_take_i        (issue_valid_i && (issue_evt_i.kind == EvRtoCheck)),
+      .check_room_o        (),
+      .sample_valid_o      (),
+      .sample_dest_o       (),
+      .sample_path_o       (),
+      .sample_qdepth_o     (),
+      .sample_ack_o        (),
+      .fail_valid_o        (fail_valid_o),
+      .fail_dest_o         (fail_dest_o),
+      .fail_path_o         (fail_path_o),
       .fb_lat_valid_o    (fb_lat_valid_o),
       .fb_lat_o          (fb_lat_o)
   );
+
+  assign timer_req_kind_o = timer_kind;
 
   // Every FB write as it enters its write buffer, for the model to check
   assign fb_wr_valid_o = u_dut.u_banks.fb_wr_fire;

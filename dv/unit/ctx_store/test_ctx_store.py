@@ -27,6 +27,7 @@ EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ, EV_RTO = 6, 7, 8, 9, 10
 COMMANDS = (EV_SETUP, EV_TEARDOWN, EV_MODIFY, EV_READ)
 EXTERNAL = (EV_ACK, EV_NACK, EV_GRANT, EV_CNP, EV_POST)
 DROP_INVALID, DROP_GEN, DROP_RANGE, DROP_DUP, DROP_UNSUP = 5, 6, 7, 8, 9
+TIMER_REFRESH, TIMER_DISARM, TIMER_REARM = 0, 1, 2
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 
@@ -53,12 +54,12 @@ class Struct:
         return {name: (word >> low) & ((1 << width) - 1) for name, (low, width) in self.pos.items()}
 
 
-FB = Struct([("interval", 40), ("last_prog", 32), ("rto", 32), ("rttvar", 32), ("srtt", 32),
+FB = Struct([("rts_cnt", 4), ("interval", 40), ("last_prog", 32), ("rto", 32), ("rttvar", 32), ("srtt", 32),
              ("last_dec", 32), ("window", 32), ("rate", 32), ("rewind_cnt", 4),
              ("rewind_off", 32), ("unsched_end", 32), ("post_end", 32), ("grant_end", 32),
              ("snd_una", 32), ("path", 4), ("policy", 2), ("dest", 16), ("cls", 3), ("mode", 2),
              ("gen", 8), ("valid", 1)])
-TX = Struct([("idle_since", 32), ("rewind_cnt", 4), ("last_send", 32), ("path", 4),
+TX = Struct([("rts_cnt", 4), ("idle_since", 32), ("rewind_cnt", 4), ("last_send", 32), ("path", 4),
              ("last_len", 14), ("elig_frac", 24), ("elig", 32), ("demand_sent", 32),
              ("snd_max", 32), ("snd_nxt", 32), ("busy", 1), ("gen", 8)])
 EVT = Struct([("t_in", 64), ("rate", 32), ("dest", 16), ("apath", 4), ("policy", 2), ("acls", 3),
@@ -71,7 +72,7 @@ CLS = Struct([("rto_max", 32), ("rto_min", 32), ("window_max", 32), ("rate_max",
               ("target_delay", 32), ("max_lag", 32), ("bdp", 32), ("quantum", 16), ("policy", 2),
               ("mode", 2)])
 assert CLS.width == 328
-assert FB.width == 464 and TX.width == 247 and EVT.width == 269
+assert FB.width == 468 and TX.width == 251 and EVT.width == 269
 
 
 def bank_of(flow):
@@ -105,6 +106,8 @@ class Model:
         self.mtu = mtu
         self.fb = {}
         self.tx = {}
+        self.timer_stats = {"rto_rewind": 0, "rto_resend": 0, "rto_early": 0, "rto_idle": 0,
+                            "rto_disarm": 0, "refresh": 0}
         self.stats = {"decrease": 0, "held": 0, "increase": 0, "samples": 0, "first": 0,
                       "no_sample": 0, "rate_floor": 0, "rate_ceiling": 0, "window_floor": 0,
                       "window_ceiling": 0}
@@ -138,6 +141,60 @@ class Model:
         new["srtt"], new["rttvar"] = srtt, rttvar
         new["rto"] = min(max((srtt >> 3) + rttvar, cfg["rto_min"]), cfg["rto_max"])
         self.stats["samples"] += 1
+
+    def effective_rto(self, fb):
+        cfg = self.cls_cfg[fb["cls"]]
+        return min(max(fb["rto"], cfg["rto_min"]), cfg["rto_max"])
+
+    def rto_check(self, ev, fb, tx, new, out, stamp):
+        """RTO check: rewind or RTS resend when the flow waits long enough, and the answer."""
+        cfg = self.cls_cfg[fb["cls"]]
+        una = fb["snd_una"]
+        eff = self.effective_rto(fb)
+        stale = tx["gen"] != fb["gen"]
+        in_flight = not stale and seq_gt(tx["snd_max"], una)
+        mode = self.effective_mode(fb["mode"], fb["cls"])
+        backlog = (fb["post_end"] - una) & MASK32
+        length = min(self.mtu, backlog)
+        credited = not seq_gt((una + length) & MASK32, fb["grant_end"]) and \
+            (mode != MODE_HYBRID or length <= fb["window"])
+        starved = mode in (MODE_PULL, MODE_HYBRID) and backlog != 0 and not credited
+        waiting = fb["valid"] and (in_flight or starved)
+        prog = (stamp - fb["last_prog"]) & STAMP_MASK
+        idle = (stamp - tx["idle_since"]) & STAMP_MASK
+        reached = prog >= eff and (stale or idle >= eff)
+        check = ev["ts_echo"] & MASK32
+        act = waiting and reached
+        if act:
+            new["last_prog"] = stamp
+            if in_flight:
+                new["rewind_off"] = una
+                new["rewind_cnt"] = (fb["rewind_cnt"] + 1) & 0xF
+                if mode in (MODE_SENDER, MODE_HYBRID):
+                    new["rate"] = min(fb["rate"], cfg["rate_min"])
+                    new["window"] = self.mtu
+                    new["last_dec"] = stamp
+                out["rto"] = ("rewind", fb["dest"], tx["path"])
+                self.timer_stats["rto_rewind"] += 1
+            else:
+                new["rts_cnt"] = (fb["rts_cnt"] + 1) & 0xF
+                out["rto"] = ("resend",)
+                self.timer_stats["rto_resend"] += 1
+            new["rto"] = min(2 * eff, cfg["rto_max"])
+            out["wake"] = (ev["flow"], fb["cls"], 0)
+            deadline = stamp + new["rto"]
+            out["timer"] = (TIMER_REARM, ev["flow"], deadline & STAMP_MASK, check)
+        elif not fb["valid"] or (not waiting and una == fb["post_end"]):
+            out["timer"] = (TIMER_DISARM, ev["flow"], None, check)
+            self.timer_stats["rto_disarm"] += 1
+        elif waiting:
+            base = tx["idle_since"] if not stale and idle < prog else fb["last_prog"]
+            out["timer"] = (TIMER_REARM, ev["flow"], (base + eff) & STAMP_MASK, check)
+            self.timer_stats["rto_early"] += 1
+        else:
+            out["timer"] = (TIMER_REARM, ev["flow"], (stamp + eff) & STAMP_MASK, check)
+            self.timer_stats["rto_idle"] += 1
+        return act
 
     def sender_step(self, fb, new, congestion, advance, stamp):
         """Rate and window change of an accepted event in sender or hybrid mode."""
@@ -174,7 +231,7 @@ class Model:
         tx_raw = self.get_tx(ev["flow"])
         tx = TX.unpack(tx_raw)
         kind = ev["kind"]
-        out = {"wake": None, "rsp": None, "drop": None}
+        out = {"wake": None, "rsp": None, "drop": None, "timer": None, "rto": None}
         new = dict(fb)
         write = False
 
@@ -284,8 +341,15 @@ class Model:
                 out["rsp"] = (0, fb["gen"], new, tx_raw)
         elif kind == EV_READ:
             out["rsp"] = (0, fb["gen"], fb, tx_raw)
+        elif kind == EV_RTO:
+            write = self.rto_check(ev, fb, tx, new, out, stamp)
         else:
             drop(DROP_UNSUP)
+        if kind in (EV_ACK, EV_NACK) and write and new["last_prog"] == stamp and \
+                seq_gt(new["snd_una"], una):
+            out["timer"] = (TIMER_REFRESH, ev["flow"], (stamp + self.effective_rto(new)) & STAMP_MASK,
+                            None)
+            self.timer_stats["refresh"] += 1
 
         if write and kind in (EV_ACK, EV_NACK, EV_GRANT, EV_POST, EV_MODIFY):
             out["wake"] = (ev["flow"], fb["cls"], 0)
@@ -326,7 +390,10 @@ class Bench:
         self.cls_cfg = []
         for _ in range(8):
             rate_min = rng.choice([256, 0x10000, rng.randrange(256, 1 << 28)])
-            rto_min = rng.randrange(1, 1 << 16)
+            # A check within a few cycles of an RTT sample of its flow tests time
+            # against the RTO before the sample, which the specification allows
+            # only below an RTO_MIN of 16 cycles.
+            rto_min = rng.randrange(16, 1 << 16)
             self.cls_cfg.append({
                 "bdp": rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
                 "mode": rng.randrange(4),
@@ -348,11 +415,12 @@ class Bench:
         self.expect = {}  # effect cycle -> side effects
         self.last_issue = {}
         self.cmd_busy = False
-        self.counts = {"reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
+        self.counts = {"timer": 0, "reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
                        "blocked": 0, "back_to_back": 0, "fb_writes": 0, "worst_latency": 0}
         self.last_t_in = {}
         self.last_flow = None
         self.drop_reasons = {}
+        self.p_rto = 0.01
 
     def drive_idle(self):
         dut = self.dut
@@ -433,7 +501,8 @@ class Bench:
             effects["lat"] = latency if event["kind"] in EXTERNAL else None
             self.expect[issued + EFFECT_DELAY] = effects
 
-        effects = self.expect.pop(now_cycle, {"wake": None, "rsp": None, "drop": None, "lat": None})
+        effects = self.expect.pop(now_cycle, {"wake": None, "rsp": None, "drop": None, "lat": None,
+                                              "timer": None, "rto": None})
         wake_valid = int(dut.wake_valid_o.value)
         assert wake_valid == (effects["wake"] is not None), \
             f"cycle {now_cycle}: wake {wake_valid}, model {effects['wake']}"
@@ -463,6 +532,32 @@ class Bench:
             self.counts["drops"] += 1
             self.drop_reasons[got[0]] = self.drop_reasons.get(got[0], 0) + 1
 
+        # The timer takes every request here, so each leaves the cycle after its write
+        timer_valid = int(dut.timer_req_valid_o.value)
+        assert timer_valid == (effects["timer"] is not None), \
+            f"cycle {now_cycle}: timer request {timer_valid}, model {effects['timer']}"
+        if timer_valid:
+            kind, flow, deadline, check = effects["timer"]
+            got_kind = int(dut.timer_req_kind_o.value)
+            got_flow = int(dut.timer_req_flow_o.value)
+            assert (got_kind, got_flow) == (kind, flow), \
+                f"cycle {now_cycle}: timer request {got_kind} of {got_flow:#x}, model {effects['timer']}"
+            if deadline is not None:
+                got = int(dut.timer_req_deadline_o.value) & STAMP_MASK
+                assert got == deadline, f"cycle {now_cycle}: deadline {got:#x}, model {deadline:#x}"
+            if check is not None:
+                got = int(dut.timer_req_check_o.value)
+                assert got == check, f"cycle {now_cycle}: checked deadline {got:#x}, model {check:#x}"
+            self.counts["timer"] += 1
+        rto = effects["rto"]
+        got = (int(dut.rto_event_o.value), int(dut.rts_resend_o.value), int(dut.fail_valid_o.value))
+        want = (int(rto is not None and rto[0] == "rewind"), int(rto is not None and rto[0] == "resend"),
+                int(rto is not None and rto[0] == "rewind"))
+        assert got == want, f"cycle {now_cycle}: RTO outputs {got}, model {rto}"
+        if want[2]:
+            got = (int(dut.fail_dest_o.value), int(dut.fail_path_o.value))
+            assert got == rto[1:], f"cycle {now_cycle}: failure of {got}, model {rto[1:]}"
+
         lat_valid = int(dut.fb_lat_valid_o.value)
         assert lat_valid == (effects["lat"] is not None), \
             f"cycle {now_cycle}: latency report {lat_valid}, model {effects['lat']}"
@@ -491,7 +586,7 @@ class Bench:
         base = fb["snd_una"]
         snd_max = (base + rng.choice([0, rng.randrange(1 << 20)])) & MASK32
         snd_nxt = (base + rng.randrange(((snd_max - base) & MASK32) + 1)) & MASK32
-        return TX.pack({"idle_since": rng.getrandbits(32), "rewind_cnt": rng.randrange(16),
+        return TX.pack({"rts_cnt": rng.randrange(16), "idle_since": rng.getrandbits(32), "rewind_cnt": rng.randrange(16),
                         "last_send": rng.getrandbits(32), "path": rng.randrange(16),
                         "last_len": rng.randrange(1 << 14), "elig_frac": rng.getrandbits(24),
                         "elig": rng.getrandbits(32), "demand_sent": rng.getrandbits(32),
@@ -523,7 +618,7 @@ class Bench:
         choices = [EV_ACK] * 3 + [EV_NACK] + [EV_GRANT] * 3 + [EV_POST] * 3 + [EV_CNP]
         if allow_cmd:
             choices += [EV_SETUP] * 2 + [EV_TEARDOWN, EV_MODIFY, EV_MODIFY, EV_READ]
-        if rng.random() < 0.01:
+        if rng.random() < self.p_rto:
             choices = [EV_RTO]
         kind = rng.choice(choices)
         if kind in COMMANDS:
@@ -976,3 +1071,28 @@ async def test_rate_change_then_marks(dut):
     stats = bench.model.stats
     dut._log.info("counts %s model %s", bench.counts, stats)
     assert stats["decrease"] > 60 and bench.counts["rsps"] >= 120, (bench.counts, stats)
+
+
+@cocotb.test()
+async def test_rto_checks(dut):
+    """RTO checks among the other events, with RTOs short enough that many act: rewinds, RTS
+    resends, rate cuts and backoff, and the answer of every check to the timer."""
+
+    def tune(bench):
+        rng = bench.rng
+        for cfg in bench.cls_cfg:
+            cfg["rto_min"] = rng.randrange(16, 200)
+            cfg["rto_max"] = rng.randrange(cfg["rto_min"], 3000)
+        bench.p_rto = 0.3
+
+    bench = await start(dut, 12, tune)
+    flows = bench.rng.sample(range(NUM_FLOWS), 40)
+    await bench.setup_flows(flows[:32])
+    await bench.run(3000, flows, p_read=0.4, p_write=0.3, p_event=0.6, p_cmd=0.02)
+    await bench.run(2000, flows[:2], p_read=0.3, p_write=0.2, p_event=1.0, p_cmd=0.02,
+                    read_flows=flows)
+    await bench.drain()
+    stats = bench.model.timer_stats
+    dut._log.info("counts %s model %s", bench.counts, stats)
+    for name in ("rto_rewind", "rto_resend", "rto_early", "rto_idle", "rto_disarm", "refresh"):
+        assert stats[name] > 0, f"{name} never seen: {stats}"
