@@ -106,7 +106,7 @@ it.
    * - Delay estimator
      - yes
    * - Timer unit and RTO checks
-     - no, the unit is built but not connected, so no RTO check is raised
+     - yes, but the RTO and RTS-resent counters are not wired and read 0
    * - Level-1 wheel and overflow list
      - yes
    * - Forwarding between events of one flow
@@ -560,9 +560,9 @@ Flow state
 ==========
 
 Each flow has an FB word and a TX word. READ returns both, and software sees
-them in CMD_DATA0 to CMD_DATA31 as one 711-bit vector {TX, FB} with FB in the
+them in CMD_DATA0 to CMD_DATA31 as one 719-bit vector {TX, FB} with FB in the
 low bits. Word k of CMD_DATA is bits [32k+31:32k] of the vector, words 23 to
-31 read 0, and bits [31:7] of word 22 read 0. The Words column gives each
+31 read 0, and bits [31:15] of word 22 read 0. The Words column gives each
 field as a concatenation of word slices, high part first (``{2[3:0],
 1[31:4]}`` means bits [3:0] of word 2 above bits [31:4] of word 1).
 
@@ -661,6 +661,10 @@ FB word
      - interval
      - {14[15:0], 13[31:8]}
      - interval of rate, Q16.24 cycles per byte
+   * - [467:464]
+     - rts_cnt
+     - 14[19:16]
+     - RTS resends requested by RTO checks, modulo 16
 
 TX word
 -------
@@ -673,54 +677,58 @@ TX word
      - Field
      - Words
      - Meaning
-   * - [471:464]
+   * - [475:468]
      - gen
-     - 14[23:16]
+     - 14[27:20]
      - generation the word was initialised for
-   * - [472]
+   * - [476]
      - busy
-     - 14[24]
+     - 14[28]
      - post_end beyond snd_una when the word was last written
-   * - [504:473]
+   * - [508:477]
      - snd_nxt
-     - {15[24:0], 14[31:25]}
+     - {15[28:0], 14[31:29]}
      - next offset to send
-   * - [536:505]
+   * - [540:509]
      - snd_max
-     - {16[24:0], 15[31:25]}
+     - {16[28:0], 15[31:29]}
      - highest end ever sent, never rewound
-   * - [568:537]
+   * - [572:541]
      - demand_sent
-     - {17[24:0], 16[31:25]}
+     - {17[28:0], 16[31:29]}
      - demand last announced to the receiver
-   * - [600:569]
+   * - [604:573]
      - elig
-     - {18[24:0], 17[31:25]}
+     - {18[28:0], 17[31:29]}
      - eligible time of the last packet, integer cycles
-   * - [624:601]
+   * - [628:605]
      - elig_frac
-     - {19[16:0], 18[31:25]}
+     - {19[20:0], 18[31:29]}
      - fraction of elig, 24 bits
-   * - [638:625]
+   * - [642:629]
      - last_len
-     - 19[30:17]
+     - {20[2:0], 19[31:21]}
      - length of the last data decision
-   * - [642:639]
+   * - [646:643]
      - path
-     - {20[2:0], 19[31]}
+     - 20[6:3]
      - path of the last data decision
-   * - [674:643]
+   * - [678:647]
      - last_send
-     - {21[2:0], 20[31:3]}
+     - {21[6:0], 20[31:7]}
      - time of the last data decision
-   * - [678:675]
+   * - [682:679]
      - rewind_cnt
-     - 21[6:3]
+     - 21[10:7]
      - rewinds applied, modulo 16
-   * - [710:679]
+   * - [714:683]
      - idle_since
-     - {22[6:0], 21[31:7]}
+     - {22[10:0], 21[31:11]}
      - time the flow last left idle
+   * - [718:715]
+     - rts_cnt
+     - 22[14:11]
+     - RTS resends applied, modulo 16
 
 Effective mode and policy
 -------------------------
@@ -815,7 +823,7 @@ SETUP
    from CMD_DEST, rate from CMD_RATE, interval = recip(rate), window = BDP of
    the class, last_dec = last_prog = the event time, and every other field 0
    (snd_una, grant_end, post_end, unsched_end, rewind_off, rewind_cnt, srtt,
-   rttvar, rto). TX is not written. The flow is woken to be listed at once.
+   rttvar, rto, rts_cnt). TX is not written. The flow is woken to be listed at once.
 TEARDOWN
    If the flow is invalid, the command fails. Otherwise FB.valid becomes 0 and
    every other field, the generation included, is kept. The flow is not woken.
@@ -992,7 +1000,7 @@ report follow one cycle after the write.
    * - 5
      - rttvar, and the reciprocal's normalisation and seed lookup
    * - 6
-     - rto, and the product of rate and seed
+     - rto (an RTO's backoff included), and the product of rate and seed
    * - 7
      - Newton correction (a product)
    * - 8
@@ -1000,9 +1008,9 @@ report follow one cycle after the write.
    * - 9
      - Interval shift and saturation
    * - 10
-     - FB write into the write buffer
+     - FB write into the write buffer, and the timer request into its queue
    * - 11
-     - Wake, command response, drop report and latency report
+     - Wake, command response, drop report, latency report and RTO report
 
 An event of a flow may issue in the cycle after the previous event of that
 flow, or at any later cycle. It sees every field that all older events of the
@@ -1084,11 +1092,13 @@ The pass
    one charged for the pick.
 2. If TX.gen differs from FB.gen, TX is initialised: gen = FB.gen, snd_nxt =
    snd_max = demand_sent = FB.snd_una, elig = t, elig_frac = 0, last_len = 0,
-   path = FB.path, rewind_cnt = FB.rewind_cnt, last_send = t, idle_since =
-   t and busy = 0.
+   path = FB.path, rewind_cnt = FB.rewind_cnt, rts_cnt = FB.rts_cnt,
+   last_send = t, idle_since = t and busy = 0.
 3. If FB.rewind_cnt differs from TX.rewind_cnt, the rewind is applied once:
    snd_nxt = seq_max(FB.rewind_off, FB.snd_una) and TX.rewind_cnt =
-   FB.rewind_cnt. Then snd_nxt = seq_max(snd_nxt, FB.snd_una).
+   FB.rewind_cnt. Then snd_nxt = seq_max(snd_nxt, FB.snd_una). If FB.rts_cnt
+   differs from TX.rts_cnt, an RTO check has asked for the RTS again:
+   demand_sent = snd_nxt (the raised value) and TX.rts_cnt = FB.rts_cnt.
 4. Eligibility. Let E = elig, F = elig_frac, S = last_len x FB.interval
    (clamped), T = F + S, N = ceil(T / 2^24) and D = elapsed(t, E). The flow is
    eligible when D >= N. If not (the interval grew since the last packet), the
@@ -1114,7 +1124,7 @@ The pass
 
 A pass writes TX only when it emits a data or RTS decision. A pass without
 a decision writes nothing, and the next pass redoes the initialisation,
-rewind and raise of steps 2 and 3, which gives the same result. Every TX
+rewind, raise and RTS resend of steps 2 and 3, which gives the same result. Every TX
 write sets busy = 1. An RTS decision keeps TX.path and the eligible time.
 
 Data decision
@@ -1166,8 +1176,9 @@ kind 1, seq = snd_nxt, len = 0, demand = post_end, unsched = 0, ts = t,
 flow, gen, cls and dest from FB, and path = TX.path (after the
 initialisation of step 2). An RTS makes no path choice and changes
 demand_sent only. RTS
-decisions of one generation carry strictly increasing demand, until the
-timer's RTS resend (later), which repeats the last demand.
+decisions of one generation carry strictly increasing demand, except the
+RTS that follows an RTS resend (see timer unit and RTO), which may repeat
+the last demand.
 
 Invariants
 ----------
@@ -1180,8 +1191,9 @@ The model checks these on every decision:
   grant_end the flow had (grants and unscheduled windows) before the pass.
   In sender and hybrid mode seq + len is not beyond snd_una + window.
 - data decisions of one generation carry contiguous seq ranges, except where
-  feedback moved snd_nxt. After a NACK, seq restarts at seq_max(rewind_off,
-  snd_una), and seq is never behind the snd_una the pass read.
+  feedback moved snd_nxt. After a NACK or an RTO with data in flight, seq
+  restarts at seq_max(rewind_off, snd_una), and seq is never behind the
+  snd_una the pass read.
 - len = min(MTU, backlog) at the pass.
 - no decision of a generation has a ts more than TxPipeDepth cycles after
   the first read of CMD_STATUS that shows the TEARDOWN of that generation
@@ -1949,8 +1961,7 @@ Congestion control, timers and pacer levels
 ===========================================
 
 The rules in this section cover sender-mode arithmetic, the delay estimator,
-the timer unit and the pacer levels. All but the timer unit are in this
-build. The formats, gains and rounding are fixed so that the model can be
+the timer unit and the pacer levels. The formats, gains and rounding are fixed so that the model can be
 exact.
 Shifts truncate toward zero unless stated. Where a rule below needs a new
 field, the word layouts above will grow, and this note will give the new
@@ -2013,21 +2024,28 @@ sample yet (rto = 0) uses RTO_MIN.
 Timer unit and RTO
 ------------------
 
-This build contains the timer unit, but it is not connected. No RTO check
-is raised, and the arms that the transmit pipeline makes go nowhere.
-
 The timer unit keeps, per flow, an armed bit, a check-pending bit and a
 deadline, and scans every flow at least once every 4,096 cycles. A deadline
-is stored in units of 1,024 cycles, rounded up, and the check carries the
-stored deadline. A flow is armed when it leaves idle and on every progress,
-and it stays armed while it waits for credit with backlog. A flow waits when
-it is valid and either has data in flight (TX.snd_max beyond snd_una) or, in
-pull or hybrid mode, has backlog that is not credited.
+is stored in units of 1,024 cycles, rounded up. When the scan finds an armed
+flow without a pending check whose deadline has come, it sets the pending
+bit and sends an RTO check that carries the stored deadline in cycles. A flow
+never has two checks out.
 
-The transmit pipeline arms the timer on a data decision that leaves idle
-(snd_max not beyond snd_una before it), with deadline = t + the effective
-RTO, and on an RTS decision or an uncredited sleep with backlog in pull or
-hybrid mode.
+A flow waits when it is valid and either has data in flight (TX.snd_max
+beyond snd_una) or, in pull or hybrid mode, has backlog that is not
+credited. The timer is armed as follows:
+
+- The transmit pipeline arms it with deadline = t + the effective RTO of the
+  pass, on a data decision that leaves idle (snd_max not beyond snd_una
+  before it), on an RTS decision, and on a pass that sleeps uncredited with
+  backlog in pull or hybrid mode.
+- The feedback pipeline refreshes it on every progress (an accepted ACK, or
+  a NACK that moves snd_una) with deadline = t + the effective RTO after the
+  event.
+- The feedback pipeline answers every check, as given below.
+
+Requests
+~~~~~~~~
 
 The deadline table takes requests from the two pipelines, each port offering
 at most one per cycle with a valid and a ready. A request is taken in a cycle
@@ -2038,6 +2056,7 @@ taken. Requests taken in one cycle apply feedback first. The kinds are:
   armed.
 - re-arm (feedback): as refresh, and the pending check is answered.
 - clear (feedback): the pending check is answered, and the entry is kept.
+  The feedback pipeline does not use it.
 - disarm (feedback): the pending check is answered, and the entry is
   disarmed only while it still holds the deadline that the check carried.
 
@@ -2051,33 +2070,103 @@ disarm behind an arm, refresh, re-arm or disarm of its flow takes a queue
 entry of its own. Ready is low until init done, and then low for a request
 whose bank holds more than 6 queued and accepted requests, so no request is
 ever dropped. Requests spread over the banks are seldom refused, while
-requests that all fall in one bank are taken at no less than 7 in 16 cycles
-and the pipelines must then wait.
+requests that all fall in one bank are taken at no less than 7 in 16 cycles.
 
-A check fires when min(elapsed(t, last_prog), elapsed(t, TX.idle_since)) >=
-the effective RTO. It acts no earlier than that and no later than 8,192
-cycles after it, and a flow never has two checks queued. A valid check does
-one of the following:
+The transmit pipeline queues its arms in 32 entries and loses none. It pops
+no flow while that queue lacks room for an arm from every pass in flight and
+one more, so a long refusal holds transmit decisions.
 
-- data in flight: rewind to snd_una (rewind_off = snd_una, rewind_cnt + 1).
-  In sender and hybrid mode R = min(R, RATE_MIN), W = MTU and last_dec = t.
-  The failure count of the path TX.path of the flow's destination grows by
-  one. The RTO event counter counts it.
-- nothing in flight, backlog waiting for credit (pull or hybrid): resend the
-  RTS. FB gains a 4-bit rts_cnt that the check increments. A pass that finds
-  FB.rts_cnt different from its own copy in TX copies it and sets demand_sent
-  = snd_nxt, so the flow, still uncredited, emits an RTS with demand =
-  post_end. The RTS-resend counter counts it.
+The feedback pipeline cannot wait, so its requests pass through a queue of 8
+entries, and the refreshes give way:
 
-Either way rto = min(2 x effective RTO, RTO_MAX) and last_prog = t, so the
-timer is armed again. A check that finds the flow not waiting, or the time not
-reached, changes nothing and re-arms the timer, or disarms it. A check may
-disarm only when post_end = snd_una (nothing in flight and nothing unsent),
-and the disarm takes effect only while the deadline table still holds the
-deadline that the check carried. Both rules are needed. A pass can read FB
-before an ACK lands, send without arming, and leave a check that read TX
-before that send with nothing in flight. Only the post_end test keeps that
-flow's timer.
+- A check goes to ingress only while the queue has room for the answers of
+  all checks taken and not yet answered, and one more. The answer of a check
+  is never dropped.
+- A refresh replaces the deadline of a queued refresh of its flow when that
+  one is the newest entry and not on offer. Otherwise it takes an entry if
+  one is free beyond the room kept for checks, and is skipped if not.
+
+A refresh per ACK to one bank exceeds what the bank takes, so refreshes are
+skipped under such load. A skipped refresh leaves an older deadline in the
+table. The check then comes at that deadline, finds the time not reached or
+the flow not waiting, and re-arms as below.
+
+Checks
+~~~~~~
+
+Ingress takes a check as an event of its flow, whose event time t is the
+cycle it takes it, and the feedback pipeline applies it in order with the
+flow's other events. The check reads FB as of every older event and TX as
+read at its issue. Let E be the effective RTO, clamp(rto, RTO_MIN, RTO_MAX).
+The time is reached when elapsed(t, last_prog) >= E and elapsed(t,
+TX.idle_since) >= E. When TX.gen differs from FB.gen, TX reads as
+initialised (nothing in flight) and only last_prog is tested.
+
+With nothing in flight a pass would raise snd_nxt to snd_una, so the credit
+of the backlog is tested from snd_una: backlog = post_end - snd_una, len =
+min(MTU, backlog), and the backlog is credited when snd_una + len is not
+beyond grant_end and, in hybrid mode, len is not above the window.
+
+A check of a flow that waits, with the time reached, acts:
+
+- Data in flight: rewind to snd_una (rewind_off = snd_una, rewind_cnt + 1).
+  In sender and hybrid mode R = min(R, RATE_MIN), W = MTU and last_dec = t,
+  and the interval follows R. The failure count of (FB.dest, TX.path) grows
+  by one, with TX as the check read it, so the path is that of the last data
+  decision written before the check issued. The RTO event counter counts it.
+- Nothing in flight, backlog waiting for credit (pull or hybrid): resend the
+  RTS with rts_cnt + 1. The next pass finds FB.rts_cnt different from TX and
+  sets demand_sent = snd_nxt (step 3 of the pass), so the flow, still
+  uncredited, emits an RTS with demand = post_end. The RTS-resend counter
+  counts it.
+
+Either way rto = min(2 x E, RTO_MAX), last_prog = t and the flow is woken.
+A check is never dropped, is not counted as an event of any class, and
+changes nothing when it does not act. Every check is answered:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Outcome
+     - Answer
+     - Deadline
+   * - acted
+     - re-arm
+     - t + the new rto
+   * - waits, time not reached
+     - re-arm
+     - E after the later of last_prog and TX.idle_since (last_prog when the
+       two are equally old or TX.gen differs)
+   * - flow invalid, or not waiting with post_end = snd_una
+     - disarm
+     - the check's own
+   * - not waiting, post_end differs from snd_una
+     - re-arm
+     - t + E
+
+The disarm takes effect only while the deadline table still holds the
+deadline that the check carried, and a valid flow is disarmed only when
+post_end = snd_una (nothing in flight and nothing unsent). Both rules are
+needed. A pass can read FB before an ACK lands, send without arming, and
+leave a check that read TX before that send with nothing in flight. Only the
+post_end test keeps that flow's timer. An invalid flow is disarmed whatever
+its offsets, because no pass sends for it and its next SETUP starts from
+idle.
+
+A check acts no earlier than the time is reached, and no later than 8,192
+cycles after the later of that time and D, where D is the latest deadline
+asked for the flow by an arm, refresh or answer since its last check. D
+lies beyond the time only when a refresh was skipped and the effective RTO
+fell after it.
+
+The time test uses the rto that the check stage sees. An ACK with an RTT
+sample, or a SETUP, of the same flow that issues in one of the three cycles
+before the check can leave it the rto from before that event. Such an event
+set last_prog at most 9 cycles before t, so the outcome differs only with an
+effective RTO below 16 cycles, and an exact check of the outcome needs
+RTO_MIN of at least 16. The new rto and every deadline use the rto after
+all older events.
 
 Pacer levels
 ------------
