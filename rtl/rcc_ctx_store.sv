@@ -56,6 +56,7 @@ module rcc_ctx_store
     output logic     [ StampW-1:0]  timer_req_check_o,
     output logic                    rto_event_o,
     output logic                    rts_resend_o,
+    output logic     [ ClassW-1:0]  rto_cls_o,
     input  logic                    check_take_i,
     output logic                    check_room_o,
 
@@ -695,6 +696,7 @@ module rcc_ctx_store
   end
 
   always_ff @(posedge clk) begin
+    rto_cls_o   <= write_fb.cls;
     fail_dest_o <= DestIdW'(write_fb.dest);
     fail_path_o <= write_result.timer.fail_path;
   end

@@ -91,6 +91,7 @@ module rcc_top
   logic [StampW-1:0]  timer_req_check;
   logic               rto_event;
   logic               rts_resend;
+  logic [ClassW-1:0]  rto_cls;
   logic               rto_take;
   logic               check_room;
 
@@ -328,6 +329,7 @@ module rcc_top
       .timer_req_check_o   (timer_req_check),
       .rto_event_o         (rto_event),
       .rts_resend_o        (rts_resend),
+      .rto_cls_o           (rto_cls),
       .check_take_i        (rto_take),
       .check_room_o        (check_room),
       .sample_valid_o      (sample_valid),
@@ -554,6 +556,6 @@ module rcc_top
 
   // The counters of RTOs and resent RTS are not wired yet
   logic unused_top;
-  assign unused_top = ^{rto_event, rts_resend, path_fail, path_fail_path};
+  assign unused_top = ^{rto_event, rts_resend, rto_cls, path_fail, path_fail_path};
 
 endmodule

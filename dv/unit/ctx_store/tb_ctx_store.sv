@@ -111,6 +111,7 @@ module tb_ctx_store
       .timer_req_check_o   (timer_req_check_o),
       .rto_event_o         (rto_event_o),
       .rts_resend_o        (rts_resend_o),
+      .rto_cls_o           (),
       .check_take_i        (issue_valid_i && (issue_evt_i.kind == EvRtoCheck)),
       .check_room_o        (),
       .sample_valid_o      (),
