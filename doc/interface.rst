@@ -2037,8 +2037,10 @@ credited. The timer is armed as follows:
 
 - The transmit pipeline arms it with deadline = t + the effective RTO of the
   pass, on a data decision that leaves idle (snd_max not beyond snd_una
-  before it), on an RTS decision, and on a pass that sleeps uncredited with
-  backlog in pull or hybrid mode.
+  before it), and, in pull or hybrid mode with nothing in flight, on an RTS
+  decision and on a pass that sleeps uncredited with backlog. With data in
+  flight these passes do not arm, so wakes that keep coming do not postpone
+  the RTO of that data.
 - The feedback pipeline refreshes it on every progress (an accepted ACK, or
   a NACK that moves snd_una) with deadline = t + the effective RTO after the
   event.

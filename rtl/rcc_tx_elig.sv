@@ -143,8 +143,11 @@ module rcc_tx_elig
     make_d.policy = elig_q.policy;
     make_d.gap = elig_q.gap;
     make_d.deadline = elig_q.deadline;
+    // An uncredited wait arms only with nothing in flight. Data in flight
+    // keeps the deadline of its last progress, which a later one would
+    // postpone for as long as wakes keep coming.
     make_d.arm_wait    = elig_q.use_grant && elig_q.has_backlog
-        && ((pass == PassRts) || (pass == PassSleep));
+        && elig_q.idle && ((pass == PassRts) || (pass == PassSleep));
     make_d.gen = elig_q.gen;
     make_d.cls = elig_q.fb_valid ? elig_q.cls : elig_q.slot.pop_cls;
     make_d.dest = elig_q.dest;
