@@ -56,6 +56,10 @@ module rcc_fb_rules
 );
 
   localparam logic [OffsetW-1:0] GrantReach = OffsetW'(1) << 30;
+  localparam logic [StampW-1:0] StampMask =
+      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
+  localparam int unsigned GateW = StampW + 3;
+  localparam logic [GateW-1:0] StampWrap = GateW'(64'd1 << Cfg.stamp_w);
 
   // Result of the event
   typedef struct packed {
@@ -160,7 +164,8 @@ module rcc_fb_rules
   // time it left idle lie an effective RTO back. With nothing in flight the
   // pass would raise snd_nxt to snd_una, so the backlog and its credit are
   // taken from snd_una. Each elapsed time is compared with all three
-  // candidates of the clamp, and the clamp picks the answer.
+  // candidates of the clamp, and the clamp picks the answer. The act feeds
+  // the forwarded word, so every test here is a single sum of three terms.
   logic [ StampW-1:0] rto_low;
   logic [ StampW-1:0] rto_high;
   logic               rto_below;
@@ -170,7 +175,8 @@ module rcc_fb_rules
   logic               idle_reached;
   logic               idle_later;
   logic [OffsetW-1:0] mtu;
-  logic [OffsetW-1:0] backlog;
+  logic [OffsetW-1:0] backlog_over;
+  logic [OffsetW-1:0] window_over;
   logic               backlog_full;
   logic               grant_fits;
   logic               window_fits;
@@ -194,24 +200,41 @@ module rcc_fb_rules
     return span >= rto;
   endfunction
 
+  // elapsed(now, past) >= span, formed for both cases of the stored-time
+  // wrap and picked by the borrow
+  function automatic logic reaches(logic [StampW-1:0] now_stamp, logic [StampW-1:0] past,
+                                   logic [StampW-1:0] span);
+    logic [GateW-1:0] near;
+    logic [GateW-1:0] wrap;
+    near = GateW'(now_stamp) - GateW'(past) - GateW'(span);
+    wrap = GateW'(now_stamp) + StampWrap - GateW'(past) - GateW'(span);
+    return (now_stamp < past) ? !wrap[GateW-1] : !near[GateW-1];
+  endfunction
+
+  logic [StampW-1:0] prog_past;
+
+  assign prog_past = fb_i.last_prog & StampMask;
+
   assign rto_low      = cls_cfg_i[fb_i.cls].rto_min;
   assign rto_high     = cls_cfg_i[fb_i.cls].rto_max;
   assign rto_below    = fb_i.rto < rto_low;
   assign rto_above    = fb_i.rto > rto_high;
   assign prog_elapsed = elapsed(stamp_i, fb_i.last_prog, Cfg.stamp_w);
-  assign prog_reached = covers(prog_elapsed, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
+  assign prog_reached = rto_below ? reaches(stamp_i, prog_past, rto_low) :
+      (rto_above ? reaches(stamp_i, prog_past, rto_high) : reaches(stamp_i, prog_past, fb_i.rto));
   assign idle_reached = covers(idle_elapsed_i, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
   assign idle_later   = !tx_stale && (idle_elapsed_i < prog_elapsed);
 
   assign mtu          = OffsetW'(mtu_i);
-  assign backlog      = fb_i.post_end - fb_i.snd_una;
-  assign backlog_full = backlog >= mtu;
+  assign backlog_over = fb_i.post_end - fb_i.snd_una - mtu;
+  assign window_over  = fb_i.window - fb_i.post_end + fb_i.snd_una;
+  assign backlog_full = !backlog_over[OffsetW-1];
   assign grant_fits   = backlog_full ? !later(fb_i.snd_una + mtu, fb_i.grant_end) :
       !off_post_gt_grant;
-  assign window_fits  = backlog_full ? (fb_i.window >= mtu) : (fb_i.window >= backlog);
+  assign window_fits  = backlog_full ? (fb_i.window >= mtu) : !window_over[OffsetW-1];
 
   assign in_flight = !tx_stale && later(tx_i.snd_max, fb_i.snd_una);
-  assign starved = credit_mode(mode_now) && !una_eq_post &&
+  assign starved = credit_mode(mode_now) && later(fb_i.post_end, fb_i.snd_una) &&
       !(grant_fits && ((mode_now != ModeHybrid) || window_fits));
   assign waiting = fb_i.valid && (in_flight || starved);
   assign reached = prog_reached && (tx_stale || idle_reached);

@@ -158,7 +158,8 @@ class Model:
         length = min(self.mtu, backlog)
         credited = not seq_gt((una + length) & MASK32, fb["grant_end"]) and \
             (mode != MODE_HYBRID or length <= fb["window"])
-        starved = mode in (MODE_PULL, MODE_HYBRID) and backlog != 0 and not credited
+        starved = mode in (MODE_PULL, MODE_HYBRID) and seq_gt(fb["post_end"], una) and \
+            not credited
         waiting = fb["valid"] and (in_flight or starved)
         prog = (stamp - fb["last_prog"]) & STAMP_MASK
         idle = (stamp - tx["idle_since"]) & STAMP_MASK
