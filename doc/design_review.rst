@@ -41,8 +41,9 @@ Findings
        treats posted but unacknowledged bytes as a reason to stay armed.
      - ``make model``, pipeline.m, invariant no lost timer. Timer unit tests
        test_timer.test_disarm_race and
-       test_timer_narrow.test_disarm_race_narrow. Planned: top-level test once
-       the timer is connected.
+       test_timer_narrow.test_disarm_race_narrow, and the disarm rule of the
+       feedback pipeline in test_ctx_store.test_rto_checks. Planned:
+       top-level test.
    * - DR2
      - A sender-mode flow sends 400 KB and an RTO rewinds it to 0. The late
        cumulative ACK for 400 KB lies beyond the rewound snd_nxt and is
@@ -115,7 +116,7 @@ Findings
        issue slot that external feedback leaves free.
      - ``make model``, pipeline.m, invariant one check per expiry. Timer unit
        tests test_timer.test_incast and test_timer_narrow.test_incast_narrow.
-       Planned: top-level rewind count once the timer is connected.
+       Planned: top-level rewind count.
    * - DR9
      - A pull-mode flow with data in flight receives a POST. No unscheduled
        window opens because the flow is busy, the receiver grants only the
@@ -148,19 +149,20 @@ Findings
        requests, and the pipelines wait on it, so no request is dropped.
      - Timer unit tests test_timer.test_full_rate_one_bank,
        test_timer_narrow.test_full_rate_one_bank_narrow and
-       test_timer.test_full_rate_repeats. Planned: top-level test once the
-       timer is connected.
+       test_timer.test_full_rate_repeats. Planned: top-level test.
    * - SR1
      - The last grant or the RTS of a pull flow is lost. The flow sleeps
        with backlog and no credit, nothing is in flight, its timer has been
        disarmed, and the receiver never learns the demand.
      - high
      - The sender timer stays armed while backlog waits for credit. On
-       expiry the check rewinds, which also forgets the announced demand,
-       so the next pop sends the RTS again. On a grant timeout the receiver
-       returns granted_end to received_end.
-     - ``make model``, credit.m, liveness backlog drains. Not built: the timer
-       is not connected (known issue).
+       expiry with nothing in flight the check raises FB.rts_cnt, and the
+       next pass sets demand_sent back to snd_nxt, so it sends the RTS
+       again. On a grant timeout the receiver returns granted_end to
+       received_end.
+     - ``make model``, credit.m, liveness backlog drains.
+       test_ctx_store.test_rto_checks (the check's side). Planned: top-level
+       test of a lost grant.
    * - SR2
      - In sender mode grant_end stays put while snd_una advances. After
        2^31 bytes serial arithmetic reads the stale grant_end as almost 2 GB
@@ -345,3 +347,61 @@ the README's known issues.
        test_tx_pacer.test_throughput (row RL7), so the two are fixed
        together.
      - test_throughput.test_throughput.
+   * - TM1
+     - ACKs of distinct flows of one timer bank arrive at one per cycle, and
+       each refreshes the timer. The bank takes 7 requests in 16 cycles and
+       the feedback pipeline cannot wait, so a queue of its requests fills,
+       and a check answer lost behind it leaves the pending bit set and the
+       flow without an RTO for good.
+     - high
+     - Feedback requests pass a queue of 8 that keeps room for the answer
+       of every check taken, and a check reaches ingress only while that
+       room is there. A refresh folds into the newest queued refresh of its
+       flow, or takes a spare entry, or is skipped. A skipped refresh leaves
+       an older deadline, and the check it fires re-arms to the right time.
+     - test_fb_timer.test_answers_kept_refreshes_give_way,
+       test_ctx_store.test_rto_checks. Planned: top-level test.
+   * - TM2
+     - A check fired at a deadline that a skipped refresh left behind finds
+       the time not reached and re-arms to t + RTO, so the rewind comes up
+       to one RTO later than the flow's last progress allows.
+     - medium
+     - A waiting flow is re-armed to one RTO after the later of last_prog
+       and TX.idle_since.
+     - test_ctx_store.test_rto_checks.
+   * - TM3
+     - The transmit pipeline cannot wait either, and a timer bank refuses
+       arms while its queue is full. A lost arm leaves a flow that left idle
+       without a timer.
+     - high
+     - Arms wait in a queue of 32, and the transmit pipeline pops no flow
+       while that queue lacks room for an arm from every pass in flight
+       and one more.
+     - Assertion a_arm_room in every top-level test. No test fills the
+       queue yet.
+   * - TM4
+     - A pull flow loses a packet and keeps getting POSTs or GRANTs without
+       progress. Each wake ran an uncredited pass or an RTS that armed the
+       timer at t + RTO, so the deadline moved on with every wake and the
+       lost packet was never sent again.
+     - high
+     - An uncredited pass or an RTS arms only with nothing in flight. Data
+       in flight keeps the deadline of its last progress.
+     - Planned: top-level test, which mutant row 36 also waits for.
+   * - TM5
+     - The check stage reads rto three stages before rto closes, so a check
+       right behind an ACK with an RTT sample tests the time against the rto
+       before that sample.
+     - low
+     - Accepted and specified. That ACK set last_prog at most 9 cycles
+       before the check, so only an effective RTO below 16 cycles changes
+       the outcome. The backoff and every deadline use the closed rto.
+     - test_ctx_store.test_rto_checks, with RTO_MIN of 16 and more.
+   * - TM6
+     - A refresh folded into an older queued refresh of its flow moves ahead
+       of a check answer queued behind that one. The answer then replaces
+       the new deadline with a later one computed from an older rto.
+     - medium
+     - A refresh folds only into the newest entry, and never into the
+       request on offer to the timer.
+     - test_fb_timer.test_answers_kept_refreshes_give_way.
