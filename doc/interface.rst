@@ -99,8 +99,8 @@ it.
      - yes
    * - Path selector: spray and flowlet choices, probe decisions, unreachable
        retry
-     - yes, but no depth sample or failure reaches it, so every EWMA stays 0,
-       every path stays up and no probe is sent
+     - yes, but no depth sample reaches it, so every EWMA stays 0. Paths
+       fail by RTO checks and are probed
    * - Sender and hybrid mode arithmetic (rate and window changes)
      - yes
    * - Delay estimator
@@ -1310,8 +1310,8 @@ Path choice
 
 The path selector holds, per destination and path, an EWMA of the echoed
 depth (Q16.4, 20 bits, reset 0), an up bit (reset 1) and a failure count
-(reset 0, saturating at 15). In this build no depth sample and no failure
-reaches it, so every EWMA stays 0 and every path stays up.
+(reset 0, saturating at 15). In this build no depth sample reaches it, so
+every EWMA stays 0.
 
 Each data decision chooses its path by the effective policy. Fixed uses
 FB.path whatever its state and makes no choice. Flowlet chooses when
@@ -1334,14 +1334,14 @@ stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
 value[10]}. It steps once per choice, in decision order, the n = 0 and n = 1
 cases included, and not for a fixed flow or a flowlet that keeps its path. A
 choice sees every path-table update taken in an earlier cycle. With every
-EWMA at 0, as in this build, a choice keeps c, so spray and flowlet flows
-stay on TX.path, which is FB.path when TX was initialised. A MODIFY of the
-path therefore moves only fixed flows.
+EWMA at 0, as in this build, a choice keeps c while c is up, so spray and
+flowlet flows stay on TX.path, which is FB.path when TX was initialised,
+until that path fails. A MODIFY of the path therefore moves only fixed
+flows.
 
 With no path, the pass makes no decision, the flow is listed again
 UNREACH_RETRY cycles after the pass time, the unreachable counter counts it
-and IRQ_STATUS bit 2 is set. In this build no path fails, so this does not
-occur.
+and IRQ_STATUS bit 2 is set.
 
 The table is updated as follows. When several updates meet in one cycle,
 their order is free.
@@ -1352,8 +1352,8 @@ their order is free.
   failure count of that entry, but does not bring a down path up. (Not in
   this build.)
 - Failure. A valid RTO check with data in flight adds one to the count of
-  (FB.dest, TX.path). The path goes down when the new count reaches
-  FAIL_THRESHOLD. (Not in this build.)
+  (FB.dest, TX.path), with TX as the check read it (see timer unit and
+  RTO). The path goes down when the new count reaches FAIL_THRESHOLD.
 - Probe. Failed paths are probed in destination then path order, one probe
   decision per PROBE_INTERVAL cycles (kind 2, dest, path, ts, other fields
   0). The first probe after a path fails is offered at once. The order is
@@ -1363,7 +1363,7 @@ their order is free.
   destination. Probes are counted in the probe counter and not in the class
   counters.
 - PROBE_ACK. A PROBE_ACK for (dest, path) brings the path up and clears its
-  count. In this build every path is up with count 0, so it has no effect.
+  count.
 
 
 Receive side
