@@ -165,7 +165,7 @@ module rcc_fb_rules
   // pass would raise snd_nxt to snd_una, so the backlog and its credit are
   // taken from snd_una. Each elapsed time is compared with all three
   // candidates of the clamp, and the clamp picks the answer. The act feeds
-  // the forwarded word, so every test here is a single sum of three terms.
+  // the forwarded word, so each test here is one sum of at most three terms.
   logic [ StampW-1:0] rto_low;
   logic [ StampW-1:0] rto_high;
   logic               rto_below;
