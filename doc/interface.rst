@@ -2124,8 +2124,8 @@ A check of a flow that waits, with the time reached, acts:
   counts it.
 
 Either way rto = min(2 x E, RTO_MAX), last_prog = t and the flow is woken.
-A check is never dropped, is not counted as an event of any class, and
-changes nothing when it does not act. Every check is answered:
+A check is never dropped, its latency is not measured, and it changes
+nothing when it does not act. Every check is answered:
 
 .. list-table::
    :header-rows: 1
