@@ -2086,7 +2086,8 @@ entries, and the refreshes give way:
   is never dropped.
 - A refresh replaces the deadline of a queued refresh of its flow when that
   one is the newest entry and not on offer. Otherwise it takes an entry if
-  one is free beyond the room kept for checks, and is skipped if not.
+  two are free beyond the answers of the checks in flight (one stays for
+  the next check), and is skipped if not.
 
 A refresh per ACK to one bank exceeds what the bank takes, so refreshes are
 skipped under such load. A skipped refresh leaves an older deadline in the
