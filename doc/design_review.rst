@@ -405,3 +405,13 @@ the README's known issues.
      - A refresh folds only into the newest entry, and never into the
        request on offer to the timer.
      - test_fb_timer.test_answers_kept_refreshes_give_way.
+   * - TM7
+     - At full feedback load with 16,384 flows whose ACKs come at random,
+       about 6.7% of waits exceed the default RTO_MIN, so checks are always
+       waiting and take their share of one issue slot in 64. Feedback falls
+       to 0.9761 events per cycle against 0.98.
+     - high
+     - While a stream beat waits, a check is offered to ingress only once
+       255 cycles have passed since the last one was taken (0.9845 in the
+       same run). A burst of checks then drains more slowly under full load.
+     - test_throughput.test_throughput, fb_events_per_cycle.

@@ -548,8 +548,34 @@ module rcc_top
   );
 
   // A check goes to ingress only while the feedback pipeline keeps room
-  // for its answer, which stays so until ingress takes it.
-  assign rto_valid    = timer_rto_valid && check_room;
+  // for its answer, which stays so until ingress takes it. While a stream
+  // beat waits, checks are also spaced CheckGap cycles apart, so that a
+  // backlog of checks takes less than the share of issue slots that
+  // ingress would give it. A check once offered stays offered.
+  localparam int unsigned CheckGapW = 8;
+
+  logic [CheckGapW-1:0] check_gap_q;
+  logic                 check_offered_q;
+  logic                 check_allowed;
+
+  assign check_allowed = check_offered_q || (check_gap_q == '1) ||
+      !(s_axis_fb_tvalid || s_axis_req_tvalid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_gap_q     <= '0;
+      check_offered_q <= 1'b0;
+    end else begin
+      check_offered_q <= rto_valid && !rto_ready;
+      if (rto_take) begin
+        check_gap_q <= '0;
+      end else if (check_gap_q != '1) begin
+        check_gap_q <= check_gap_q + CheckGapW'(1);
+      end
+    end
+  end
+
+  assign rto_valid    = timer_rto_valid && check_room && check_allowed;
   assign rto_flow     = timer_rto_flow;
   assign rto_deadline = timer_rto_deadline;
   assign rto_take     = rto_valid && rto_ready;
