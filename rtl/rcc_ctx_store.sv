@@ -555,7 +555,8 @@ module rcc_ctx_store
   // RTO BACKOFF AND TIMER DEADLINE
   // An RTO sets rto = min(2 x effective RTO, RTO_MAX) from the rto it
   // closes with. Two stages later the timer request takes the effective RTO
-  // of the written rto, and a stage after that its deadline.
+  // of the written rto and the base time of its deadline, and a stage after
+  // that the deadline itself.
   logic [StampW-1:0] backoff_min;
   logic [StampW-1:0] backoff_max;
   logic [  StampW:0] backoff_twice;
@@ -613,6 +614,11 @@ module rcc_ctx_store
         end
         if (stage == StageSpan) begin
           result_q[stage].timer.span <= span_rto;
+          if (result_q[stage-1].timer.from_idle) begin
+            result_q[stage].timer.deadline <= result_q[stage-1].timer.span;
+          end else if (result_q[stage-1].timer.from_prog) begin
+            result_q[stage].timer.deadline <= result_q[stage-1].fb.last_prog;
+          end
         end
         if (stage == StageDeadline) begin
           result_q[stage].timer.deadline <= result_q[stage-1].timer.deadline +

@@ -252,6 +252,7 @@ module rcc_fb_rules
   always_comb begin
     timer          = '0;
     timer.deadline = stamp_i;
+    timer.span     = tx_i.idle_since;
     timer.check    = offset_i;
     timer.kind     = TimerRefresh;
     if (rto_check) begin
@@ -261,7 +262,8 @@ module rcc_fb_rules
       if (!fb_i.valid || (!waiting && una_eq_post)) begin
         timer.kind = TimerDisarm;
       end else if (waiting && !reached) begin
-        timer.deadline = idle_later ? tx_i.idle_since : fb_i.last_prog;
+        timer.from_idle = idle_later;
+        timer.from_prog = !idle_later;
       end
       timer.backoff    = rto_act;
       timer.rto_event  = rto_act && in_flight;

@@ -117,7 +117,7 @@ module rcc_fb_timer
 
   // Only the request fields of the outcome are queued
   logic unused_timer;
-  assign unused_timer = ^{timer_i.span, timer_i.backoff, timer_i.rto_event, timer_i.rts_resend,
+  assign unused_timer = ^{timer_i.from_prog, timer_i.from_idle, timer_i.span, timer_i.backoff, timer_i.rto_event, timer_i.rts_resend,
                           timer_i.fail_path};
 
   // ASSERTIONS

@@ -426,12 +426,15 @@ package rcc_pkg;
   } rcc_timer_kind_e;
 
   // Timer outcome of one feedback event, carried to the write stage. The
-  // deadline starts as its base time and gains the effective RTO after the
-  // rto stage.
+  // deadline starts as the event time, takes last_prog or TX.idle_since
+  // instead where the flags say so, and gains the effective RTO after the
+  // rto stage. Until then span carries TX.idle_since.
   typedef struct packed {
     logic               request;     // a timer request leaves with the write
     logic               answer;      // it answers an RTO check
     rcc_timer_kind_e    kind;
+    logic               from_prog;   // deadline counts from last_prog
+    logic               from_idle;   // deadline counts from TX.idle_since
     logic [StampW-1:0]  deadline;
     logic [StampW-1:0]  span;        // effective RTO after the rto stage
     logic [StampW-1:0]  check;       // deadline the check carried

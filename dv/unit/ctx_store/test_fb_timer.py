@@ -11,7 +11,8 @@ STAMP_MASK = (1 << 32) - 1
 REFRESH, DISARM, REARM = 0, 1, 2
 
 # rcc_fb_timer_t, high field first
-TIMER_FIELDS = [("request", 1), ("answer", 1), ("kind", 2), ("deadline", 32), ("span", 32),
+TIMER_FIELDS = [("request", 1), ("answer", 1), ("kind", 2), ("from_prog", 1), ("from_idle", 1),
+                ("deadline", 32), ("span", 32),
                 ("check", 32), ("backoff", 1), ("rto_event", 1), ("rts_resend", 1),
                 ("fail_path", 4)]
 
