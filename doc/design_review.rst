@@ -391,12 +391,15 @@ the README's known issues.
    * - TM5
      - The check stage reads rto three stages before rto closes, so a check
        right behind an ACK with an RTT sample tests the time against the rto
-       before that sample.
+       before that sample. The class limits are looked up from the class as
+       read, to keep the lookup off the forwarding loop, so a check right
+       behind a SETUP uses the old class's limits.
      - low
-     - Accepted and specified. That ACK set last_prog at most 9 cycles
-       before the check, so only an effective RTO below 16 cycles changes
-       the outcome. The backoff and every deadline use the closed rto.
-     - test_ctx_store.test_rto_checks, with RTO_MIN of 16 and more.
+     - Accepted and specified. That ACK or SETUP set last_prog at most 16
+       cycles before the check, so only an effective RTO of 16 cycles or
+       less changes the outcome. The backoff and every deadline use the
+       closed rto and class.
+     - test_ctx_store.test_rto_checks, with RTO_MIN of 32 and more.
    * - TM6
      - A refresh folded into an older queued refresh of its flow moves ahead
        of a check answer queued behind that one. The answer then replaces

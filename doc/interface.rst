@@ -2169,13 +2169,15 @@ lies beyond the time only when a refresh was skipped and the effective RTO
 fell after it. The bound holds while no other check waits. Under full
 stream load a burst of n checks drains at one per 256 cycles.
 
-The time test uses the rto that the check stage sees. An ACK with an RTT
-sample, or a SETUP, of the same flow that issues in one of the three cycles
-before the check can leave it the rto from before that event. Such an event
-set last_prog at most 9 cycles before t, so the outcome differs only with an
-effective RTO below 16 cycles, and an exact check of the outcome needs
-RTO_MIN of at least 16. The new rto and every deadline use the rto after
-all older events.
+The time test uses the rto that the check stage sees, and the RTO limits of
+the class as read from the tables. An ACK with an RTT sample, or a SETUP, of
+the same flow that issues in one of the three cycles before the check can
+leave it the rto from before that event, and a SETUP that issues up to 10
+cycles before it can leave it the limits of the old class. Such an event set
+last_prog at most 16 cycles before t, so the outcome differs only with an
+effective RTO of 16 cycles or less, and an exact check of the outcome needs
+RTO_MIN of at least 32. The new rto and every deadline use the rto and
+class after all older events.
 
 Pacer levels
 ------------

@@ -399,6 +399,8 @@ module rcc_ctx_store
   logic    [OffsetW-1:0] apply_una_bdp_q;
   tx_ctx_t               apply_tx_q;
   logic    [ StampW-1:0] apply_idle_q;  // elapsed(event time, TX.idle_since)
+  logic    [ StampW-1:0] apply_rto_min_q;
+  logic    [ StampW-1:0] apply_rto_max_q;
   logic                  apply_chain_q;
   logic                  apply_chain2_q;
 
@@ -408,6 +410,12 @@ module rcc_ctx_store
       apply_una_bdp_q <= fwd_una_bdp;
       apply_tx_q      <= fb_rd_tx;
       apply_idle_q    <= elapsed(ev_q[StageData].stamp, fb_rd_tx.idle_since, Cfg.stamp_w);
+      // The RTO limits follow the class as read from the tables, and not
+      // the forwarded one, to keep the lookup off the forwarding loop. Only
+      // a SETUP changes the class, and it leaves last_prog too recent for a
+      // check right behind it to reach its time.
+      apply_rto_min_q <= cls_cfg_i[fb_rd_fb.cls].rto_min;
+      apply_rto_max_q <= cls_cfg_i[fb_rd_fb.cls].rto_max;
       apply_chain_q   <= fwd_chain;
       apply_chain2_q  <= fwd_chain2;
     end
@@ -500,6 +508,8 @@ module rcc_ctx_store
       .una_bdp_i         (apply_una_bdp_q),
       .tx_i              (apply_tx_q),
       .idle_elapsed_i    (apply_idle_q),
+      .rto_min_i         (apply_rto_min_q),
+      .rto_max_i         (apply_rto_max_q),
       .chain_i           (apply_chain_q),
       .chain2_i          (apply_chain2_q),
       .settled_rate_i    (result_q[StageRecip].fb.rate),

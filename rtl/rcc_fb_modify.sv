@@ -24,6 +24,8 @@ module rcc_fb_modify
     input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
     input logic          [ StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
+    input logic          [ StampW-1:0] rto_min_i,       // RTO limits of the class as read
+    input logic          [ StampW-1:0] rto_max_i,
     input logic                        chain_i,    // the event in the rate stage is of this flow
     input logic                        chain2_i,   // the event a stage past it is
 
@@ -102,6 +104,8 @@ module rcc_fb_modify
       .una_bdp_i    (una_bdp_i),
       .tx_i         (tx_i),
       .idle_elapsed_i(idle_elapsed_i),
+      .rto_min_i    (rto_min_i),
+      .rto_max_i    (rto_max_i),
       .rtt_ok_i     (rtt_ok_i),
       .rtt_above_i  (rtt_above_i),
       .srtt_next_i  (srtt_next_i),

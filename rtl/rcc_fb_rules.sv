@@ -24,6 +24,8 @@ module rcc_fb_rules
     input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
     input logic          [ StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
+    input logic          [ StampW-1:0] rto_min_i,       // RTO limits of the class as read
+    input logic          [ StampW-1:0] rto_max_i,
 
     // RTT sample of the event, and srtt after it
     input logic                     rtt_ok_i,
@@ -215,8 +217,8 @@ module rcc_fb_rules
 
   assign prog_past = fb_i.last_prog & StampMask;
 
-  assign rto_low      = cls_cfg_i[fb_i.cls].rto_min;
-  assign rto_high     = cls_cfg_i[fb_i.cls].rto_max;
+  assign rto_low      = rto_min_i;
+  assign rto_high     = rto_max_i;
   assign rto_below    = fb_i.rto < rto_low;
   assign rto_above    = fb_i.rto > rto_high;
   assign prog_elapsed = elapsed(stamp_i, fb_i.last_prog, Cfg.stamp_w);

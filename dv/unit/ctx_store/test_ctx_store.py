@@ -391,10 +391,10 @@ class Bench:
         self.cls_cfg = []
         for _ in range(8):
             rate_min = rng.choice([256, 0x10000, rng.randrange(256, 1 << 28)])
-            # A check within a few cycles of an RTT sample of its flow tests time
-            # against the RTO before the sample, which the specification allows
-            # only below an RTO_MIN of 16 cycles.
-            rto_min = rng.randrange(16, 1 << 16)
+            # A check within a few cycles of an RTT sample or a SETUP of its flow
+            # can test time against the RTO before it, which the specification
+            # allows to matter only below an RTO_MIN of 32 cycles.
+            rto_min = rng.randrange(32, 1 << 16)
             self.cls_cfg.append({
                 "bdp": rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
                 "mode": rng.randrange(4),
@@ -1082,7 +1082,7 @@ async def test_rto_checks(dut):
     def tune(bench):
         rng = bench.rng
         for cfg in bench.cls_cfg:
-            cfg["rto_min"] = rng.randrange(16, 200)
+            cfg["rto_min"] = rng.randrange(32, 200)
             cfg["rto_max"] = rng.randrange(cfg["rto_min"], 3000)
         bench.p_rto = 0.3
 
