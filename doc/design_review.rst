@@ -374,7 +374,7 @@ the README's known issues.
        arms while its queue is full. A lost arm leaves a flow that left idle
        without a timer.
      - high
-     - Arms wait in a queue of 32, and the transmit pipeline pops no flow
+     - Arms wait in a queue of 20, and the transmit pipeline pops no flow
        while that queue lacks room for an arm from every pass in flight
        and one more.
      - Assertion a_arm_room in every top-level test. No test fills the

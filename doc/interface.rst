@@ -2074,7 +2074,7 @@ whose bank holds more than 6 queued and accepted requests, so no request is
 ever dropped. Requests spread over the banks are seldom refused, while
 requests that all fall in one bank are taken at no less than 7 in 16 cycles.
 
-The transmit pipeline queues its arms in 32 entries and loses none. It pops
+The transmit pipeline queues its arms in 20 entries and loses none. It pops
 no flow while that queue lacks room for an arm from every pass in flight and
 one more, so a long refusal holds transmit decisions.
 

@@ -97,7 +97,7 @@ module rcc_tx_pipe
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PendingW = $clog2(StageWrite + 1);
   localparam int unsigned BusyW = $clog2(StageWrite + 1);
-  localparam int unsigned ArmDepth = 32;
+  localparam int unsigned ArmDepth = 20;
   localparam int unsigned ArmCountW = $clog2(ArmDepth + 1);
 
   if (ArmDepth < StageWrite + 2) begin : g_arm_depth_check
