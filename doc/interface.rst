@@ -2099,11 +2099,11 @@ Checks
 
 Ingress takes a check as an event of its flow, whose event time t is the
 cycle it takes it, and the feedback pipeline applies it in order with the
-flow's other events. While a beat waits on s_axis_fb or s_axis_req, a check
-is offered to ingress only once 255 cycles have passed since the previous
-check was taken, so a backlog of checks costs the streams at most one issue
-slot in 256 and not the one in 64 that ingress would give it. A check once
-offered stays offered until ingress takes it. The check reads FB as of every older event and TX as
+flow's other events. While a beat waits on s_axis_fb or s_axis_req, the
+timer unit offers a check to ingress only once 255 cycles have passed since
+the previous check was taken, so a backlog of checks costs the streams at
+most one issue slot in 256 and not the share that ingress would give it. A
+check once offered stays offered until ingress takes it. The check reads FB as of every older event and TX as
 read at its issue. Let E be the effective RTO, clamp(rto, RTO_MIN, RTO_MAX).
 The time is reached when elapsed(t, last_prog) >= E and elapsed(t,
 TX.idle_since) >= E. When TX.gen differs from FB.gen, TX reads as
@@ -2166,8 +2166,8 @@ A check acts no earlier than the time is reached, and no later than 8,192
 cycles after the later of that time and D, where D is the latest deadline
 asked for the flow by an arm, refresh or answer since its last check. D
 lies beyond the time only when a refresh was skipped and the effective RTO
-fell after it. The bound holds while no other check waits. Under full
-stream load a burst of n checks drains at one per 256 cycles.
+fell after it. The bound grows by 256 cycles for every check that ingress
+took ahead of it while a beat waited on s_axis_fb or s_axis_req.
 
 The time test uses the rto that the check stage sees, and the RTO limits of
 the class as read from the tables. An ACK with an RTT sample, or a SETUP, of

@@ -20,7 +20,10 @@ module rcc_timer
     input  logic [FlowIdW-1:0] fb_req_flow_i,
     input  logic [ StampW-1:0] fb_req_deadline_i,
     input  logic [ StampW-1:0] fb_req_check_i,
-    // RTO checks to ingress
+    // RTO checks to ingress, offered only with room for their answers and
+    // spaced while a stream beat waits
+    input  logic               check_room_i,
+    input  logic               stream_wait_i,
     output logic               rto_valid_o,
     input  logic               rto_ready_i,
     output logic [FlowIdW-1:0] rto_flow_o,
@@ -312,7 +315,34 @@ module rcc_timer
       .count_o(check_count)
   );
 
-  assign rto_valid_o    = !checks_empty;
+  // CHECK SPACING
+  // While a stream beat waits, a check is offered only once CheckGap cycles
+  // have passed since the last one was taken, so a backlog of checks takes
+  // one issue slot in 256 from the streams. An offered check stays offered,
+  // and the room for its answer stays until it is taken.
+  localparam int unsigned CheckGapW = 8;
+
+  logic [CheckGapW-1:0] check_gap_q;
+  logic                 check_offered_q;
+  logic                 check_allowed;
+
+  assign check_allowed = check_offered_q || (check_gap_q == '1) || !stream_wait_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_gap_q     <= '0;
+      check_offered_q <= 1'b0;
+    end else begin
+      check_offered_q <= rto_valid_o && !rto_ready_i;
+      if (rto_valid_o && rto_ready_i) begin
+        check_gap_q <= '0;
+      end else if (check_gap_q != '1) begin
+        check_gap_q <= check_gap_q + CheckGapW'(1);
+      end
+    end
+  end
+
+  assign rto_valid_o    = !checks_empty && check_room_i && check_allowed;
   assign rto_flow_o     = check_out.flow;
   assign rto_deadline_o = check_out.deadline;
 
@@ -370,7 +400,7 @@ module rcc_timer
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {fb_req_valid_i, tx_req_valid_i, rto_ready_i}
+      {fb_req_valid_i, tx_req_valid_i, rto_ready_i, check_room_i, stream_wait_i}
   ))
   else $error("rcc_timer: unknown valid or ready");
 `endif

@@ -80,9 +80,6 @@ module rcc_top
   logic            rto_ready;
   logic [FlowIdW-1:0] rto_flow;
   logic [StampW-1:0]  rto_deadline;
-  logic               timer_rto_valid;
-  logic [FlowIdW-1:0] timer_rto_flow;
-  logic [StampW-1:0]  timer_rto_deadline;
   logic               timer_req_valid;
   logic               timer_req_ready;
   rcc_timer_kind_e    timer_req_kind;
@@ -92,7 +89,6 @@ module rcc_top
   logic               rto_event;
   logic               rts_resend;
   logic [ClassW-1:0]  rto_cls;
-  logic               rto_take;
   logic               check_room;
 
   logic               sample_valid;
@@ -330,7 +326,7 @@ module rcc_top
       .rto_event_o         (rto_event),
       .rts_resend_o        (rts_resend),
       .rto_cls_o           (rto_cls),
-      .check_take_i        (rto_take),
+      .check_take_i        (rto_ready),
       .check_room_o        (check_room),
       .sample_valid_o      (sample_valid),
       .sample_dest_o       (sample_dest),
@@ -541,44 +537,13 @@ module rcc_top
       .fb_req_flow_i    (timer_req_flow),
       .fb_req_deadline_i(timer_req_deadline),
       .fb_req_check_i   (timer_req_check),
-      .rto_valid_o      (timer_rto_valid),
+      .check_room_i     (check_room),
+      .stream_wait_i    (s_axis_fb_tvalid || s_axis_req_tvalid),
+      .rto_valid_o      (rto_valid),
       .rto_ready_i      (rto_ready),
-      .rto_flow_o       (timer_rto_flow),
-      .rto_deadline_o   (timer_rto_deadline)
+      .rto_flow_o       (rto_flow),
+      .rto_deadline_o   (rto_deadline)
   );
-
-  // A check goes to ingress only while the feedback pipeline keeps room
-  // for its answer, which stays so until ingress takes it. While a stream
-  // beat waits, checks are also spaced CheckGap cycles apart, so that a
-  // backlog of checks takes less than the share of issue slots that
-  // ingress would give it. A check once offered stays offered.
-  localparam int unsigned CheckGapW = 8;
-
-  logic [CheckGapW-1:0] check_gap_q;
-  logic                 check_offered_q;
-  logic                 check_allowed;
-
-  assign check_allowed = check_offered_q || (check_gap_q == '1) ||
-      !(s_axis_fb_tvalid || s_axis_req_tvalid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_gap_q     <= '0;
-      check_offered_q <= 1'b0;
-    end else begin
-      check_offered_q <= rto_valid && !rto_ready;
-      if (rto_take) begin
-        check_gap_q <= '0;
-      end else if (check_gap_q != '1) begin
-        check_gap_q <= check_gap_q + CheckGapW'(1);
-      end
-    end
-  end
-
-  assign rto_valid    = timer_rto_valid && check_room && check_allowed;
-  assign rto_flow     = timer_rto_flow;
-  assign rto_deadline = timer_rto_deadline;
-  assign rto_take     = rto_valid && rto_ready;
 
   // The counters of RTOs and resent RTS are not wired yet
   logic unused_top;

@@ -44,6 +44,8 @@ module tb_timer
       .fb_req_deadline_i(fb_req_deadline_i),
       .fb_req_check_i   (fb_req_check_i),
       .rto_valid_o      (rto_valid_o),
+      .check_room_i     (1'b1),
+      .stream_wait_i    (1'b0),
       .rto_ready_i      (rto_ready_i),
       .rto_flow_o       (rto_flow_o),
       .rto_deadline_o   (rto_deadline_o)
