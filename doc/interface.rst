@@ -1696,9 +1696,8 @@ during init. The write to TIME_HI takes effect in the cycle after its
 transfer, and now counts on from the written value. irq is high when
 IRQ_STATUS AND IRQ_ENABLE is non-zero, at most two cycles after the status
 bit is set, and low at most two cycles after the bits are cleared or
-disabled. EWMA_SHIFT, FAIL_THRESHOLD and PROBE_INTERVAL reach the path
-selector, but have no effect in this build because no depth sample or
-failure reaches it. Registers marked later exist in this build with their
+disabled. EWMA_SHIFT reaches the path selector, but has no effect in this
+build because no depth sample reaches it. Registers marked later exist in this build with their
 reset values, ranges and access types, but the units that use them are not
 built or not connected yet, so their values have no effect.
 
@@ -1784,12 +1783,12 @@ Class c (0 to 7) has a block at 0x0100 + 0x40 x c.
      - RTO_MIN
      - RW
      - 45000
-     - 1 to RTO_MAX cycles (later)
+     - 1 to RTO_MAX cycles
    * - 0x30
      - RTO_MAX
      - RW
      - 4500000
-     - RTO_MIN to 2^(stamp_w-2) cycles, reset clamped to 2^(stamp_w-2) (later)
+     - RTO_MIN to 2^(stamp_w-2) cycles, reset clamped to 2^(stamp_w-2)
    * - 0x34
      - GRANT_LIMIT
      - RW
