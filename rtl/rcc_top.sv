@@ -82,9 +82,6 @@ module rcc_top
   logic            rto_ready;
   logic [FlowIdW-1:0] rto_flow;
   logic [StampW-1:0]  rto_deadline;
-  logic               timer_rto_valid;
-  logic [FlowIdW-1:0] timer_rto_flow;
-  logic [StampW-1:0]  timer_rto_deadline;
   logic               timer_req_valid;
   logic               timer_req_ready;
   rcc_timer_kind_e    timer_req_kind;
@@ -94,6 +91,7 @@ module rcc_top
   logic               rto_event;
   logic [ClassW-1:0]  rto_cls;
   logic               rts_resend;
+  logic               check_room;
 
   logic               sample_valid;
   logic [DestIdW-1:0] sample_dest;
@@ -357,6 +355,8 @@ module rcc_top
       .rto_event_o         (rto_event),
       .rts_resend_o        (rts_resend),
       .rto_cls_o           (rto_cls),
+      .check_take_i        (rto_ready),
+      .check_room_o        (check_room),
       .sample_valid_o      (sample_valid),
       .sample_dest_o       (sample_dest),
       .sample_path_o       (sample_path),
@@ -568,26 +568,17 @@ module rcc_top
       .fb_req_flow_i    (timer_req_flow),
       .fb_req_deadline_i(timer_req_deadline),
       .fb_req_check_i   (timer_req_check),
-      .rto_valid_o      (timer_rto_valid),
-      .rto_ready_i      (1'b0),
-      .rto_flow_o       (timer_rto_flow),
-      .rto_deadline_o   (timer_rto_deadline),
-
+      .check_room_i     (check_room),
+      .stream_wait_i    (s_axis_fb_tvalid || s_axis_req_tvalid),
+      .rto_valid_o      (rto_valid),
+      .rto_ready_i      (rto_ready),
+      .rto_flow_o       (rto_flow),
+      .rto_deadline_o   (rto_deadline),
       .grant_timeout_i     (grant_timeout),
       .grant_arm_i         (grant_timer_arm),
       .grant_clear_i       (grant_timer_clear),
       .grant_expire_valid_o(grant_timer_expire_valid),
       .grant_expire_slot_o (grant_timer_expire_slot)
   );
-
-  // NOT YET CONNECTED
-  // RTO checks are held in the timer until the feedback pipeline acts on
-  // them.
-  assign rto_valid    = 1'b0;
-  assign rto_flow     = '0;
-  assign rto_deadline = '0;
-
-  logic unused_top;
-  assign unused_top = ^{rto_ready, timer_rto_valid, timer_rto_flow, timer_rto_deadline};
 
 endmodule

@@ -53,6 +53,7 @@ module rcc_tx_elig
     elig_d.grant_end = space_i.grant_end;
     elig_d.window_end = space_i.window_end;
     elig_d.rewind_cnt = space_i.rewind_cnt;
+    elig_d.rts_cnt = space_i.rts_cnt;
     elig_d.prod = spacing(space_i.part_lo, space_i.part_hi, SpanClamp);
     elig_d.since_frac = {2'b00, space_i.since_elig, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.lag_frac = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
@@ -157,14 +158,18 @@ module rcc_tx_elig
     make_d.policy = elig_q.policy;
     make_d.gap = elig_q.gap;
     make_d.deadline = elig_q.deadline;
+    // An uncredited wait arms only with nothing in flight. Data in flight
+    // keeps the deadline of its last progress, which a later one would
+    // postpone for as long as wakes keep coming.
     make_d.arm_wait    = elig_q.use_grant && elig_q.has_backlog
-        && ((pass == PassRts) || (pass == PassSleep));
+        && elig_q.idle && ((pass == PassRts) || (pass == PassSleep));
     make_d.gen = elig_q.gen;
     make_d.cls = elig_q.fb_valid ? elig_q.cls : elig_q.slot.pop_cls;
     make_d.dest = elig_q.dest;
     make_d.path = elig_q.path;
     make_d.post_end = elig_q.post_end;
     make_d.rewind_cnt = elig_q.rewind_cnt;
+    make_d.rts_cnt = elig_q.rts_cnt;
     make_d.lag = !lag_gap[GapW-1];
     make_d.last_prod = elig_q.prod;
     make_d.elig_wide = elig_q.elig_wide;
