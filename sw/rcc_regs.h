@@ -67,8 +67,8 @@
 #define RCC_CNT_PIPE_DROPS     0x10u
 #define RCC_CNT_DUPLICATES     0x18u
 #define RCC_CNT_DROP(reason)   (0x1100u + 8u * (unsigned)(reason))
-#define RCC_CNT_RTO            0x1180u /* reads 0 until RTO checks act */
-#define RCC_CNT_RTS_RESENT     0x1188u /* reads 0 until RTO checks act */
+#define RCC_CNT_RTO            0x1180u
+#define RCC_CNT_RTS_RESENT     0x1188u
 #define RCC_CNT_GRANTS         0x1190u
 #define RCC_CNT_WRITTEN_OFF    0x1198u
 #define RCC_CNT_UNREACH        0x11A0u
@@ -81,8 +81,8 @@
 #define RCC_CNT_PATH(p, off)    (RCC_CNT_PATH_BASE + RCC_CNT_PATH_STRIDE * (unsigned)(p) + (off))
 #define RCC_CNT_PATH_DECISIONS  0x00u
 #define RCC_CNT_PATH_BYTES      0x08u
-#define RCC_CNT_PATH_TIMEOUTS   0x10u /* reads 0 until RTO checks act */
-#define RCC_CNT_PATH_FAILURES   0x18u /* reads 0 until RTO checks act */
+#define RCC_CNT_PATH_TIMEOUTS   0x10u
+#define RCC_CNT_PATH_FAILURES   0x18u
 
 #define RCC_CNT_CLASS_EV_BASE   0x1400u
 #define RCC_CNT_CLASS_EV_STRIDE 0x80u
@@ -94,7 +94,7 @@
 #define RCC_CNT_EV_CNPS         0x18u
 #define RCC_CNT_EV_POSTS        0x20u
 #define RCC_CNT_EV_MARKS        0x28u
-#define RCC_CNT_EV_RTOS         0x30u /* reads 0 until RTO checks act */
+#define RCC_CNT_EV_RTOS         0x30u
 #define RCC_CNT_EV_GRANTS_SENT  0x38u
 #define RCC_CNT_EV_GRANT_BYTES  0x40u
 #define RCC_CNT_EV_INVALID      0x48u
