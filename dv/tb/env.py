@@ -16,6 +16,7 @@ from .model import BuildConfig, Model
 from .ports import ReadySink
 from .regs import MasterAccess, RawAccess, Regs
 from .scoreboard import Scoreboard
+from .timer_model import WATCH_PERIOD
 
 CLOCK_PERIOD_NS = 2
 
@@ -58,6 +59,7 @@ class Env:
         self.in_reset = True
         self.model = Model(build_config())
         self.scoreboard = Scoreboard(self)
+        self.model.timer.report = self.scoreboard.error
 
         self.fb_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_fb"), dut.clk,
                                          dut.rst_n, reset_active_level=False)
@@ -222,6 +224,8 @@ class Env:
                 hook(cycle)
             if cycle % self.check_period == 0:
                 scoreboard.check_starvation(cycle)
+            if cycle % WATCH_PERIOD == 0 and model.timer.watch and model.time.known():
+                model.timer.watchdog(now)
 
     async def idle(self, cycles):
         """Let the design run alone for a long quiet stretch, without per-cycle checks."""

@@ -3,6 +3,7 @@ from fractions import Fraction
 
 from .desc import (CmdOp, Drop, FbType, Mode, Policy, REQ_POST, seq_add, seq_ge, seq_gt,
                    seq_max)
+from .timer_model import TimerModel
 
 # SPECIFICATION CONSTANTS
 RECIP_REL_ERROR = Fraction(1, 1 << 16)
@@ -211,6 +212,7 @@ class FlowState:
     tx_idle_since: set = field(default_factory=set)
     tx_rewind_cnt: set = field(default_factory=set)
     tx_idle_log: list = field(default_factory=list)  # (ts, snd_max, snd_una read) of data passes
+    timer: object = None  # RTO checks, kept by TimerModel
 
 
 @dataclass
@@ -228,6 +230,7 @@ class Model:
         # cycle up to EVENT_SLACK later, and results are kept as bounds.
         self.exact_event_time = False
         self.time = TimeBase()
+        self.timer = TimerModel(self)
         self.reset_state()
 
     def reset_state(self):
@@ -247,6 +250,7 @@ class Model:
         self.forget_service()
         self.events = 0
         self.discarded = 0
+        self.timer.reset()
 
     def flow(self, flow_id):
         state = self.flows.get(flow_id)
@@ -343,6 +347,7 @@ class Model:
             self.discarded += 1
             return Drop.NONE
         state = self.flow(desc.flow)
+        self.timer.before(state, now)
         if not state.valid:
             return self._pipeline_drop(state, Drop.INVALID)
         if desc.gen != state.gen:
@@ -408,6 +413,7 @@ class Model:
         elif kind == FbType.CNP:
             self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
         self._touch(state, now)
+        self.timer.after(state, now)
         return Drop.NONE
 
     # SENDER-MODE ARITHMETIC AND DELAY ESTIMATOR
@@ -522,6 +528,7 @@ class Model:
         if desc.flow >= self.build.num_flows:
             return self._ingress_drop(Drop.FLOW_RANGE)
         state = self.flow(desc.flow)
+        self.timer.before(state, now)
         if not state.valid:
             return self._pipeline_drop(state, Drop.INVALID)
         if desc.gen != state.gen:
@@ -537,6 +544,7 @@ class Model:
             state.grant_end = seq_max(state.grant_end, window_end)
             state.unsched_end = window_end
         self._touch(state, now)
+        self.timer.after(state, now)
         return Drop.NONE
 
     def _touch(self, state, now):
@@ -592,6 +600,7 @@ class Model:
             self.irq_status |= 2
             return True, None
         state = self.flow(flow)
+        self.timer.before(state, now)
         if op == CmdOp.SETUP:
             if state.valid:
                 self.irq_status |= 2
@@ -634,6 +643,7 @@ class Model:
             state.sendable_since = None
             self.valid_count[state.cls] -= 1
             self.silent_pass_times.append(now)
+            self.timer.after(state, now)
             return False, state.gen
         if op == CmdOp.MODIFY:
             if not state.valid:
@@ -656,6 +666,7 @@ class Model:
                 state.grant_end = seq_max(state.grant_end, window_end)
                 state.unsched_end = window_end
             self._touch(state, now)
+            self.timer.after(state, now)
             return False, state.gen
         return False, state.gen
 

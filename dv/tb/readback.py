@@ -57,6 +57,8 @@ async def check_readback(env, flow, stats=None, adopt=True):
     fb, tx = result.fb, result.tx
     mask = (1 << model.build.stamp_w) - 1
     errors = []
+    if model.time.known():
+        model.timer.reconcile(state, fb, model.time.now(env.cycle))
 
     def compare(name, seen, want):
         stats.fields += 1

@@ -296,6 +296,8 @@ class Regs:
         fb, tx = result.fb, result.tx
         state = model.flow(flow)
         errors = []
+        if model.time.known():
+            model.timer.reconcile(state, fb, model.time.now(env.cycle))
         mask = (1 << model.build.stamp_w) - 1
 
         def compare(name, seen, want):

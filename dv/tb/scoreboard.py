@@ -109,6 +109,8 @@ class Scoreboard:
             state.modes = {model.flow_mode(state)}
             state.settle_time = None
 
+        if dec.kind == DecKind.DATA:
+            model.timer.on_data(state, dec, ts)
         # Sequence, with a pending rewind or a raised snd_una as the alternatives
         seq = dec.seq
         expected = state.snd_nxt
@@ -137,7 +139,8 @@ class Scoreboard:
                 self.error(f"flow {dec.flow}: RTS with length {dec.len}")
             if not (state.modes & {Mode.PULL, Mode.HYBRID}):
                 self.error(f"flow {dec.flow}: RTS in mode {state.modes}")
-            if not seq_gt(dec.demand, state.demand_sent):
+            resent = model.timer.on_rts(state, dec, ts)
+            if not seq_gt(dec.demand, state.demand_sent) and not resent:
                 self.error(f"flow {dec.flow}: RTS demand {dec.demand:#x} not beyond "
                            f"announced {state.demand_sent:#x}")
             state.demand_sent = seq_max(state.demand_sent, dec.demand)
@@ -148,6 +151,7 @@ class Scoreboard:
             state.sendable_since = now if now is not None and model.sendable(state) else None
             self.class_decisions[state.cls] += 1
             model.counters[state.cls].decisions += 1
+            model.timer.after_decision(state, ts)
             for listener in self.listeners:
                 listener(dec, ts, state)
             return
@@ -216,6 +220,7 @@ class Scoreboard:
             state.sendable_since = max(now_value, hi) if hi is not None else now_value
         else:
             state.sendable_since = None
+        model.timer.after_decision(state, ts)
         for listener in self.listeners:
             listener(dec, ts, state)
 

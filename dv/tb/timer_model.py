@@ -1,0 +1,446 @@
+import os
+
+from .desc import Mode, seq_ge, seq_gt
+
+# TIMER RULES
+# A check acts no earlier than its condition and at most this many cycles after it
+CHECK_LATE = 8192
+# A pass reads a check's FB write this long after the check is taken
+CHECK_WRITE = 16
+# A woken flow shows the effect of a check within this many cycles, once eligible
+EVIDENCE_GRACE = 4096
+REWIND_MOD = 16
+RTS_CNT_MOD = 16
+WATCH_PERIOD = 256
+
+COUNTER_RTO = 0x1180
+COUNTER_RTS_RESENT = 0x1188
+
+# The specification's build table decides whether checks are raised. RCC_TIMER=1
+# runs the model with the timer connected.
+TIMER_CONNECTED = os.environ.get("RCC_TIMER", "0") == "1"
+
+DATA = "data"
+RTS = "rts"
+
+
+class Window:
+    """Cycles in which the next check of a flow may act."""
+
+    def __init__(self, kind, low, high):
+        self.kind = kind
+        self.low = low
+        self.high = high
+
+    def __repr__(self):
+        return f"{self.kind} check in [{self.low}, {self.high}]"
+
+
+class Check:
+    """A check the model has applied, with the cycles in which it may have acted."""
+
+    def __init__(self, kind, low, high, how):
+        self.kind = kind
+        self.low = low
+        self.high = high
+        self.how = how
+        self.seen = False
+
+    def __repr__(self):
+        return f"{self.kind} check in [{self.low}, {self.high}] ({self.how})"
+
+
+class FlowTimer:
+    def __init__(self):
+        self.window = None
+        self.checks = []
+        self.rewinds = 0
+        self.resends = 0
+        self.rts_cnt = 0
+        # checks that may or may not have acted before an event ended their condition
+        self.maybe_rewinds = 0
+        self.maybe_resends = 0
+        self.maybe_offsets = set()
+        self.snapshot = None
+        self.rewind_due = None  # a data decision after this pass time shows the rewind
+        self.resend_due = None  # an RTS or data decision follows after this time
+        self.prog_check = None  # the check that set last_prog, while no progress followed
+
+
+class TimerModel:
+    """RTO checks of the timer unit, learned from their effects at the ports."""
+
+    def __init__(self, model):
+        self.model = model
+        self.enabled = TIMER_CONNECTED
+        self.report = None
+        self.reset()
+
+    def reset(self):
+        self.rto_low = self.rto_high = 0
+        self.resent_low = self.resent_high = 0
+        self.armed = set()
+        self.watch = set()
+        self.history = []  # (flow, gen, check) of every applied check
+        self.failures = []
+
+    def error(self, text):
+        self.failures.append(text)
+        if self.report is not None:
+            self.report(text)
+
+    # FLOW STATE
+    @staticmethod
+    def flow_timer(state):
+        if state.timer is None:
+            state.timer = FlowTimer()
+        return state.timer
+
+    def effective_rto(self, state, rto):
+        config = self.model.classes[state.cls]
+        return min(max(rto, config.rto_min), config.rto_max)
+
+    def backoff(self, state, rto):
+        config = self.model.classes[state.cls]
+        return min(2 * self.effective_rto(state, rto), config.rto_max)
+
+    def waiting(self, state):
+        """What a check would do now: rewind, resend the RTS, or nothing."""
+        if not state.valid:
+            return None
+        if seq_gt(state.snd_max, state.snd_una):
+            return DATA
+        model = self.model
+        mode = model.flow_mode(state)
+        if mode in (Mode.PULL, Mode.HYBRID):
+            backlog = model.backlog(state)
+            if backlog and not model.credit_ok(state, (state.snd_nxt + min(model.mtu, backlog))
+                                               & 0xFFFFFFFF, mode):
+                return RTS
+        return None
+
+    def condition(self, state):
+        """Earliest and latest cycle at which the check condition holds."""
+        low, high = state.last_prog_lo, state.last_prog_hi
+        if state.tx_written and state.tx_idle_since:
+            low = max(low, min(state.tx_idle_since))
+            high = max(high, max(state.tx_idle_since))
+        return low + self.effective_rto(state, state.rto_lo), \
+            high + self.effective_rto(state, state.rto_hi)
+
+    def rearm(self, state):
+        timer = self.flow_timer(state)
+        kind = self.waiting(state)
+        # A flow never passed since its SETUP has no idle_since of its own
+        if kind is None or not state.tx_written:
+            timer.window = None
+            self.armed.discard(state.flow)
+            return
+        low, high = self.condition(state)
+        timer.window = Window(kind, low, high + CHECK_LATE)
+        self.armed.add(state.flow)
+
+    def settle(self, state, now):
+        """Apply every check that must have acted before now."""
+        timer = self.flow_timer(state)
+        for _ in range(64):
+            window = timer.window
+            if window is None or window.high >= now:
+                return
+            self.apply(state, window.kind, window.low, window.high, "due")
+            self.rearm(state)
+
+    # CHECK EFFECTS
+    def apply(self, state, kind, low, high, how):
+        model = self.model
+        timer = self.flow_timer(state)
+        config = model.classes[state.cls]
+        check = Check(kind, low, high, how)
+        if kind == DATA:
+            timer.rewinds += 1
+            self.rto_low += 1
+            self.rto_high += 1
+            state.rewind_off = state.snd_una
+            state.rewind_cnt = (state.rewind_cnt + 1) % REWIND_MOD
+            state.rewind_hist.add(high, state.rewind_cnt)
+            if not state.rewind_pending:
+                state.una_at_nack = state.snd_una
+            state.rewind_pending = True
+            state.last_nack_time = max(state.last_nack_time, high)
+            if model.flow_mode(state) in (Mode.SENDER, Mode.HYBRID):
+                model._note_limit(state, low)
+                state.window = model.mtu
+                state.last_dec_lo, state.last_dec_hi = low, high
+                state.last_dec = high
+                model._new_rate(state, min(state.rate, config.rate_min), low)
+            timer.rewind_due = high + CHECK_WRITE
+        else:
+            timer.resends += 1
+            timer.rts_cnt = (timer.rts_cnt + 1) % RTS_CNT_MOD
+            self.resent_low += 1
+            self.resent_high += 1
+            timer.resend_due = high + CHECK_WRITE
+        state.rto = self.backoff(state, state.rto)
+        state.rto_lo = self.backoff(state, state.rto_lo)
+        state.rto_hi = self.backoff(state, state.rto_hi)
+        state.last_prog_lo, state.last_prog_hi = low, high
+        timer.prog_check = check
+        timer.checks = (timer.checks + [check])[-8:]
+        self.history.append((state.flow, state.gen, check))
+        self.watch.add(state.flow)
+        return check
+
+    def _narrow(self, state, check, ts):
+        """A pass at ts showed the check, so it acted no later than ts."""
+        timer = self.flow_timer(state)
+        check.seen = True
+        if check.high > ts:
+            old = check.high
+            check.high = max(check.low, ts)
+            if timer.prog_check is check:
+                state.last_prog_hi = check.high
+            if check.kind == DATA:
+                if state.last_dec_hi == old:
+                    state.last_dec_hi = state.last_dec = check.high
+                entries = state.rewind_hist.entries
+                for index, (time, value) in enumerate(entries):
+                    if time == old:
+                        entries[index] = (check.high, value)
+
+    # EVENTS
+    def before(self, state, now):
+        if not self.enabled:
+            return
+        self.settle(state, now)
+        self.flow_timer(state).snapshot = self._snapshot(state)
+
+    def _snapshot(self, state):
+        return (self.waiting(state), state.last_prog_lo, state.last_prog_hi, state.valid,
+                state.gen, self.model.flow_mode(state), state.snd_una, state.rtt_samples)
+
+    def after(self, state, now):
+        """An event applied: a check whose window was open may have acted before it."""
+        if not self.enabled:
+            return
+        timer = self.flow_timer(state)
+        before = timer.snapshot
+        timer.snapshot = None
+        window = timer.window
+        if before is not None and window is not None and window.low <= now:
+            after = self._snapshot(state)
+            if after[:6] != before[:6]:
+                self._maybe(state, window, before, after, now)
+        self.rearm(state)
+
+    def _maybe(self, state, window, before, after, now):
+        model = self.model
+        timer = self.flow_timer(state)
+        kind, _, _, _, _, mode, una_before, samples = before
+        if kind == DATA:
+            timer.maybe_rewinds += 1
+            timer.maybe_offsets.add(una_before)
+            self.rto_high += 1
+            if not state.rewind_pending:
+                state.una_at_nack = una_before
+            state.rewind_pending = True
+            state.last_nack_time = max(state.last_nack_time, now)
+            if mode in (Mode.SENDER, Mode.HYBRID):
+                state.arith_known = False
+        else:
+            timer.maybe_resends += 1
+            self.resent_high += 1
+        if state.rtt_samples == samples:
+            state.rto_hi = max(state.rto_hi, self.backoff(state, state.rto_hi))
+        if state.last_prog_hi < now and after[1] == before[1]:
+            state.last_prog_hi = now
+        self.watch.add(state.flow)
+
+    # DECISIONS
+    def on_data(self, state, dec, ts):
+        """Before the sequence check of a data decision."""
+        if not self.enabled:
+            return
+        timer = self.flow_timer(state)
+        self.settle(state, ts)
+        expected = state.snd_nxt
+        behind = seq_gt(expected, dec.seq) and seq_ge(state.snd_una, dec.seq)
+        unseen = [check for check in timer.checks if check.kind == DATA and not check.seen]
+        if behind:
+            if unseen:
+                for check in unseen:
+                    self._narrow(state, check, ts)
+            else:
+                window = timer.window
+                nack = state.rewind_pending and seq_ge(dec.seq, state.una_at_nack)
+                if window is not None and window.kind == DATA and window.low <= ts and not nack:
+                    check = self.apply(state, DATA, window.low, min(window.high, ts), "seen")
+                    check.seen = True
+                    self.rearm(state)
+                elif window is not None and window.kind == DATA and window.low <= ts:
+                    # a NACK explains it too, so the check may or may not have acted
+                    timer.maybe_rewinds += 1
+                    timer.maybe_offsets.add(dec.seq)
+                    self.rto_high += 1
+            timer.rewind_due = None
+        elif timer.rewind_due is not None and ts > timer.rewind_due:
+            unas = state.una_hist.candidates(ts) | {state.snd_una}
+            if all(seq_gt(dec.seq, una) for una in unas):
+                self.error(f"flow {state.flow}: data decision at {ts} with seq {dec.seq:#x} "
+                           f"after an RTO check ({unseen[-1] if unseen else 'applied'}) "
+                           f"should resend from snd_una {state.snd_una:#x}")
+            timer.rewind_due = None
+        timer.resend_due = None
+
+    def on_rts(self, state, dec, ts):
+        """An RTS decision. True when a repeated demand is a resend after a check."""
+        if not self.enabled:
+            return False
+        timer = self.flow_timer(state)
+        self.settle(state, ts)
+        timer.resend_due = None
+        unseen = [check for check in timer.checks if check.kind == RTS and not check.seen]
+        repeat = not seq_gt(dec.demand, state.demand_sent)
+        if unseen:
+            for check in unseen:
+                self._narrow(state, check, ts)
+            return repeat
+        if not repeat:
+            return False
+        window = timer.window
+        if window is not None and window.kind == RTS and window.low <= ts:
+            check = self.apply(state, RTS, window.low, min(window.high, ts), "seen")
+            check.seen = True
+            timer.resend_due = None
+            return True
+        if timer.maybe_resends:
+            return True
+        return False
+
+    def after_decision(self, state, ts):
+        if self.enabled:
+            self.rearm(state)
+
+    # EVIDENCE
+    def watchdog(self, now):
+        """A check that acted must show itself once the flow can send."""
+        model = self.model
+        for flow in list(self.watch):
+            state = model.flows.get(flow)
+            if state is None or not state.valid:
+                self.watch.discard(flow)
+                continue
+            timer = self.flow_timer(state)
+            self.settle(state, now)
+            late = None
+            if timer.rewind_due is not None:
+                _, elig = model.next_elig_bounds(state)
+                due = max(timer.rewind_due, elig or 0) + EVIDENCE_GRACE
+                if now > due:
+                    late = f"no resend from snd_una {state.snd_una:#x}"
+                    timer.rewind_due = None
+            if timer.resend_due is not None and now > timer.resend_due + EVIDENCE_GRACE:
+                late = "no RTS resent"
+                timer.resend_due = None
+            if late:
+                check = timer.checks[-1] if timer.checks else None
+                self.error(f"flow {flow}: {late} by {now} after its RTO check ({check})")
+            if timer.rewind_due is None and timer.resend_due is None:
+                self.watch.discard(flow)
+
+    def settle_all(self, now):
+        for flow in list(self.armed):
+            state = self.model.flows.get(flow)
+            if state is not None:
+                self.settle(state, now)
+
+    def open_windows(self, now, kind):
+        count = 0
+        for flow in self.armed:
+            timer = self.model.flows[flow].timer
+            window = timer.window if timer is not None else None
+            if window is not None and window.kind == kind and window.low <= now:
+                count += 1
+        return count
+
+    def counter_bounds(self, now):
+        """RTO and RTS-resent counts that a read at now may return."""
+        self.settle_all(now)
+        return ((self.rto_low, self.rto_high + self.open_windows(now, DATA)),
+                (self.resent_low, self.resent_high + self.open_windows(now, RTS)))
+
+    # READ
+    def reconcile(self, state, fb, now):
+        """Take the checks that a READ shows, after checking they were possible."""
+        if not self.enabled or state.setup_time is None:
+            return
+        timer = self.flow_timer(state)
+        self.settle(state, now)
+        window = timer.window
+        open_data = window is not None and window.kind == DATA and window.low <= now
+        extra = (fb.rewind_cnt - state.rewind_cnt) % REWIND_MOD
+        allowed = timer.maybe_rewinds + (1 if open_data else 0)
+        if extra > allowed:
+            self.error(f"READ flow {state.flow}: rewind_cnt {fb.rewind_cnt} where the model "
+                       f"has {state.rewind_cnt} after {timer.rewinds} RTO rewinds, with "
+                       f"{allowed} more possible (next {window})")
+        elif extra:
+            taken = min(extra, timer.maybe_rewinds)
+            self.rto_low += taken
+            self.rto_high -= timer.maybe_rewinds - taken
+            if extra > taken:
+                self.apply(state, DATA, window.low, min(window.high, now), "read")
+                self.rearm(state)
+            else:
+                offsets = timer.maybe_offsets | {state.rewind_off}
+                if fb.rewind_off not in offsets:
+                    self.error(f"READ flow {state.flow}: rewind_off {fb.rewind_off:#x} after an "
+                               f"RTO check, expected one of "
+                               f"{', '.join(f'{o:#x}' for o in sorted(offsets))}")
+                state.rewind_off = fb.rewind_off
+                state.rewind_cnt = fb.rewind_cnt
+        else:
+            self.rto_high -= timer.maybe_rewinds
+        timer.maybe_rewinds = 0
+        timer.maybe_offsets = set()
+        rts_cnt = getattr(fb, "rts_cnt", None)
+        if rts_cnt is not None:
+            open_rts = window is not None and window.kind == RTS and window.low <= now
+            extra = (rts_cnt - timer.rts_cnt) % RTS_CNT_MOD
+            allowed = timer.maybe_resends + (1 if open_rts else 0)
+            if extra > allowed:
+                self.error(f"READ flow {state.flow}: rts_cnt {rts_cnt}, model {timer.rts_cnt} "
+                           f"with at most {allowed} resends unaccounted ({window})")
+            else:
+                taken = min(extra, timer.maybe_resends)
+                self.resent_low += taken
+                self.resent_high -= timer.maybe_resends - taken
+                if extra > taken:
+                    self.apply(state, RTS, window.low, min(window.high, now), "read")
+                    self.rearm(state)
+                timer.rts_cnt = rts_cnt
+            timer.maybe_resends = 0
+        # A stored time inside the model's window is taken as the model's value
+        mask = (1 << self.model.build.stamp_w) - 1
+        low, high = state.last_prog_lo, state.last_prog_hi
+        value = low + ((fb.last_prog - low) & mask)
+        if high - low <= mask and value <= high:
+            state.last_prog_lo = state.last_prog_hi = value
+        if state.rto_lo <= fb.rto <= state.rto_hi:
+            state.rto = state.rto_lo = state.rto_hi = fb.rto
+        self.rearm(state)
+
+    # REGISTERS
+    async def check_counters(self, env):
+        """Read the RTO and RTS-resent counters and compare them with the model's bounds."""
+        regs = env.regs
+        rto = await regs.read64(COUNTER_RTO)
+        resent = await regs.read64(COUNTER_RTS_RESENT)
+        (rto_low, rto_high), (resent_low, resent_high) = self.counter_bounds(env.now())
+        if not self.enabled:
+            rto_low = rto_high = resent_low = resent_high = 0
+        if not rto_low <= rto <= rto_high:
+            env.scoreboard.error(f"RTO counter {rto}, model {rto_low} to {rto_high}")
+        if not resent_low <= resent <= resent_high:
+            env.scoreboard.error(f"RTS-resent counter {resent}, model {resent_low} to "
+                                 f"{resent_high}")
+        return rto, resent
