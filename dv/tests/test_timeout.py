@@ -1,0 +1,425 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.bench import bench, calibrate_time, rate_raw
+from tb.desc import DecKind, Drop, FbType, Mode, pack_fb, seq_add, seq_gt
+from tb.env import figure
+from tb.flow_setup import setup_flows
+from tb.timer_model import CHECK_LATE, TimerModel
+
+MTU = 4096
+SCRATCH_FLOW = 0x3FF0
+SCRATCH_CLASS = 7
+PULL_CLASS = 1
+SENDER_CLASS = 2
+HYBRID_CLASS = 3
+RTO_MIN = 2000
+RTO_MAX = 16000
+TIMER_CLASS = dict(rto_min=RTO_MIN, rto_max=RTO_MAX)
+SENDER_CONFIG = dict(bdp=16 * MTU, target_delay=20000, md_shift=2, ai_rate=rate_raw(0.25),
+                     ai_window=512, rate_max=rate_raw(150), rate_min=rate_raw(20),
+                     window_max=32 * MTU, **TIMER_CLASS)
+# A check acts within CHECK_LATE of its condition, and its rewound decision
+# follows within a pass and the ready bound.
+RESEND_LATE = CHECK_LATE + 200
+
+
+class Loss:
+    """ACKs of chosen flows are lost until the flow resends after a timeout.
+
+    After the first resend a flow is acknowledged normally ("ack"), by one
+    late cumulative ACK for everything sent before the loss ("cumulative"),
+    held until the test releases it ("hold"), or never ("never").
+    """
+
+    def __init__(self, env, datapath):
+        self.env = env
+        self.datapath = datapath
+        self.after = {}
+        self.top = {}
+        self.last = {}
+        self.resends = {}
+        env.scoreboard.listeners.append(self.on_decision)
+
+    def lose(self, flow, after="ack"):
+        self.datapath.hold(flow)
+        self.after[flow] = after
+        self.top[flow] = None
+        self.last[flow] = None
+        self.resends.setdefault(flow, [])
+
+    def on_decision(self, dec, ts, state):
+        flow = dec.flow
+        if flow not in self.after or dec.kind != DecKind.DATA:
+            return
+        last = self.last[flow]
+        self.last[flow] = dec.seq
+        end = seq_add(dec.seq, dec.len)
+        if self.top[flow] is None or seq_gt(end, self.top[flow]):
+            self.top[flow] = end
+        if last is None or seq_gt(dec.seq, last):
+            return
+
+        # A decision not beyond the one before starts a resend
+        self.resends[flow].append((ts, dec.seq))
+        after = self.after[flow]
+        if after == "never":
+            self.datapath.held[flow] = []
+            return
+        if after == "hold":
+            return
+        del self.after[flow]
+        self.datapath.held.pop(flow, None)
+        if after == "ack":
+            self.datapath._schedule_ack(dec)
+        else:
+            word = pack_fb(FbType.ACK, flow, gen=dec.gen, offset=self.top[flow], ts_echo=dec.ts,
+                           dest=dec.dest, path=dec.path)
+            self.env.after(self.env.rng.randint(100, 300), lambda: self.env.send_fb(word))
+
+
+async def timer_bench(dut, seed, budget, **kwargs):
+    env, datapath, rx, host = await bench(dut, seed=seed, budget=budget, **kwargs)
+    env.model.timer.enabled = True
+    # RTO_MIN comes down first, so that every write stays in range
+    for cls in (PULL_CLASS, SENDER_CLASS, HYBRID_CLASS):
+        await env.regs.set_class(cls, rto_min=RTO_MIN)
+    await env.regs.set_class(PULL_CLASS, bdp=64 * MTU, **TIMER_CLASS)
+    await env.regs.set_class(SENDER_CLASS, mode=Mode.SENDER, **SENDER_CONFIG)
+    await env.regs.set_class(HYBRID_CLASS, mode=Mode.HYBRID, **SENDER_CONFIG)
+    await calibrate_time(env, datapath, host, SCRATCH_FLOW, cls=SCRATCH_CLASS)
+    env.model.exact_event_time = True
+    return env, datapath, rx, host, Loss(env, datapath)
+
+
+async def wait_for(env, predicate, limit, step=16):
+    start = env.cycle
+    while not predicate():
+        if env.cycle - start > limit:
+            return False
+        await ClockCycles(env.dut.clk, step)
+    return True
+
+
+def checks_of(env, flow):
+    state = env.model.flow(flow)
+    timer = TimerModel.flow_timer(state)
+    return timer.rewinds, timer.resends
+
+
+def lateness(env, flows):
+    """Latest action of a seen check after its earliest legal cycle."""
+    worst = 0
+    for flow, gen, check in env.model.timer.history:
+        if flow in flows and check.seen:
+            worst = max(worst, check.high - check.low)
+    return worst
+
+
+async def end_checks(env, flows, drain_limit=60000):
+    if not await env.drain(limit=drain_limit, quiet_cycles=1500):
+        env.scoreboard.error("traffic did not drain")
+    env.scoreboard.check_quiet()
+    for flow in flows:
+        state = env.model.flow(flow)
+        if state.valid and state.snd_una != state.post_end:
+            env.scoreboard.error(f"flow {flow}: snd_una {state.snd_una:#x} short of post_end "
+                                 f"{state.post_end:#x} at the end")
+        await env.regs.check_flow(flow)
+    await env.regs.check_counters()
+    await env.model.timer.check_counters(env)
+
+
+def expect_checks(env, flows, rewinds=None, resends=None):
+    for flow in flows:
+        seen_rewinds, seen_resends = checks_of(env, flow)
+        if rewinds is not None and seen_rewinds != rewinds:
+            env.scoreboard.error(f"flow {flow}: {seen_rewinds} RTO rewinds, expected {rewinds}")
+        if resends is not None and seen_resends != resends:
+            env.scoreboard.error(f"flow {flow}: {seen_resends} RTS resends, expected {resends}")
+
+
+@cocotb.test()
+async def test_rto_lost_packets_pull(dut):
+    """Pull flows lose every ACK until a timeout rewinds them; some get a late cumulative ACK."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=901, budget=80000)
+    flows = [0x0210 + 5 * k for k in range(8)]
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index,
+                             rate=rate_raw(60))
+    for flow in flows[:4]:
+        loss.lose(flow, "ack")
+    for flow in flows[4:6]:
+        loss.lose(flow, "cumulative")
+    for flow in flows:
+        host.post(flow, 6 * MTU)
+    await ClockCycles(dut.clk, 1200)
+
+    # Out-of-range and duplicate ACKs are no progress and keep the deadline
+    for flow in flows[:2]:
+        state = env.model.flow(flow)
+        env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=seq_add(state.snd_una,
+                                                                             0x80000000)))
+        env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=state.snd_una))
+    lost = flows[:6]
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in lost),
+                          RTO_MIN + RESEND_LATE + 4000):
+        missing = [f for f in lost if not loss.resends[f]]
+        env.scoreboard.error(f"flows {missing} never resent after losing their ACKs")
+    await end_checks(env, flows)
+    expect_checks(env, lost, rewinds=1, resends=0)
+    expect_checks(env, flows[6:], rewinds=0, resends=0)
+    figure("rto_pull_latest_check", lateness(env, flows), CHECK_LATE)
+    env.finish()
+
+
+@cocotb.test()
+async def test_rto_lost_packets_sender(dut):
+    """Sender and hybrid flows time out: rewind, rate cut to RATE_MIN, window to one MTU."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=902, budget=90000)
+    flows = [0x0330 + 3 * k for k in range(8)]
+    for index, flow in enumerate(flows):
+        cls = SENDER_CLASS if index % 2 == 0 else HYBRID_CLASS
+        await env.regs.setup(flow, mode=Mode.CLASS, cls=cls, dest=index, path=index,
+                             rate=rate_raw(80))
+    lost = flows[:6]
+    for flow in lost:
+        loss.lose(flow, "hold")
+    for flow in flows:
+        host.post(flow, 6 * MTU)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in lost),
+                          RTO_MIN + RESEND_LATE + 6000):
+        missing = [f for f in lost if not loss.resends[f]]
+        env.scoreboard.error(f"flows {missing} never resent after losing their ACKs")
+    # The cut is seen before any ACK of the resend
+    for flow in lost:
+        await env.regs.check_flow(flow)
+    for flow in lost:
+        datapath.release(flow)
+        loss.after.pop(flow, None)
+    await end_checks(env, flows)
+    expect_checks(env, lost, rewinds=1, resends=0)
+    expect_checks(env, flows[6:], rewinds=0, resends=0)
+    figure("rto_sender_latest_check", lateness(env, flows), CHECK_LATE)
+    env.finish()
+
+
+@cocotb.test()
+async def test_rto_backoff(dut):
+    """A flow that never hears back times out again and again, its RTO doubling to RTO_MAX."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=903, budget=160000)
+    flows = [0x0450, 0x0461]
+    await env.regs.setup(flows[0], mode=Mode.PULL, cls=PULL_CLASS, dest=1, path=1,
+                         rate=rate_raw(60))
+    await env.regs.setup(flows[1], mode=Mode.CLASS, cls=HYBRID_CLASS, dest=2, path=2,
+                         rate=rate_raw(60))
+    for flow in flows:
+        loss.lose(flow, "never")
+        host.post(flow, MTU)
+    timeouts = 5
+    rtos = []
+    for count in range(1, timeouts + 1):
+        limit = RTO_MAX + RESEND_LATE + 4000
+        if not await wait_for(env, lambda: all(len(loss.resends[f]) >= count for f in flows),
+                              limit):
+            env.scoreboard.error(f"timeout {count} not seen within {limit} cycles")
+            break
+        await ClockCycles(dut.clk, 100)
+        result = await env.regs.check_flow(flows[0])
+        rtos.append(result.fb.rto if result.fb is not None else None)
+    expected = []
+    rto = 0
+    for _ in rtos:
+        rto = min(2 * min(max(rto, RTO_MIN), RTO_MAX), RTO_MAX)
+        expected.append(rto)
+    if rtos != expected:
+        env.scoreboard.error(f"rto after each timeout {rtos}, expected {expected}")
+    figure("rto_backoff_sequence", "/".join(str(value) for value in rtos))
+    gaps = [b[0] - a[0] for a, b in zip(loss.resends[flows[0]], loss.resends[flows[0]][1:])]
+    figure("rto_backoff_gaps", "/".join(str(gap) for gap in gaps))
+    # A late cumulative ACK ends the wait
+    for flow in flows:
+        state = env.model.flow(flow)
+        loss.after.pop(flow, None)
+        datapath.held.pop(flow, None)
+        env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=state.snd_max,
+                            ts_echo=state.last_ts, dest=state.dest, path=state.path))
+    await end_checks(env, flows)
+    env.finish()
+
+
+@cocotb.test()
+async def test_disarm_race(dut):
+    """DR1: idle flows post again around their old deadline, and the new packet is lost.
+
+    The check of the old deadline may find the flow idle and disarm it while
+    the new send arms it. The new deadline must survive, so every flow still
+    times out and resends.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=904, budget=90000)
+    flows = [0x0500 + 17 * k for k in range(48)]
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index % 16,
+                             path=index % 16, rate=rate_raw(100))
+    for flow in flows:
+        host.post(flow, MTU)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_una == MTU for f in flows),
+                          4000):
+        env.scoreboard.error("first packets not acknowledged")
+    model = env.model
+    span = CHECK_LATE + 2000
+    for index, flow in enumerate(flows):
+        state = model.flow(flow)
+        deadline = state.last_prog_hi + RTO_MIN
+        when = deadline - 1500 + index * span // len(flows)
+        delay = max(1, when - env.now())
+
+        def post(flow=flow):
+            loss.lose(flow, "ack")
+            host.post(flow, MTU)
+
+        env.after(delay, post)
+    if not await wait_for(env, lambda: all(loss.resends.get(f) for f in flows),
+                          span + 2 * RTO_MIN + RESEND_LATE + 4000):
+        missing = [f for f in flows if not loss.resends.get(f)]
+        env.scoreboard.error(f"flows {missing} lost their timer and never resent")
+    await end_checks(env, flows)
+    expect_checks(env, flows, rewinds=1, resends=0)
+    env.finish()
+
+
+@cocotb.test()
+async def test_incast_timeouts(dut):
+    """DR8: 512 flows lose their packets together; each times out once, inside its window."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=905, budget=90000,
+                                                     tx_stall=0.0, grant_stall=0.0)
+    flows = list(range(0x1000, 0x1000 + 512))
+    await setup_flows(env, {PULL_CLASS: flows}, rate_raw(150))
+    for flow in flows:
+        loss.lose(flow, "ack")
+        host.post(flow, MTU)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
+                          RTO_MIN + RESEND_LATE + 8000, step=64):
+        missing = [f for f in flows if not loss.resends[f]]
+        env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:8]}")
+    await end_checks(env, flows[:16])
+    expect_checks(env, flows, rewinds=1, resends=0)
+    times = sorted(ts for f in flows for ts, _ in loss.resends[f])
+    if times:
+        figure("incast_resend_spread", times[-1] - times[0])
+    figure("incast_latest_check", lateness(env, flows), CHECK_LATE)
+    env.finish()
+
+
+@cocotb.test()
+async def test_rts_resend(dut):
+    """Pull flows whose RTS or final grant is lost send the RTS again after a timeout."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=906, budget=90000,
+                                                     receiver=False)
+    await env.regs.set_class(PULL_CLASS, bdp=2 * MTU)
+    lost_rts, lost_grant = 0x0610, 0x0623
+    flows = [lost_rts, lost_grant]
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index,
+                             rate=rate_raw(100))
+    rts = {flow: [] for flow in flows}
+
+    def listen(dec, ts, state):
+        if dec.flow in rts and dec.kind == DecKind.RTS:
+            rts[dec.flow].append((ts, dec.demand))
+
+    env.scoreboard.listeners.append(listen)
+    for flow in flows:
+        host.post(flow, 5 * MTU)
+    if not await wait_for(env, lambda: all(rts[f] for f in flows), 3000):
+        env.scoreboard.error("no first RTS")
+    # The receiver grants all but the last packet of one flow
+    state = env.model.flow(lost_grant)
+    env.send_fb(pack_fb(FbType.GRANT, lost_grant, gen=state.gen, offset=4 * MTU))
+    limit = 2 * RTO_MAX + 2 * RESEND_LATE + 8000
+    if not await wait_for(env, lambda: all(len(rts[f]) >= 3 for f in flows), limit):
+        env.scoreboard.error(f"RTS not resent twice within {limit} cycles: {rts}")
+    for flow in flows:
+        demands = {demand for _, demand in rts[flow]}
+        if demands != {5 * MTU}:
+            env.scoreboard.error(f"flow {flow}: RTS demands {sorted(demands)}, expected 5 MTU")
+        await env.regs.check_flow(flow)
+    await env.model.timer.check_counters(env)
+    figure("rts_resend_times", "/".join(str(ts - rts[lost_rts][0][0])
+                                        for ts, _ in rts[lost_rts][1:]))
+    for flow in flows:
+        state = env.model.flow(flow)
+        env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen, offset=5 * MTU))
+    await end_checks(env, flows)
+    rewinds, resends = checks_of(env, lost_rts)
+    if resends < 2 or rewinds:
+        env.scoreboard.error(f"flow {lost_rts}: {resends} RTS resends and {rewinds} rewinds")
+    env.finish()
+
+
+@cocotb.test()
+async def test_rto_mode_change(dut):
+    """Flows that lost packets change mode before their timeout, beside flows under traffic."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=907, budget=90000)
+    flows = [0x0700 + 9 * k for k in range(12)]
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.SENDER, cls=SENDER_CLASS, dest=index, path=index,
+                             rate=rate_raw(60))
+    lost = flows[:6]
+    for flow in lost:
+        loss.lose(flow, "ack")
+    for flow in flows:
+        host.post(flow, 8 * MTU)
+    await ClockCycles(dut.clk, 600)
+    modes = [Mode.PULL, Mode.HYBRID, Mode.CLASS]
+    for index, flow in enumerate(flows):
+        await env.regs.modify(flow, mode=modes[index % 3], cls=SENDER_CLASS, path=index,
+                              rate=rate_raw(40))
+    for flow in flows[6:]:
+        host.post(flow, 4 * MTU)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in lost),
+                          RTO_MIN + RESEND_LATE + 6000):
+        missing = [f for f in lost if not loss.resends[f]]
+        env.scoreboard.error(f"flows {missing} never resent after the mode change")
+    await end_checks(env, flows)
+    expect_checks(env, lost, rewinds=1, resends=0)
+    env.finish()
+
+
+async def wrap_run(dut, seed, wrap):
+    """Lost packets sent shortly before a wrap, so that their deadlines lie after it."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=seed, budget=100000,
+                                                     time_value=wrap - 40000)
+    await env.idle(wrap - 2500 - env.now())
+    flows = [0x0800, 0x0813, 0x0826]
+    for index, flow in enumerate(flows):
+        cls = (PULL_CLASS, SENDER_CLASS, HYBRID_CLASS)[index]
+        await env.regs.setup(flow, mode=Mode.CLASS, cls=cls, dest=index, path=index,
+                             rate=rate_raw(60))
+    for flow in flows:
+        loss.lose(flow, "ack")
+        host.post(flow, 3 * MTU)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
+                          RTO_MIN + RESEND_LATE + 6000):
+        missing = [f for f in flows if not loss.resends[f]]
+        env.scoreboard.error(f"flows {missing} never resent across the wrap")
+    sent = min(ts for f in flows for ts, _ in loss.resends[f]) if all(
+        loss.resends[f] for f in flows) else None
+    figure("rto_wrap_first_resend_after_wrap", None if sent is None else sent - wrap)
+    await end_checks(env, flows)
+    expect_checks(env, flows, rewinds=1, resends=0)
+    return env
+
+
+@cocotb.test()
+async def test_rto_stored_time_wrap_32(dut):
+    """The deadline lies across the wrap of the 32-bit stored times."""
+    env = await wrap_run(dut, 908, 7 << 32)
+    env.finish()
+
+
+@cocotb.test()
+async def test_rto_time_base_wrap_64(dut):
+    """The deadline lies across the wrap of the 64-bit time base."""
+    env = await wrap_run(dut, 909, 1 << 64)
+    env.finish()
