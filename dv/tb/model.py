@@ -304,9 +304,15 @@ class Model:
         while len(state.limit_hist) > 1 and state.limit_hist[1][0] < horizon:
             state.limit_hist.pop(0)
 
+    @staticmethod
+    def next_offset(state):
+        """snd_nxt as the next pass raises it to snd_una."""
+        return seq_max(state.snd_nxt, state.snd_una)
+
     def backlog(self, state):
-        if seq_gt(state.post_end, state.snd_nxt):
-            return (state.post_end - state.snd_nxt) & 0xFFFFFFFF
+        start = self.next_offset(state)
+        if seq_gt(state.post_end, start):
+            return (state.post_end - start) & 0xFFFFFFFF
         return 0
 
     def sendable(self, state):
@@ -317,7 +323,8 @@ class Model:
         if backlog == 0:
             return False
         length = min(self.mtu, backlog)
-        return self.credit_ok(state, seq_add(state.snd_nxt, length), self.flow_mode(state))
+        return self.credit_ok(state, seq_add(self.next_offset(state), length),
+                              self.flow_mode(state))
 
     # FEEDBACK EVENTS
     def _pipeline_drop(self, state, reason):

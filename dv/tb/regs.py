@@ -359,8 +359,8 @@ class Regs:
                 compare("tx.path", tx.path, state.path)
                 if state.last_len:
                     compare("tx.last_len", tx.last_len, state.last_len)
-                if state.last_ts is not None and state.decisions:
-                    compare("tx.last_send", tx.last_send & mask, state.last_ts & mask)
+                if state.tx_last_send is not None and state.decisions:
+                    compare("tx.last_send", tx.last_send & mask, state.tx_last_send & mask)
                 if state.elig_lo is not None and state.elig_lo == state.elig_hi:
                     compare("tx.elig", tx.elig & mask, (state.elig_lo >> 24) & mask)
                     compare("tx.elig_frac", tx.elig_frac, state.elig_lo & 0xFFFFFF)

@@ -151,7 +151,7 @@ class Scoreboard:
             state.sendable_since = now if now is not None and model.sendable(state) else None
             self.class_decisions[state.cls] += 1
             model.counters[state.cls].decisions += 1
-            model.timer.after_decision(state, ts)
+            model.timer.after_decision(state, dec, ts, False)
             for listener in self.listeners:
                 listener(dec, ts, state)
             return
@@ -193,6 +193,7 @@ class Scoreboard:
                            f"(last_len {state.last_len})")
             model.advance_elig(state, ts)
 
+        left_idle = not seq_gt(state.snd_max, state.snd_una)
         state.snd_nxt = end
         state.snd_max = seq_max(state.snd_max, end)
         state.demand_sent = seq_max(state.demand_sent, dec.demand)
@@ -220,7 +221,7 @@ class Scoreboard:
             state.sendable_since = max(now_value, hi) if hi is not None else now_value
         else:
             state.sendable_since = None
-        model.timer.after_decision(state, ts)
+        model.timer.after_decision(state, dec, ts, left_idle)
         for listener in self.listeners:
             listener(dec, ts, state)
 

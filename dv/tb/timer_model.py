@@ -1,6 +1,6 @@
 import os
 
-from .desc import Mode, seq_ge, seq_gt
+from .desc import DecKind, Mode, seq_ge, seq_gt
 
 # TIMER RULES
 # A check acts no earlier than its condition and at most this many cycles after it
@@ -15,10 +15,18 @@ WATCH_PERIOD = 256
 
 COUNTER_RTO = 0x1180
 COUNTER_RTS_RESENT = 0x1188
+COUNTER_CLASS_RTO = 0x1430  # + 0x80 per class
+COUNTER_PATH_TIMEOUTS = 0x1210  # + 0x20 per path index
+CLASS_STRIDE = 0x80
+PATH_STRIDE = 0x20
 
-# The specification's build table decides whether checks are raised. RCC_TIMER=1
-# runs the model with the timer connected.
+# A pass that a wake starts arms the timer this long after the wake, at most
+WAKE_SLACK = 1024
+
+# The specification's build table decides whether checks are raised and
+# counted. RCC_TIMER=1 runs the model with the timer connected.
 TIMER_CONNECTED = os.environ.get("RCC_TIMER", "0") == "1"
+COUNTERS_WIRED = False
 
 DATA = "data"
 RTS = "rts"
@@ -62,9 +70,11 @@ class FlowTimer:
         self.maybe_resends = 0
         self.maybe_offsets = set()
         self.snapshot = None
+        self.arm_high = None  # latest deadline an arm may have asked for since the last check
         self.rewind_due = None  # a data decision after this pass time shows the rewind
         self.resend_due = None  # an RTS or data decision follows after this time
         self.prog_check = None  # the check that set last_prog, while no progress followed
+        self.check_rewind_time = None  # last_nack_time as a check, not a NACK, left it
 
 
 class TimerModel:
@@ -79,6 +89,11 @@ class TimerModel:
     def reset(self):
         self.rto_low = self.rto_high = 0
         self.resent_low = self.resent_high = 0
+        # RTO events by class and by the path index of the last data decision
+        self.class_low = [0] * 8
+        self.class_high = [0] * 8
+        self.path_low = [0] * 16
+        self.path_high = [0] * 16
         self.armed = set()
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
@@ -104,23 +119,43 @@ class TimerModel:
         config = self.model.classes[state.cls]
         return min(2 * self.effective_rto(state, rto), config.rto_max)
 
+    def uncredited(self, state):
+        """Backlog waiting for credit, tested from snd_una as a check tests it."""
+        model = self.model
+        mode = model.flow_mode(state)
+        if mode not in (Mode.PULL, Mode.HYBRID):
+            return False
+        backlog = (state.post_end - state.snd_una) & 0xFFFFFFFF
+        if not seq_gt(state.post_end, state.snd_una):
+            return False
+        length = min(model.mtu, backlog)
+        if seq_gt((state.snd_una + length) & 0xFFFFFFFF, state.grant_end):
+            return True
+        return mode == Mode.HYBRID and length > state.window
+
+    def sleeps_uncredited(self, state):
+        """A pass would find backlog beyond snd_nxt without credit."""
+        model = self.model
+        mode = model.flow_mode(state)
+        backlog = model.backlog(state)
+        if mode not in (Mode.PULL, Mode.HYBRID) or not backlog:
+            return False
+        end = (state.snd_nxt + min(model.mtu, backlog)) & 0xFFFFFFFF
+        return not model.credit_ok(state, end, mode)
+
     def waiting(self, state):
         """What a check would do now: rewind, resend the RTS, or nothing."""
         if not state.valid:
             return None
-        if seq_gt(state.snd_max, state.snd_una):
+        # A TX word of an older generation reads as initialised, with nothing in flight
+        if state.tx_written and seq_gt(state.snd_max, state.snd_una):
             return DATA
-        model = self.model
-        mode = model.flow_mode(state)
-        if mode in (Mode.PULL, Mode.HYBRID):
-            backlog = model.backlog(state)
-            if backlog and not model.credit_ok(state, (state.snd_nxt + min(model.mtu, backlog))
-                                               & 0xFFFFFFFF, mode):
-                return RTS
+        if self.uncredited(state):
+            return RTS
         return None
 
     def condition(self, state):
-        """Earliest and latest cycle at which the check condition holds."""
+        """Earliest and latest cycle at which the time of a check is reached."""
         low, high = state.last_prog_lo, state.last_prog_hi
         if state.tx_written and state.tx_idle_since:
             low = max(low, min(state.tx_idle_since))
@@ -128,15 +163,23 @@ class TimerModel:
         return low + self.effective_rto(state, state.rto_lo), \
             high + self.effective_rto(state, state.rto_hi)
 
+    def note_arm(self, state, time):
+        """An arm asks for the deadline time + the effective RTO."""
+        timer = self.flow_timer(state)
+        deadline = time + self.effective_rto(state, state.rto_hi)
+        timer.arm_high = deadline if timer.arm_high is None else max(timer.arm_high, deadline)
+
     def rearm(self, state):
         timer = self.flow_timer(state)
         kind = self.waiting(state)
-        # A flow never passed since its SETUP has no idle_since of its own
-        if kind is None or not state.tx_written:
+        if kind is None:
             timer.window = None
             self.armed.discard(state.flow)
             return
         low, high = self.condition(state)
+        # A check comes at the latest deadline asked since the last one
+        if timer.arm_high is not None:
+            high = max(high, timer.arm_high)
         timer.window = Window(kind, low, high + CHECK_LATE)
         self.armed.add(state.flow)
 
@@ -150,6 +193,15 @@ class TimerModel:
             self.apply(state, window.kind, window.low, window.high, "due")
             self.rearm(state)
 
+    def count_rewind(self, state, low, high):
+        """Move the bounds of the RTO counters by one flow's rewinds."""
+        self.rto_low += low
+        self.rto_high += high
+        self.class_low[state.cls] += low
+        self.class_high[state.cls] += high
+        self.path_low[state.path] += low
+        self.path_high[state.path] += high
+
     # CHECK EFFECTS
     def apply(self, state, kind, low, high, how):
         model = self.model
@@ -158,8 +210,7 @@ class TimerModel:
         check = Check(kind, low, high, how)
         if kind == DATA:
             timer.rewinds += 1
-            self.rto_low += 1
-            self.rto_high += 1
+            self.count_rewind(state, 1, 1)
             state.rewind_off = state.snd_una
             state.rewind_cnt = (state.rewind_cnt + 1) % REWIND_MOD
             state.rewind_hist.add(high, state.rewind_cnt)
@@ -167,6 +218,7 @@ class TimerModel:
                 state.una_at_nack = state.snd_una
             state.rewind_pending = True
             state.last_nack_time = max(state.last_nack_time, high)
+            timer.check_rewind_time = state.last_nack_time
             if model.flow_mode(state) in (Mode.SENDER, Mode.HYBRID):
                 model._note_limit(state, low)
                 state.window = model.mtu
@@ -184,6 +236,7 @@ class TimerModel:
         state.rto_lo = self.backoff(state, state.rto_lo)
         state.rto_hi = self.backoff(state, state.rto_hi)
         state.last_prog_lo, state.last_prog_hi = low, high
+        timer.arm_high = None
         timer.prog_check = check
         timer.checks = (timer.checks + [check])[-8:]
         self.history.append((state.flow, state.gen, check))
@@ -230,6 +283,9 @@ class TimerModel:
             after = self._snapshot(state)
             if after[:6] != before[:6]:
                 self._maybe(state, window, before, after, now)
+        # A wake of an uncredited flow leads to a pass that sleeps and arms
+        if state.valid and (self.uncredited(state) or self.sleeps_uncredited(state)):
+            self.note_arm(state, now + WAKE_SLACK)
         self.rearm(state)
 
     def _maybe(self, state, window, before, after, now):
@@ -239,11 +295,12 @@ class TimerModel:
         if kind == DATA:
             timer.maybe_rewinds += 1
             timer.maybe_offsets.add(una_before)
-            self.rto_high += 1
+            self.count_rewind(state, 0, 1)
             if not state.rewind_pending:
                 state.una_at_nack = una_before
             state.rewind_pending = True
             state.last_nack_time = max(state.last_nack_time, now)
+            timer.check_rewind_time = state.last_nack_time
             if mode in (Mode.SENDER, Mode.HYBRID):
                 state.arith_known = False
         else:
@@ -271,7 +328,8 @@ class TimerModel:
                     self._narrow(state, check, ts)
             else:
                 window = timer.window
-                nack = state.rewind_pending and seq_ge(dec.seq, state.una_at_nack)
+                nack = state.rewind_pending and seq_ge(dec.seq, state.una_at_nack) and \
+                    state.last_nack_time != timer.check_rewind_time
                 if window is not None and window.kind == DATA and window.low <= ts and not nack:
                     check = self.apply(state, DATA, window.low, min(window.high, ts), "seen")
                     check.seen = True
@@ -280,7 +338,7 @@ class TimerModel:
                     # a NACK explains it too, so the check may or may not have acted
                     timer.maybe_rewinds += 1
                     timer.maybe_offsets.add(dec.seq)
-                    self.rto_high += 1
+                    self.count_rewind(state, 0, 1)
             timer.rewind_due = None
         elif timer.rewind_due is not None and ts > timer.rewind_due:
             unas = state.una_hist.candidates(ts) | {state.snd_una}
@@ -316,9 +374,13 @@ class TimerModel:
             return True
         return False
 
-    def after_decision(self, state, ts):
-        if self.enabled:
-            self.rearm(state)
+    def after_decision(self, state, dec, ts, left_idle):
+        """Arms of the pass: a data decision that left idle, an RTS, an uncredited sleep."""
+        if not self.enabled:
+            return
+        if left_idle or dec.kind == DecKind.RTS or self.sleeps_uncredited(state):
+            self.note_arm(state, ts)
+        self.rearm(state)
 
     # EVIDENCE
     def watchdog(self, now):
@@ -368,6 +430,17 @@ class TimerModel:
         return ((self.rto_low, self.rto_high + self.open_windows(now, DATA)),
                 (self.resent_low, self.resent_high + self.open_windows(now, RTS)))
 
+    def open_by(self, now, key):
+        """Open data windows by class or path index."""
+        counts = {}
+        for flow in self.armed:
+            state = self.model.flows[flow]
+            window = state.timer.window if state.timer is not None else None
+            if window is not None and window.kind == DATA and window.low <= now:
+                index = key(state)
+                counts[index] = counts.get(index, 0) + 1
+        return counts
+
     # READ
     def reconcile(self, state, fb, now):
         """Take the checks that a READ shows, after checking they were possible."""
@@ -385,8 +458,7 @@ class TimerModel:
                        f"{allowed} more possible (next {window})")
         elif extra:
             taken = min(extra, timer.maybe_rewinds)
-            self.rto_low += taken
-            self.rto_high -= timer.maybe_rewinds - taken
+            self.count_rewind(state, taken, taken - timer.maybe_rewinds)
             if extra > taken:
                 self.apply(state, DATA, window.low, min(window.high, now), "read")
                 self.rearm(state)
@@ -399,7 +471,7 @@ class TimerModel:
                 state.rewind_off = fb.rewind_off
                 state.rewind_cnt = fb.rewind_cnt
         else:
-            self.rto_high -= timer.maybe_rewinds
+            self.count_rewind(state, 0, -timer.maybe_rewinds)
         timer.maybe_rewinds = 0
         timer.maybe_offsets = set()
         rts_cnt = getattr(fb, "rts_cnt", None)
@@ -430,13 +502,13 @@ class TimerModel:
         self.rearm(state)
 
     # REGISTERS
-    async def check_counters(self, env):
+    async def check_counters(self, env, wired=COUNTERS_WIRED):
         """Read the RTO and RTS-resent counters and compare them with the model's bounds."""
         regs = env.regs
         rto = await regs.read64(COUNTER_RTO)
         resent = await regs.read64(COUNTER_RTS_RESENT)
         (rto_low, rto_high), (resent_low, resent_high) = self.counter_bounds(env.now())
-        if not self.enabled:
+        if not self.enabled or not wired:
             rto_low = rto_high = resent_low = resent_high = 0
         if not rto_low <= rto <= rto_high:
             env.scoreboard.error(f"RTO counter {rto}, model {rto_low} to {rto_high}")
@@ -444,3 +516,24 @@ class TimerModel:
             env.scoreboard.error(f"RTS-resent counter {resent}, model {resent_low} to "
                                  f"{resent_high}")
         return rto, resent
+
+    async def check_split_counters(self, env, wired=COUNTERS_WIRED):
+        """RTO events by class and timeouts by path index against the model's bounds."""
+        now = env.now()
+        self.settle_all(now)
+        blocks = (("class", COUNTER_CLASS_RTO, CLASS_STRIDE, self.class_low, self.class_high,
+                   self.open_by(now, lambda state: state.cls)),
+                  ("path", COUNTER_PATH_TIMEOUTS, PATH_STRIDE, self.path_low, self.path_high,
+                   self.open_by(now, lambda state: state.path)))
+        seen = {}
+        for name, base, stride, lows, highs, open_counts in blocks:
+            for index in range(len(lows)):
+                value = await env.regs.read64(base + stride * index)
+                low, high = lows[index], highs[index] + open_counts.get(index, 0)
+                if not self.enabled or not wired:
+                    low = high = 0
+                if not low <= value <= high:
+                    env.scoreboard.error(f"RTO counter of {name} {index} = {value}, model "
+                                         f"{low} to {high}")
+                seen[(name, index)] = value
+        return seen

@@ -4,7 +4,6 @@ from cocotb.triggers import ClockCycles
 from tb.bench import bench, calibrate_time, rate_raw
 from tb.desc import DecKind, Drop, FbType, Mode, pack_fb, seq_add, seq_gt
 from tb.env import figure
-from tb.flow_setup import setup_flows
 from tb.timer_model import CHECK_LATE, TimerModel
 
 MTU = 4096
@@ -13,6 +12,7 @@ SCRATCH_CLASS = 7
 PULL_CLASS = 1
 SENDER_CLASS = 2
 HYBRID_CLASS = 3
+FAIL_THRESHOLD = 0x0034
 RTO_MIN = 2000
 RTO_MAX = 16000
 TIMER_CLASS = dict(rto_min=RTO_MIN, rto_max=RTO_MAX)
@@ -81,6 +81,9 @@ class Loss:
 async def timer_bench(dut, seed, budget, **kwargs):
     env, datapath, rx, host = await bench(dut, seed=seed, budget=budget, **kwargs)
     env.model.timer.enabled = True
+    # Every RTO with data in flight counts a failure of its path. No test here
+    # reaches this many on one path, so no path goes down and no probe is sent.
+    await env.regs.wr(FAIL_THRESHOLD, 15)
     # RTO_MIN comes down first, so that every write stays in range
     for cls in (PULL_CLASS, SENDER_CLASS, HYBRID_CLASS):
         await env.regs.set_class(cls, rto_min=RTO_MIN)
@@ -191,12 +194,16 @@ async def test_rto_lost_packets_sender(dut):
                           RTO_MIN + RESEND_LATE + 6000):
         missing = [f for f in lost if not loss.resends[f]]
         env.scoreboard.error(f"flows {missing} never resent after losing their ACKs")
-    # The cut is seen before any ACK of the resend
+    # The cut is seen before any ACK of the resend. One late cumulative ACK then
+    # ends the wait, with no pass in flight to meet it.
     for flow in lost:
         await env.regs.check_flow(flow)
     for flow in lost:
-        datapath.release(flow)
+        state = env.model.flow(flow)
         loss.after.pop(flow, None)
+        datapath.held.pop(flow, None)
+        env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=state.snd_max,
+                            ts_echo=state.last_ts, dest=state.dest, path=state.path))
     await end_checks(env, flows)
     expect_checks(env, lost, rewinds=1, resends=0)
     expect_checks(env, flows[6:], rewinds=0, resends=0)
@@ -294,14 +301,19 @@ async def test_incast_timeouts(dut):
     env, datapath, rx, host, loss = await timer_bench(dut, seed=905, budget=90000,
                                                      tx_stall=0.0, grant_stall=0.0)
     flows = list(range(0x1000, 0x1000 + 512))
-    await setup_flows(env, {PULL_CLASS: flows}, rate_raw(150))
+    # One destination per flow, so that the failures spread over the path table
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index % 16,
+                             rate=rate_raw(150))
     for flow in flows:
         loss.lose(flow, "ack")
         host.post(flow, MTU)
     if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
                           RTO_MIN + RESEND_LATE + 8000, step=64):
         missing = [f for f in flows if not loss.resends[f]]
-        env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:8]}")
+        windows = [env.model.flow(f).timer.window for f in missing[:4]]
+        env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:4]} with "
+                             f"checks due {windows} at {env.now()}")
     await end_checks(env, flows[:16])
     expect_checks(env, flows, rewinds=1, resends=0)
     times = sorted(ts for f in flows for ts, _ in loss.resends[f])
@@ -329,8 +341,19 @@ async def test_rts_resend(dut):
             rts[dec.flow].append((ts, dec.demand))
 
     env.scoreboard.listeners.append(listen)
+    # The window's data announces its demand. A POST while that data is in
+    # flight opens no window and needs an RTS.
     for flow in flows:
-        host.post(flow, 5 * MTU)
+        datapath.hold(flow)
+        host.post(flow, 2 * MTU)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == 2 * MTU
+                                           for f in flows), 3000):
+        env.scoreboard.error("window packets not sent")
+    for flow in flows:
+        host.post_to(flow, 5 * MTU)
+    await ClockCycles(dut.clk, 100)
+    for flow in flows:
+        datapath.release(flow)
     if not await wait_for(env, lambda: all(rts[f] for f in flows), 3000):
         env.scoreboard.error("no first RTS")
     # The receiver grants all but the last packet of one flow
@@ -422,4 +445,45 @@ async def test_rto_stored_time_wrap_32(dut):
 async def test_rto_time_base_wrap_64(dut):
     """The deadline lies across the wrap of the 64-bit time base."""
     env = await wrap_run(dut, 909, 1 << 64)
+    env.finish()
+
+
+@cocotb.test()
+async def test_timer_counters(dut):
+    """RTO and RTS-resent counters, and RTO events by class and path, against the model."""
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=910, budget=80000,
+                                                     receiver=False)
+    flows = [0x0900 + 11 * k for k in range(9)]
+    classes = (PULL_CLASS, SENDER_CLASS, HYBRID_CLASS)
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.CLASS, cls=classes[index % 3], dest=index,
+                             path=(3 * index) % 16, rate=rate_raw(80))
+    lost = flows[:6]
+    for flow in lost:
+        loss.lose(flow, "ack")
+    for flow in flows:
+        host.post(flow, 2 * MTU)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_una == 2 * MTU
+                                           for f in flows[6:]), 3000):
+        env.scoreboard.error("packets of the flows without loss not acknowledged")
+
+    # Demand beyond the window of the pull and hybrid flows, with no receiver
+    rts_flows = [flow for flow in flows[6:]
+                 if env.model.flow_mode(env.model.flow(flow)) != Mode.SENDER]
+    for flow in rts_flows:
+        host.post_to(flow, 64 * MTU + 5)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in lost)
+                          and all(checks_of(env, f)[1] for f in rts_flows),
+                          RTO_MIN + RESEND_LATE + 8000):
+        env.scoreboard.error("not every flow timed out")
+    rto, resent = await env.model.timer.check_counters(env, wired=True)
+    await env.model.timer.check_split_counters(env, wired=True)
+    figure("timer_counters_rto", rto, len(lost))
+    figure("timer_counters_rts_resent", resent, f">={len(rts_flows)}")
+    for flow in rts_flows:
+        state = env.model.flow(flow)
+        env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen, offset=state.post_end))
+    await end_checks(env, flows)
+    await env.model.timer.check_counters(env, wired=True)
+    await env.model.timer.check_split_counters(env, wired=True)
     env.finish()
