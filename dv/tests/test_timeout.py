@@ -453,6 +453,8 @@ async def test_timer_counters(dut):
     """RTO and RTS-resent counters, and RTO events by class and path, against the model."""
     env, datapath, rx, host, loss = await timer_bench(dut, seed=910, budget=80000,
                                                      receiver=False)
+    for cls in (PULL_CLASS, HYBRID_CLASS):
+        await env.regs.set_class(cls, bdp=2 * MTU)
     flows = [0x0900 + 11 * k for k in range(9)]
     classes = (PULL_CLASS, SENDER_CLASS, HYBRID_CLASS)
     for index, flow in enumerate(flows):
@@ -471,11 +473,12 @@ async def test_timer_counters(dut):
     rts_flows = [flow for flow in flows[6:]
                  if env.model.flow_mode(env.model.flow(flow)) != Mode.SENDER]
     for flow in rts_flows:
-        host.post_to(flow, 64 * MTU + 5)
+        host.post_to(flow, 4 * MTU + 5)
     if not await wait_for(env, lambda: all(loss.resends[f] for f in lost)
                           and all(checks_of(env, f)[1] for f in rts_flows),
                           RTO_MIN + RESEND_LATE + 8000):
-        env.scoreboard.error("not every flow timed out")
+        late = [(f, checks_of(env, f), env.model.flow(f).timer.window) for f in lost + rts_flows]
+        env.scoreboard.error(f"not every flow timed out by {env.now()}: {late}")
     rto, resent = await env.model.timer.check_counters(env, wired=True)
     await env.model.timer.check_split_counters(env, wired=True)
     figure("timer_counters_rto", rto, len(lost))
