@@ -60,6 +60,7 @@ class Env:
         self.model = Model(build_config())
         self.scoreboard = Scoreboard(self)
         self.model.timer.report = self.scoreboard.error
+        self.model.timer.service_wait = self.scoreboard.service_bound
 
         self.fb_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_fb"), dut.clk,
                                          dut.rst_n, reset_active_level=False)

@@ -66,7 +66,8 @@ class Scoreboard:
         model = self.model
         self.decisions += 1
         if dec.kind not in (DecKind.DATA, DecKind.RTS):
-            self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
+            if not (dec.kind == DecKind.PROBE and model.timer.probe_allowed(dec)):
+                self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
             return
         if dec.flow >= model.build.num_flows:
             self.error(f"decision for flow {dec.flow} out of range")

@@ -1,3 +1,4 @@
+import copy
 import os
 
 from .desc import DecKind, Mode, seq_ge, seq_gt
@@ -7,6 +8,8 @@ from .desc import DecKind, Mode, seq_ge, seq_gt
 CHECK_LATE = 8192
 # A pass reads a check's FB write this long after the check is taken
 CHECK_WRITE = 16
+# A check's wake reaches the pacer this long after the check is taken
+CHECK_WAKE = CHECK_WRITE + 1
 # A woken flow shows the effect of a check within this many cycles, once eligible
 EVIDENCE_GRACE = 4096
 REWIND_MOD = 16
@@ -84,7 +87,20 @@ class TimerModel:
         self.model = model
         self.enabled = TIMER_CONNECTED
         self.report = None
+        self.service_wait = None  # longest wait of a woken flow, from the scoreboard
+        self.fail_threshold = 3
         self.reset()
+
+    def __deepcopy__(self, memo):
+        """A copy for what-if replays, which reports nothing."""
+        clone = TimerModel.__new__(TimerModel)
+        memo[id(self)] = clone
+        for key, value in self.__dict__.items():
+            if key in ("report", "service_wait"):
+                setattr(clone, key, None)
+            else:
+                setattr(clone, key, copy.deepcopy(value, memo))
+        return clone
 
     def reset(self):
         self.rto_low = self.rto_high = 0
@@ -94,6 +110,7 @@ class TimerModel:
         self.class_high = [0] * 8
         self.path_low = [0] * 16
         self.path_high = [0] * 16
+        self.path_failures = {}  # (dest, path) -> most failures the RTO checks may have added
         self.armed = set()
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
@@ -154,14 +171,29 @@ class TimerModel:
             return RTS
         return None
 
+    def reached(self, last_prog, idle_since, rto):
+        """First cycle at which both stored times read as at least rto old.
+
+        A last_prog more than a stored-time period old can read as recent,
+        which holds the check until it reads old enough again.
+        """
+        period = 1 << self.model.build.stamp_w
+        time = last_prog + rto if idle_since is None else max(last_prog, idle_since) + rto
+        age = (time - last_prog) % period
+        if age < rto:
+            time += rto - age
+        return time
+
     def condition(self, state):
         """Earliest and latest cycle at which the time of a check is reached."""
-        low, high = state.last_prog_lo, state.last_prog_hi
+        idles = [None]
         if state.tx_written and state.tx_idle_since:
-            low = max(low, min(state.tx_idle_since))
-            high = max(high, max(state.tx_idle_since))
-        return low + self.effective_rto(state, state.rto_lo), \
-            high + self.effective_rto(state, state.rto_hi)
+            idles = [min(state.tx_idle_since), max(state.tx_idle_since)]
+        rtos = (self.effective_rto(state, state.rto_lo), self.effective_rto(state, state.rto_hi))
+        times = [self.reached(last_prog, idle, rto)
+                 for last_prog in (state.last_prog_lo, state.last_prog_hi)
+                 for idle in idles for rto in rtos]
+        return min(times), max(times)
 
     def note_arm(self, state, time):
         """An arm asks for the deadline time + the effective RTO."""
@@ -201,6 +233,14 @@ class TimerModel:
         self.class_high[state.cls] += high
         self.path_low[state.path] += low
         self.path_high[state.path] += high
+        if high > 0:
+            key = (state.dest, state.path)
+            self.path_failures[key] = self.path_failures.get(key, 0) + high
+
+    def probe_allowed(self, dec):
+        """A probe of a path that the RTO checks may have taken down."""
+        return self.enabled and \
+            self.path_failures.get((dec.dest, dec.path), 0) >= self.fail_threshold
 
     # CHECK EFFECTS
     def apply(self, state, kind, low, high, how):
@@ -244,21 +284,36 @@ class TimerModel:
         return check
 
     def _narrow(self, state, check, ts):
-        """A pass at ts showed the check, so it acted no later than ts."""
+        """A pass at ts showed the check, so it acted no later than ts.
+
+        A check wakes its flow. When the flow was eligible all along, the pass
+        also came within the service bound of the wake, which bounds the
+        check from below.
+        """
         timer = self.flow_timer(state)
         check.seen = True
-        if check.high > ts:
-            old = check.high
-            check.high = max(check.low, ts)
-            if timer.prog_check is check:
-                state.last_prog_hi = check.high
-            if check.kind == DATA:
-                if state.last_dec_hi == old:
-                    state.last_dec_hi = state.last_dec = check.high
-                entries = state.rewind_hist.entries
-                for index, (time, value) in enumerate(entries):
-                    if time == old:
-                        entries[index] = (check.high, value)
+        low, high = check.low, min(check.high, ts)
+        if self.service_wait is not None:
+            _, eligible = self.model.next_elig_bounds(state)
+            if eligible is None or eligible <= low:
+                wait = self.service_wait(state, low, ts)
+                if wait is not None:
+                    low = max(low, ts - CHECK_WAKE - wait)
+        low = min(low, high)
+        if (low, high) == (check.low, check.high):
+            return
+        old_low, old_high = check.low, check.high
+        check.low, check.high = low, high
+        if timer.prog_check is check:
+            state.last_prog_lo, state.last_prog_hi = low, high
+        if check.kind == DATA:
+            if (state.last_dec_lo, state.last_dec_hi) == (old_low, old_high):
+                state.last_dec_lo, state.last_dec_hi = low, high
+                state.last_dec = high
+            entries = state.rewind_hist.entries
+            for index, (time, value) in enumerate(entries):
+                if time == old_high:
+                    entries[index] = (high, value)
 
     # EVENTS
     def before(self, state, now):
@@ -331,8 +386,8 @@ class TimerModel:
                 nack = state.rewind_pending and seq_ge(dec.seq, state.una_at_nack) and \
                     state.last_nack_time != timer.check_rewind_time
                 if window is not None and window.kind == DATA and window.low <= ts and not nack:
-                    check = self.apply(state, DATA, window.low, min(window.high, ts), "seen")
-                    check.seen = True
+                    check = self.apply(state, DATA, window.low, window.high, "seen")
+                    self._narrow(state, check, ts)
                     self.rearm(state)
                 elif window is not None and window.kind == DATA and window.low <= ts:
                     # a NACK explains it too, so the check may or may not have acted
@@ -366,8 +421,8 @@ class TimerModel:
             return False
         window = timer.window
         if window is not None and window.kind == RTS and window.low <= ts:
-            check = self.apply(state, RTS, window.low, min(window.high, ts), "seen")
-            check.seen = True
+            check = self.apply(state, RTS, window.low, window.high, "seen")
+            self._narrow(state, check, ts)
             timer.resend_due = None
             return True
         if timer.maybe_resends:

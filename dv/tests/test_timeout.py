@@ -2,9 +2,11 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import bench, calibrate_time, rate_raw
-from tb.desc import DecKind, Drop, FbType, Mode, pack_fb, seq_add, seq_gt
+from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add
 from tb.env import figure
-from tb.timer_model import CHECK_LATE, TimerModel
+from tb.timeouts import (FAIL_THRESHOLD, RESEND_LATE, Loss, checks_of, end_checks,
+                         expect_checks, lateness, wait_for)
+from tb.timer_model import CHECK_LATE
 
 MTU = 4096
 SCRATCH_FLOW = 0x3FF0
@@ -12,70 +14,12 @@ SCRATCH_CLASS = 7
 PULL_CLASS = 1
 SENDER_CLASS = 2
 HYBRID_CLASS = 3
-FAIL_THRESHOLD = 0x0034
 RTO_MIN = 2000
 RTO_MAX = 16000
 TIMER_CLASS = dict(rto_min=RTO_MIN, rto_max=RTO_MAX)
 SENDER_CONFIG = dict(bdp=16 * MTU, target_delay=20000, md_shift=2, ai_rate=rate_raw(0.25),
                      ai_window=512, rate_max=rate_raw(150), rate_min=rate_raw(20),
                      window_max=32 * MTU, **TIMER_CLASS)
-# A check acts within CHECK_LATE of its condition, and its rewound decision
-# follows within a pass and the ready bound.
-RESEND_LATE = CHECK_LATE + 200
-
-
-class Loss:
-    """ACKs of chosen flows are lost until the flow resends after a timeout.
-
-    After the first resend a flow is acknowledged normally ("ack"), by one
-    late cumulative ACK for everything sent before the loss ("cumulative"),
-    held until the test releases it ("hold"), or never ("never").
-    """
-
-    def __init__(self, env, datapath):
-        self.env = env
-        self.datapath = datapath
-        self.after = {}
-        self.top = {}
-        self.last = {}
-        self.resends = {}
-        env.scoreboard.listeners.append(self.on_decision)
-
-    def lose(self, flow, after="ack"):
-        self.datapath.hold(flow)
-        self.after[flow] = after
-        self.top[flow] = None
-        self.last[flow] = None
-        self.resends.setdefault(flow, [])
-
-    def on_decision(self, dec, ts, state):
-        flow = dec.flow
-        if flow not in self.after or dec.kind != DecKind.DATA:
-            return
-        last = self.last[flow]
-        self.last[flow] = dec.seq
-        end = seq_add(dec.seq, dec.len)
-        if self.top[flow] is None or seq_gt(end, self.top[flow]):
-            self.top[flow] = end
-        if last is None or seq_gt(dec.seq, last):
-            return
-
-        # A decision not beyond the one before starts a resend
-        self.resends[flow].append((ts, dec.seq))
-        after = self.after[flow]
-        if after == "never":
-            self.datapath.held[flow] = []
-            return
-        if after == "hold":
-            return
-        del self.after[flow]
-        self.datapath.held.pop(flow, None)
-        if after == "ack":
-            self.datapath._schedule_ack(dec)
-        else:
-            word = pack_fb(FbType.ACK, flow, gen=dec.gen, offset=self.top[flow], ts_echo=dec.ts,
-                           dest=dec.dest, path=dec.path)
-            self.env.after(self.env.rng.randint(100, 300), lambda: self.env.send_fb(word))
 
 
 async def timer_bench(dut, seed, budget, **kwargs):
@@ -84,6 +28,7 @@ async def timer_bench(dut, seed, budget, **kwargs):
     # Every RTO with data in flight counts a failure of its path. No test here
     # reaches this many on one path, so no path goes down and no probe is sent.
     await env.regs.wr(FAIL_THRESHOLD, 15)
+    env.model.timer.fail_threshold = 15
     # RTO_MIN comes down first, so that every write stays in range
     for cls in (PULL_CLASS, SENDER_CLASS, HYBRID_CLASS):
         await env.regs.set_class(cls, rto_min=RTO_MIN)
@@ -93,53 +38,6 @@ async def timer_bench(dut, seed, budget, **kwargs):
     await calibrate_time(env, datapath, host, SCRATCH_FLOW, cls=SCRATCH_CLASS)
     env.model.exact_event_time = True
     return env, datapath, rx, host, Loss(env, datapath)
-
-
-async def wait_for(env, predicate, limit, step=16):
-    start = env.cycle
-    while not predicate():
-        if env.cycle - start > limit:
-            return False
-        await ClockCycles(env.dut.clk, step)
-    return True
-
-
-def checks_of(env, flow):
-    state = env.model.flow(flow)
-    timer = TimerModel.flow_timer(state)
-    return timer.rewinds, timer.resends
-
-
-def lateness(env, flows):
-    """Latest action of a seen check after its earliest legal cycle."""
-    worst = 0
-    for flow, gen, check in env.model.timer.history:
-        if flow in flows and check.seen:
-            worst = max(worst, check.high - check.low)
-    return worst
-
-
-async def end_checks(env, flows, drain_limit=60000):
-    if not await env.drain(limit=drain_limit, quiet_cycles=1500):
-        env.scoreboard.error("traffic did not drain")
-    env.scoreboard.check_quiet()
-    for flow in flows:
-        state = env.model.flow(flow)
-        if state.valid and state.snd_una != state.post_end:
-            env.scoreboard.error(f"flow {flow}: snd_una {state.snd_una:#x} short of post_end "
-                                 f"{state.post_end:#x} at the end")
-        await env.regs.check_flow(flow)
-    await env.regs.check_counters()
-    await env.model.timer.check_counters(env)
-
-
-def expect_checks(env, flows, rewinds=None, resends=None):
-    for flow in flows:
-        seen_rewinds, seen_resends = checks_of(env, flow)
-        if rewinds is not None and seen_rewinds != rewinds:
-            env.scoreboard.error(f"flow {flow}: {seen_rewinds} RTO rewinds, expected {rewinds}")
-        if resends is not None and seen_resends != resends:
-            env.scoreboard.error(f"flow {flow}: {seen_resends} RTS resends, expected {resends}")
 
 
 @cocotb.test()
