@@ -66,7 +66,8 @@ class Scoreboard:
         model = self.model
         self.decisions += 1
         if dec.kind not in (DecKind.DATA, DecKind.RTS):
-            if not (dec.kind == DecKind.PROBE and model.timer.probe_allowed(dec)):
+            probe_ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
+            if not (dec.kind == DecKind.PROBE and model.timer.probe_allowed(dec, probe_ts)):
                 self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
             return
         if dec.flow >= model.build.num_flows:

@@ -73,6 +73,7 @@ class FlowTimer:
         self.maybe_resends = 0
         self.maybe_offsets = set()
         self.snapshot = None
+        self.unsure = False  # a check may have cut R and W before an event
         self.arm_high = None  # latest deadline an arm may have asked for since the last check
         self.rewind_due = None  # a data decision after this pass time shows the rewind
         self.resend_due = None  # an RTS or data decision follows after this time
@@ -237,10 +238,23 @@ class TimerModel:
             key = (state.dest, state.path)
             self.path_failures[key] = self.path_failures.get(key, 0) + high
 
-    def probe_allowed(self, dec):
-        """A probe of a path that the RTO checks may have taken down."""
-        return self.enabled and \
-            self.path_failures.get((dec.dest, dec.path), 0) >= self.fail_threshold
+    def probe_allowed(self, dec, ts):
+        """A probe of a path that the RTO checks may have taken down.
+
+        A check's failure takes the path down at once, so its probe can leave
+        before the rewound decision that shows the check.
+        """
+        if not self.enabled:
+            return False
+        key = (dec.dest, dec.path)
+        failures = self.path_failures.get(key, 0)
+        for flow in self.armed:
+            state = self.model.flows[flow]
+            window = state.timer.window if state.timer is not None else None
+            if window is not None and window.kind == DATA and window.low <= ts and \
+                    (state.dest, state.path) == key:
+                failures += 1
+        return failures >= self.fail_threshold
 
     # CHECK EFFECTS
     def apply(self, state, kind, low, high, how):
@@ -358,6 +372,7 @@ class TimerModel:
             timer.check_rewind_time = state.last_nack_time
             if mode in (Mode.SENDER, Mode.HYBRID):
                 state.arith_known = False
+                timer.unsure = True
         else:
             timer.maybe_resends += 1
             self.resent_high += 1
@@ -554,6 +569,18 @@ class TimerModel:
             state.last_prog_lo = state.last_prog_hi = value
         if state.rto_lo <= fb.rto <= state.rto_hi:
             state.rto = state.rto_lo = state.rto_hi = fb.rto
+        if timer.checks or timer.unsure:
+            # A check's time is known only as a window, which leaves later
+            # decrease gates undecided. The values read settle it when they are
+            # the model's own.
+            low, high = state.last_dec_lo, state.last_dec_hi
+            value = low + ((fb.last_dec - low) & mask)
+            if high - low <= mask and value <= high:
+                state.last_dec_lo = state.last_dec_hi = state.last_dec = value
+                if not state.arith_known and fb.rate == state.rate and \
+                        fb.window == state.window:
+                    state.arith_known = True
+                    timer.unsure = False
         self.rearm(state)
 
     # REGISTERS
