@@ -96,6 +96,7 @@ module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1
 
 # Long runs start first, so that a parallel make ends sooner.
 TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer_long tests/test_alias \
+	tests/test_timeout_narrow \
 	tests/test_pacing_slot unit/tx_pacer/test_tx_pacer
 long_first = $(filter $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1)) \
 	$(filter-out $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1))

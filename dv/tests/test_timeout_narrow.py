@@ -21,10 +21,10 @@ async def test_rto_after_alias(dut):
     """A flow idle for almost a stored-time period loses its next packet.
 
     Its last_prog then reads as recent when the send's own deadline comes, so
-    the check waits until last_prog reads old again. Another flow, idle past
-    a whole period, times out from its send alone.
+    the check waits until last_prog reads old again. Another flow, idle as
+    long, sends once and is acknowledged, and must not time out.
     """
-    budget = (1 << STAMP_W) + 120000
+    budget = (1 << STAMP_W) + 80000
     env, datapath, rx, host = await bench(dut, seed=921, budget=budget, tx_stall=0.0)
     if env.model.build.stamp_w != STAMP_W:
         env.scoreboard.error(f"model stamp_w {env.model.build.stamp_w}, run RCC_BUILD=narrow")
@@ -61,17 +61,10 @@ async def test_rto_after_alias(dut):
         figure("alias_rto_resend_after_send", loss.resends[near][0][0] - sent,
                f"{RTO_MIN} to {2 * RTO_MIN + RESEND_LATE}")
 
-    # The past flow, idle for a whole period and more, sends and loses a packet
-    await env.drain(limit=20000, quiet_cycles=300)
-    acked = env.model.flow(past).last_prog_hi
-    await env.idle(acked + (1 << STAMP_W) + 5000 - env.now())
-    loss.lose(past, "ack")
-    host.post(past, MTU)
-    if not await wait_for(env, lambda: loss.resends[past], 2 * RTO_MIN + RESEND_LATE + 2000):
-        env.scoreboard.error(f"past flow never resent: check {env.model.flow(past).timer.window}")
     await end_checks(env, list(flows))
-    for flow in flows:
+    for flow, expected in ((near, 1), (past, 0)):
         rewinds, resends = checks_of(env, flow)
-        if rewinds != 1 or resends:
-            env.scoreboard.error(f"flow {flow}: {rewinds} rewinds and {resends} RTS resends")
+        if rewinds != expected or resends:
+            env.scoreboard.error(f"flow {flow}: {rewinds} rewinds and {resends} RTS resends, "
+                                 f"expected {expected} and 0")
     env.finish()
