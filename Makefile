@@ -82,7 +82,8 @@ run_dir = $(TEST_OUT)/$(call test_path,$(1))
 # its cases keep their module.case names.
 TEST_PARTS_test_throughput := test_pacing+test_mark_latency
 TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_level1+test_setup_burst
-TEST_PARTS_test_timeout := test_rto_backoff+test_disarm_race test_incast_timeouts+test_rts_resend
+TEST_PARTS_test_timeout := test_rto_backoff+test_disarm_race test_incast_timeouts+test_rts_resend \
+	test_incast_timeouts_loaded
 
 empty :=
 space := $(empty) $(empty)

@@ -193,16 +193,28 @@ async def test_disarm_race(dut):
     env.finish()
 
 
-@cocotb.test()
-async def test_incast_timeouts(dut):
-    """DR8: 512 flows lose their packets together; each times out once, inside its window."""
-    env, datapath, rx, host, loss = await timer_bench(dut, seed=905, budget=90000,
+async def incast(dut, seed, loaded):
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=seed, budget=120000,
                                                      tx_stall=0.0, grant_stall=0.0)
     flows = list(range(0x1000, 0x1000 + 512))
     # One destination per flow, so that the failures spread over the path table
     for index, flow in enumerate(flows):
         await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index % 16,
                              rate=rate_raw(150))
+    busy = 0x2000
+    load = {"on": loaded, "beats": 0}
+    if loaded:
+        await env.regs.setup(busy, mode=Mode.PULL, cls=0, dest=600, path=0, rate=rate_raw(10))
+        gen = env.model.flow(busy).gen
+        word = pack_fb(FbType.GRANT, busy, gen=gen, offset=0)
+
+        # Duplicate GRANTs keep the feedback port busy on every cycle
+        def offer(cycle):
+            if load["on"] and env.fb_source.count() < 4:
+                env.send_fb(word)
+                load["beats"] += 1
+
+        env.cycle_hooks.append(offer)
     for flow in flows:
         loss.lose(flow, "ack")
         host.post(flow, MTU)
@@ -212,12 +224,29 @@ async def test_incast_timeouts(dut):
         windows = [env.model.flow(f).timer.window for f in missing[:4]]
         env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:4]} with "
                              f"checks due {windows} at {env.now()}")
-    await end_checks(env, flows[:16])
+    load["on"] = False
+    await end_checks(env, flows[:16] + ([busy] if loaded else []))
     expect_checks(env, flows, rewinds=1, resends=0)
     times = sorted(ts for f in flows for ts, _ in loss.resends[f])
     if times:
         figure("incast_resend_spread", times[-1] - times[0])
     figure("incast_latest_check", lateness(env, flows), CHECK_LATE)
+    if loaded:
+        figure("incast_background_beats", load["beats"])
+    return env
+
+
+@cocotb.test()
+async def test_incast_timeouts(dut):
+    """DR8: 512 flows lose their packets together; each times out once, inside its window."""
+    env = await incast(dut, 905, loaded=False)
+    env.finish()
+
+
+@cocotb.test()
+async def test_incast_timeouts_loaded(dut):
+    """DR8 with the feedback port busy on every cycle, so that checks get few issue slots."""
+    env = await incast(dut, 911, loaded=True)
     env.finish()
 
 
