@@ -83,7 +83,7 @@ run_dir = $(TEST_OUT)/$(call test_path,$(1))
 TEST_PARTS_test_throughput := test_pacing+test_mark_latency
 TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_level1+test_setup_burst
 TEST_PARTS_test_timeout := test_rto_backoff+test_disarm_race test_incast_timeouts+test_rts_resend \
-	test_incast_timeouts_loaded
+	test_incast_timeouts_loaded test_rto_wakes_with_data_in_flight+test_refresh_storm_one_bank
 
 empty :=
 space := $(empty) $(empty)

@@ -161,12 +161,16 @@ class TimerModel:
         end = (state.snd_nxt + min(model.mtu, backlog)) & 0xFFFFFFFF
         return not model.credit_ok(state, end, mode)
 
+    @staticmethod
+    def in_flight(state):
+        return state.tx_written and seq_gt(state.snd_max, state.snd_una)
+
     def waiting(self, state):
         """What a check would do now: rewind, resend the RTS, or nothing."""
         if not state.valid:
             return None
         # A TX word of an older generation reads as initialised, with nothing in flight
-        if state.tx_written and seq_gt(state.snd_max, state.snd_una):
+        if self.in_flight(state):
             return DATA
         if self.uncredited(state):
             return RTS
@@ -352,8 +356,10 @@ class TimerModel:
             after = self._snapshot(state)
             if after[:6] != before[:6]:
                 self._maybe(state, window, before, after, now)
-        # A wake of an uncredited flow leads to a pass that sleeps and arms
-        if state.valid and (self.uncredited(state) or self.sleeps_uncredited(state)):
+        # A wake of an uncredited flow with nothing in flight leads to a pass
+        # that sleeps and arms
+        if state.valid and not self.in_flight(state) and \
+                (self.uncredited(state) or self.sleeps_uncredited(state)):
             self.note_arm(state, now + WAKE_SLACK)
         self.rearm(state)
 
@@ -445,10 +451,12 @@ class TimerModel:
         return False
 
     def after_decision(self, state, dec, ts, left_idle):
-        """Arms of the pass: a data decision that left idle, an RTS, an uncredited sleep."""
+        """Arms of a pass: a data decision that left idle, and with nothing in flight
+        an RTS or an uncredited sleep."""
         if not self.enabled:
             return
-        if left_idle or dec.kind == DecKind.RTS or self.sleeps_uncredited(state):
+        if left_idle or (not self.in_flight(state) and
+                         (dec.kind == DecKind.RTS or self.sleeps_uncredited(state))):
             self.note_arm(state, ts)
         self.rearm(state)
 

@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb.bench import bench, calibrate_time, rate_raw
+from tb.bench import bank_flows, bench, calibrate_time, rate_raw
 from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add
 from tb.env import figure
 from tb.timeouts import (FAIL_THRESHOLD, RESEND_LATE, Loss, checks_of, end_checks,
@@ -416,4 +416,82 @@ async def test_timer_counters(dut):
     await end_checks(env, flows)
     await env.model.timer.check_counters(env, wired=True)
     await env.model.timer.check_split_counters(env, wired=True)
+    env.finish()
+
+
+@cocotb.test()
+async def test_rto_wakes_with_data_in_flight(dut):
+    """A pull flow whose data is lost keeps getting POSTs and small GRANTs.
+
+    Each wake runs an uncredited pass or an RTS. With data in flight these do
+    not arm the timer, so the RTO still comes from the last progress.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=912, budget=80000,
+                                                     receiver=False)
+    await env.regs.set_class(PULL_CLASS, bdp=2 * MTU)
+    flow = 0x0A10
+    await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=3, path=3,
+                         rate=rate_raw(100))
+    state = env.model.flow(flow)
+    loss.lose(flow, "ack")
+    host.post(flow, 2 * MTU)
+    if not await wait_for(env, lambda: state.snd_max == 2 * MTU, 2000):
+        env.scoreboard.error("window packets not sent")
+    sent = env.now()
+    wakes = 0
+    while not loss.resends[flow] and env.now() - sent < RTO_MIN + RESEND_LATE + 2000:
+        if wakes % 2 == 0:
+            host.post(flow, 1000)
+        elif wakes < 20:
+            env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen,
+                                offset=seq_add(state.grant_end, 100)))
+        wakes += 1
+        await ClockCycles(dut.clk, 250)
+    if not loss.resends[flow]:
+        env.scoreboard.error(f"no resend after {wakes} wakes: check {state.timer.window}")
+    else:
+        figure("rto_wakes_resend_after_send", loss.resends[flow][0][0] - sent,
+               f"{RTO_MIN} to {RTO_MIN + RESEND_LATE}")
+    figure("rto_wakes_offered", wakes)
+    await ClockCycles(dut.clk, 2000)
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen, offset=state.post_end))
+    await end_checks(env, [flow])
+    rewinds, _ = checks_of(env, flow)
+    if rewinds != 1:
+        env.scoreboard.error(f"{rewinds} RTO rewinds, expected 1")
+    env.finish()
+
+
+@cocotb.test()
+async def test_refresh_storm_one_bank(dut):
+    """ACKs of 48 flows of one timer bank arrive one per cycle, then each flow loses a packet.
+
+    The refreshes exceed what the bank takes, so some are skipped and older
+    deadlines fire early. Every flow must still time out once, inside the
+    window that its last progress sets.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=913, budget=80000,
+                                                     tx_stall=0.0)
+    flows = bank_flows(5, 48, start=0x0400)
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index % 16,
+                             rate=rate_raw(150))
+    for flow in flows:
+        loss.lose(flow, "ack")
+        host.post(flow, 3 * MTU)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == 3 * MTU for f in flows),
+                          4000):
+        env.scoreboard.error("packets not sent")
+    for offset in (MTU, 2 * MTU):
+        for flow in flows:
+            state = env.model.flow(flow)
+            env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=offset,
+                                ts_echo=state.last_ts, dest=state.dest, path=state.path))
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
+                          RTO_MIN + RESEND_LATE + 6000, step=64):
+        missing = [f for f in flows if not loss.resends[f]]
+        env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:4]}")
+    await end_checks(env, flows)
+    expect_checks(env, flows, rewinds=1, resends=0)
+    figure("storm_latest_check", lateness(env, flows), CHECK_LATE)
     env.finish()
