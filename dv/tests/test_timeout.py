@@ -202,7 +202,7 @@ async def incast(dut, seed, loaded):
         await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index % 16,
                              rate=rate_raw(150))
     busy = 0x2000
-    load = {"on": loaded, "beats": 0}
+    load = {"on": False, "beats": 0}
     if loaded:
         await env.regs.setup(busy, mode=Mode.PULL, cls=0, dest=600, path=0, rate=rate_raw(10))
         gen = env.model.flow(busy).gen
@@ -218,10 +218,16 @@ async def incast(dut, seed, loaded):
     for flow in flows:
         loss.lose(flow, "ack")
         host.post(flow, MTU)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == MTU for f in flows),
+                          4000, step=64):
+        env.scoreboard.error("packets not sent")
+    # The load runs while the checks come due
+    load["on"] = loaded
     if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
                           RTO_MIN + RESEND_LATE + 8000, step=64):
         missing = [f for f in flows if not loss.resends[f]]
-        windows = [env.model.flow(f).timer.window for f in missing[:4]]
+        windows = [env.model.flow(f).timer and env.model.flow(f).timer.window
+                   for f in missing[:4]]
         env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:4]} with "
                              f"checks due {windows} at {env.now()}")
     load["on"] = False
