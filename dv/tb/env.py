@@ -225,7 +225,8 @@ class Env:
                 hook(cycle)
             if cycle % self.check_period == 0:
                 scoreboard.check_starvation(cycle)
-            if cycle % WATCH_PERIOD == 0 and model.timer.watch and model.time.known():
+            if cycle % WATCH_PERIOD == 0 and (model.timer.watch or model.timer.armed) and \
+                    model.time.known():
                 model.timer.watchdog(now)
 
     async def idle(self, cycles):

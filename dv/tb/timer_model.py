@@ -15,6 +15,9 @@ EVIDENCE_GRACE = 4096
 REWIND_MOD = 16
 RTS_CNT_MOD = 16
 WATCH_PERIOD = 256
+# Decisions still in the output queue can change what the model expects of a
+# flow, so the watchdog settles checks this far behind the present
+WATCH_LAG = 512
 
 COUNTER_RTO = 0x1180
 COUNTER_RTS_RESENT = 0x1188
@@ -333,6 +336,18 @@ class TimerModel:
                 if time == old_high:
                     entries[index] = (high, value)
 
+    def _late(self, state, check, ts):
+        """A check the model took as due must show within the service bound of its wake."""
+        if check.how != "due" or ts <= check.high or self.service_wait is None:
+            return
+        _, eligible = self.model.next_elig_bounds(state)
+        start = max(check.high + CHECK_WAKE, eligible or 0)
+        wait = self.service_wait(state, start, ts)
+        if wait is not None and ts > start + wait:
+            self.error(f"flow {state.flow}: RTO check shown by a decision at {ts}, but its "
+                       f"window ended at {check.high} (eligible from {start}, service bound "
+                       f"{wait}), so the check acted late")
+
     # EVENTS
     def before(self, state, now):
         if not self.enabled:
@@ -401,6 +416,7 @@ class TimerModel:
         if behind:
             if unseen:
                 for check in unseen:
+                    self._late(state, check, ts)
                     self._narrow(state, check, ts)
             else:
                 window = timer.window
@@ -436,6 +452,7 @@ class TimerModel:
         repeat = not seq_gt(dec.demand, state.demand_sent)
         if unseen:
             for check in unseen:
+                self._late(state, check, ts)
                 self._narrow(state, check, ts)
             return repeat
         if not repeat:
@@ -464,13 +481,13 @@ class TimerModel:
     def watchdog(self, now):
         """A check that acted must show itself once the flow can send."""
         model = self.model
+        self.settle_all(now - WATCH_LAG)
         for flow in list(self.watch):
             state = model.flows.get(flow)
             if state is None or not state.valid:
                 self.watch.discard(flow)
                 continue
             timer = self.flow_timer(state)
-            self.settle(state, now)
             late = None
             if timer.rewind_due is not None:
                 _, elig = model.next_elig_bounds(state)

@@ -470,11 +470,11 @@ async def test_rto_wakes_with_data_in_flight(dut):
 
 @cocotb.test()
 async def test_refresh_storm_one_bank(dut):
-    """ACKs of 48 flows of one timer bank arrive one per cycle, then each flow loses a packet.
+    """ACKs of 48 flows of one timer bank arrive in runs of 16 on consecutive cycles.
 
-    The refreshes exceed what the bank takes, so some are skipped and older
-    deadlines fire early. Every flow must still time out once, inside the
-    window that its last progress sets.
+    Each flow then loses its last packet. The refreshes exceed what the bank
+    takes, so some are skipped and older deadlines fire early. Every flow must
+    still time out once, inside the window that its last progress sets.
     """
     env, datapath, rx, host, loss = await timer_bench(dut, seed=913, budget=80000,
                                                      tx_stall=0.0)
@@ -488,11 +488,15 @@ async def test_refresh_storm_one_bank(dut):
     if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == 3 * MTU for f in flows),
                           4000):
         env.scoreboard.error("packets not sent")
+    # Runs of 16 ACKs of distinct flows on consecutive cycles, the longest run
+    # of one context bank that keeps the feedback latency bound
     for offset in (MTU, 2 * MTU):
-        for flow in flows:
-            state = env.model.flow(flow)
-            env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=offset,
-                                ts_echo=state.last_ts, dest=state.dest, path=state.path))
+        for start in range(0, len(flows), 16):
+            for flow in flows[start:start + 16]:
+                state = env.model.flow(flow)
+                env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=offset,
+                                    ts_echo=state.last_ts, dest=state.dest, path=state.path))
+            await ClockCycles(dut.clk, 48)
     if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
                           RTO_MIN + RESEND_LATE + 6000, step=64):
         missing = [f for f in flows if not loss.resends[f]]
