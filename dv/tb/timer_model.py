@@ -1,4 +1,5 @@
 import copy
+import heapq
 import os
 
 from .desc import DecKind, Mode, seq_ge, seq_gt
@@ -116,6 +117,7 @@ class TimerModel:
         self.path_high = [0] * 16
         self.path_failures = {}  # (dest, path) -> most failures the RTO checks may have added
         self.armed = set()
+        self.closing = []  # (window end, flow, window) heap; stale entries are skipped
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
         self.failures = []
@@ -222,6 +224,7 @@ class TimerModel:
             high = max(high, timer.arm_high)
         timer.window = Window(kind, low, high + CHECK_LATE)
         self.armed.add(state.flow)
+        heapq.heappush(self.closing, (timer.window.high, state.flow, id(timer.window)))
 
     def settle(self, state, now):
         """Apply every check that must have acted before now."""
@@ -481,7 +484,13 @@ class TimerModel:
     def watchdog(self, now):
         """A check that acted must show itself once the flow can send."""
         model = self.model
-        self.settle_all(now - WATCH_LAG)
+        horizon = now - WATCH_LAG
+        while self.closing and self.closing[0][0] < horizon:
+            _, flow, window = heapq.heappop(self.closing)
+            state = model.flows.get(flow)
+            if state is not None and state.timer is not None and \
+                    id(state.timer.window) == window:
+                self.settle(state, horizon)
         for flow in list(self.watch):
             state = model.flows.get(flow)
             if state is None or not state.valid:
