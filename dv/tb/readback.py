@@ -58,7 +58,7 @@ async def check_readback(env, flow, stats=None, adopt=True):
     mask = (1 << model.build.stamp_w) - 1
     errors = []
     if model.time.known():
-        model.timer.reconcile(state, fb, model.time.now(env.cycle))
+        model.timer.reconcile(state, fb, model.time.now(env.cycle), tx)
 
     def compare(name, seen, want):
         stats.fields += 1

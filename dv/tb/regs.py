@@ -297,7 +297,7 @@ class Regs:
         state = model.flow(flow)
         errors = []
         if model.time.known():
-            model.timer.reconcile(state, fb, model.time.now(env.cycle))
+            model.timer.reconcile(state, fb, model.time.now(env.cycle), tx)
         mask = (1 << model.build.stamp_w) - 1
 
         def compare(name, seen, want):

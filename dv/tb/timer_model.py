@@ -72,6 +72,7 @@ class FlowTimer:
         self.rewinds = 0
         self.resends = 0
         self.rts_cnt = 0
+        self.tx_rts_cnt = {0}  # values TX.rts_cnt may hold after the last decision
         # checks that may or may not have acted before an event ended their condition
         self.maybe_rewinds = 0
         self.maybe_resends = 0
@@ -475,6 +476,13 @@ class TimerModel:
         an RTS or an uncredited sleep."""
         if not self.enabled:
             return
+        timer = self.flow_timer(state)
+        # The pass copied FB.rts_cnt as it read it, which may miss a check just before
+        timer.tx_rts_cnt = {timer.rts_cnt}
+        recent = [check for check in timer.checks
+                  if check.kind == RTS and check.high > ts - CHECK_WRITE]
+        if recent:
+            timer.tx_rts_cnt.add((timer.rts_cnt - len(recent)) % RTS_CNT_MOD)
         if left_idle or (not self.in_flight(state) and
                          (dec.kind == DecKind.RTS or self.sleeps_uncredited(state))):
             self.note_arm(state, ts)
@@ -546,11 +554,16 @@ class TimerModel:
         return counts
 
     # READ
-    def reconcile(self, state, fb, now):
+    def reconcile(self, state, fb, now, tx=None):
         """Take the checks that a READ shows, after checking they were possible."""
         if not self.enabled or state.setup_time is None:
             return
         timer = self.flow_timer(state)
+        tx_rts_cnt = getattr(tx, "rts_cnt", None)
+        if tx_rts_cnt is not None and state.tx_written and tx.gen == fb.gen and \
+                tx_rts_cnt not in timer.tx_rts_cnt:
+            self.error(f"READ flow {state.flow}: tx.rts_cnt {tx_rts_cnt}, expected one of "
+                       f"{sorted(timer.tx_rts_cnt)}")
         self.settle(state, now)
         window = timer.window
         open_data = window is not None and window.kind == DATA and window.low <= now
