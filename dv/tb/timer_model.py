@@ -11,6 +11,9 @@ CHECK_LATE = 8192
 CHECK_WRITE = 16
 # A check's wake reaches the pacer this long after the check is taken
 CHECK_WAKE = CHECK_WRITE + 1
+# Each check issued ahead of a flow's own while the streams are busy may hold
+# it this much longer
+CHECK_SPACING = 8
 # A woken flow shows the effect of a check within this many cycles, once eligible
 EVIDENCE_GRACE = 4096
 REWIND_MOD = 16
@@ -46,6 +49,7 @@ class Window:
         self.kind = kind
         self.low = low
         self.high = high
+        self.closes = None  # high with the room for checks ahead, once counted
 
     def __repr__(self):
         return f"{self.kind} check in [{self.low}, {self.high}]"
@@ -227,14 +231,38 @@ class TimerModel:
         self.armed.add(state.flow)
         heapq.heappush(self.closing, (timer.window.high, state.flow, id(timer.window)))
 
+    def ahead(self, window):
+        """Checks that may be issued ahead of this one: the windows open by its end.
+
+        The streams' load is not counted, so every such check is given its
+        room, which is looser than the rule while the streams are quiet.
+        """
+        count = 0
+        for flow in self.armed:
+            timer = self.model.flows[flow].timer
+            other = timer.window if timer is not None else None
+            if other is not None and other is not window and other.low <= window.high:
+                count += 1
+        for _, _, check in reversed(self.history):
+            if check.low < window.low - 2 * CHECK_LATE:
+                break
+            if check.low <= window.high:
+                count += 1
+        return count
+
+    def closes(self, window):
+        if window.closes is None:
+            window.closes = window.high + CHECK_SPACING * self.ahead(window)
+        return window.closes
+
     def settle(self, state, now):
         """Apply every check that must have acted before now."""
         timer = self.flow_timer(state)
         for _ in range(64):
             window = timer.window
-            if window is None or window.high >= now:
+            if window is None or window.high >= now or self.closes(window) >= now:
                 return
-            self.apply(state, window.kind, window.low, window.high, "due")
+            self.apply(state, window.kind, window.low, self.closes(window), "due")
             self.rearm(state)
 
     def count_rewind(self, state, low, high):
@@ -499,6 +527,9 @@ class TimerModel:
             if state is not None and state.timer is not None and \
                     id(state.timer.window) == window:
                 self.settle(state, horizon)
+                # A window held open by checks ahead of it comes back at its new end
+                if state.timer.window is not None and id(state.timer.window) == window:
+                    heapq.heappush(self.closing, (self.closes(state.timer.window), flow, window))
         for flow in list(self.watch):
             state = model.flows.get(flow)
             if state is None or not state.valid:
