@@ -539,11 +539,15 @@ class TimerModel:
             late = None
             if timer.rewind_due is not None:
                 _, elig = model.next_elig_bounds(state)
-                due = max(timer.rewind_due, elig or 0) + EVIDENCE_GRACE
+                start = max(timer.rewind_due, elig or 0)
+                wait = self.service_wait(state, start, now) if self.service_wait else None
+                due = start + max(EVIDENCE_GRACE, wait or 0)
                 if now > due:
                     late = f"no resend from snd_una {state.snd_una:#x}"
                     timer.rewind_due = None
-            if timer.resend_due is not None and now > timer.resend_due + EVIDENCE_GRACE:
+            if timer.resend_due is not None and now > timer.resend_due + max(
+                    EVIDENCE_GRACE, (self.service_wait(state, timer.resend_due, now)
+                                     if self.service_wait else 0) or 0):
                 late = "no RTS resent"
                 timer.resend_due = None
             if late:

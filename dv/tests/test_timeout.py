@@ -6,7 +6,7 @@ from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add
 from tb.env import figure
 from tb.timeouts import (FAIL_THRESHOLD, RESEND_LATE, Loss, checks_of, end_checks,
                          expect_checks, lateness, wait_for)
-from tb.timer_model import CHECK_LATE
+from tb.timer_model import CHECK_LATE, CHECK_SPACING
 
 MTU = 4096
 SCRATCH_FLOW = 0x3FF0
@@ -221,10 +221,11 @@ async def incast(dut, seed, loaded):
     if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == MTU for f in flows),
                           4000, step=64):
         env.scoreboard.error("packets not sent")
-    # The load runs while the checks come due
+    # The load runs while the checks come due. Each check may wait for the
+    # checks issued ahead of it.
     load["on"] = loaded
-    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
-                          RTO_MIN + RESEND_LATE + 8000, step=64):
+    limit = RTO_MIN + RESEND_LATE + CHECK_SPACING * len(flows) + 8000
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows), limit, step=64):
         missing = [f for f in flows if not loss.resends[f]]
         windows = [env.model.flow(f).timer and env.model.flow(f).timer.window
                    for f in missing[:4]]
