@@ -237,18 +237,18 @@ class TimerModel:
         The streams' load is not counted, so every such check is given its
         room, which is looser than the rule while the streams are quiet.
         """
-        count = 0
+        flows = set()
         for flow in self.armed:
             timer = self.model.flows[flow].timer
             other = timer.window if timer is not None else None
             if other is not None and other is not window and other.low <= window.high:
-                count += 1
-        for _, _, check in reversed(self.history):
+                flows.add(flow)
+        for flow, _, check in reversed(self.history):
             if check.low < window.low - 2 * CHECK_LATE:
                 break
             if check.low <= window.high:
-                count += 1
-        return count
+                flows.add(flow)
+        return len(flows)
 
     def closes(self, window):
         if window.closes is None:
