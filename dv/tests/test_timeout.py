@@ -227,10 +227,12 @@ async def incast(dut, seed, loaded):
     limit = RTO_MIN + RESEND_LATE + CHECK_SPACING * len(flows) + 8000
     if not await wait_for(env, lambda: all(loss.resends[f] for f in flows), limit, step=64):
         missing = [f for f in flows if not loss.resends[f]]
-        windows = [env.model.flow(f).timer and env.model.flow(f).timer.window
-                   for f in missing[:4]]
-        env.scoreboard.error(f"{len(missing)} flows never resent, first {missing[:4]} with "
-                             f"checks due {windows} at {env.now()}")
+        timers = [env.model.flow(f).timer for f in missing[:4]]
+        taken = [timer.checks[-1:] if timer else None for timer in timers]
+        windows = [timer.window if timer else None for timer in timers]
+        env.scoreboard.error(f"{len(missing)} flows never resent by {env.now()}, first "
+                             f"{missing[:4]}, with the checks the model took as due {taken} "
+                             f"and the next windows {windows}")
     load["on"] = False
     await end_checks(env, flows[:16] + ([busy] if loaded else []))
     expect_checks(env, flows, rewinds=1, resends=0)
