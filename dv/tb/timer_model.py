@@ -34,8 +34,8 @@ PATH_STRIDE = 0x20
 WAKE_SLACK = 1024
 
 # The specification's build table decides whether checks are raised and
-# counted. RCC_TIMER=1 runs the model with the timer connected.
-TIMER_CONNECTED = os.environ.get("RCC_TIMER", "0") == "1"
+# counted. The timer is connected, and RCC_TIMER=0 runs the model without it.
+TIMER_CONNECTED = os.environ.get("RCC_TIMER", "1") != "0"
 COUNTERS_WIRED = False
 
 DATA = "data"
