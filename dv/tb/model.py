@@ -3,6 +3,7 @@ from fractions import Fraction
 
 from .desc import (CmdOp, Drop, FbType, Mode, Policy, REQ_POST, seq_add, seq_ge, seq_gt,
                    seq_max)
+from .timer_model import TimerModel
 
 # SPECIFICATION CONSTANTS
 RECIP_REL_ERROR = Fraction(1, 1 << 16)
@@ -221,6 +222,7 @@ class FlowState:
     tx_idle_since: set = field(default_factory=set)
     tx_rewind_cnt: set = field(default_factory=set)
     tx_idle_log: list = field(default_factory=list)  # (ts, snd_max, snd_una read) of data passes
+    timer: object = None  # RTO checks, kept by TimerModel
 
 
 @dataclass
@@ -238,6 +240,7 @@ class Model:
         # cycle up to EVENT_SLACK later, and results are kept as bounds.
         self.exact_event_time = False
         self.time = TimeBase()
+        self.timer = TimerModel(self)
         self.reset_state()
 
     def reset_state(self):
@@ -257,6 +260,7 @@ class Model:
         self.forget_service()
         self.events = 0
         self.discarded = 0
+        self.timer.reset()
 
     def flow(self, flow_id):
         state = self.flows.get(flow_id)
@@ -310,19 +314,26 @@ class Model:
         while len(state.limit_hist) > 1 and state.limit_hist[1][0] < horizon:
             state.limit_hist.pop(0)
 
+    @staticmethod
+    def next_offset(state):
+        """snd_nxt as the next pass raises it to snd_una."""
+        return seq_max(state.snd_nxt, state.snd_una)
+
     def backlog(self, state):
-        if seq_gt(state.post_end, state.snd_nxt):
-            return (state.post_end - state.snd_nxt) & 0xFFFFFFFF
+        start = self.next_offset(state)
+        if seq_gt(state.post_end, start):
+            return (state.post_end - start) & 0xFFFFFFFF
         return 0
 
     def packet_length(self, state, mode):
         """min(MTU, backlog), cut to grant_end in pull and hybrid mode when the
         grant ends part-way into the packet."""
         length = min(self.mtu, self.backlog(state))
+        start = self.next_offset(state)
         if mode in (Mode.PULL, Mode.HYBRID) and length and \
-                seq_gt(seq_add(state.snd_nxt, length), state.grant_end) and \
-                seq_gt(state.grant_end, state.snd_nxt):
-            length = (state.grant_end - state.snd_nxt) & 0xFFFFFFFF
+                seq_gt(seq_add(start, length), state.grant_end) and \
+                seq_gt(state.grant_end, start):
+            length = (state.grant_end - start) & 0xFFFFFFFF
         return length
 
     def sendable(self, state):
@@ -333,7 +344,7 @@ class Model:
             return False
         mode = self.flow_mode(state)
         length = self.packet_length(state, mode)
-        return self.credit_ok(state, seq_add(state.snd_nxt, length), mode)
+        return self.credit_ok(state, seq_add(self.next_offset(state), length), mode)
 
     # FEEDBACK EVENTS
     def _pipeline_drop(self, state, reason):
@@ -363,6 +374,7 @@ class Model:
             self.discarded += 1
             return Drop.NONE
         state = self.flow(desc.flow)
+        self.timer.before(state, now)
         if not state.valid:
             return self._pipeline_drop(state, Drop.INVALID)
         if desc.gen != state.gen:
@@ -431,6 +443,7 @@ class Model:
         elif kind == FbType.CNP:
             self._decrease(state, now, (state.srtt, state.srtt_lo, state.srtt_hi))
         self._touch(state, now)
+        self.timer.after(state, now)
         return Drop.NONE
 
     @staticmethod
@@ -554,6 +567,7 @@ class Model:
         if desc.flow >= self.build.num_flows:
             return self._ingress_drop(Drop.FLOW_RANGE)
         state = self.flow(desc.flow)
+        self.timer.before(state, now)
         if not state.valid:
             return self._pipeline_drop(state, Drop.INVALID)
         if desc.gen != state.gen:
@@ -570,6 +584,7 @@ class Model:
             state.grant_hist.add(state.grant_end)
             state.unsched_end = window_end
         self._touch(state, now)
+        self.timer.after(state, now)
         return Drop.NONE
 
     def _touch(self, state, now):
@@ -625,6 +640,7 @@ class Model:
             self.irq_status |= 2
             return True, None
         state = self.flow(flow)
+        self.timer.before(state, now)
         if op == CmdOp.SETUP:
             if state.valid:
                 self.irq_status |= 2
@@ -667,6 +683,7 @@ class Model:
             state.sendable_since = None
             self.valid_count[state.cls] -= 1
             self.silent_pass_times.append(now)
+            self.timer.after(state, now)
             return False, state.gen
         if op == CmdOp.MODIFY:
             if not state.valid:
@@ -695,6 +712,7 @@ class Model:
                 state.grant_hist.add(state.grant_end)
                 state.unsched_end = window_end
             self._touch(state, now)
+            self.timer.after(state, now)
             return False, state.gen
         return False, state.gen
 

@@ -66,7 +66,9 @@ class Scoreboard:
         model = self.model
         self.decisions += 1
         if dec.kind not in (DecKind.DATA, DecKind.RTS):
-            self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
+            probe_ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
+            if not (dec.kind == DecKind.PROBE and model.timer.probe_allowed(dec, probe_ts)):
+                self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
             return
         if dec.flow >= model.build.num_flows:
             self.error(f"decision for flow {dec.flow} out of range")
@@ -108,6 +110,8 @@ class Scoreboard:
             state.modes = {model.flow_mode(state)}
             state.settle_time = None
 
+        if dec.kind == DecKind.DATA:
+            model.timer.on_data(state, dec, ts)
         # Sequence, with a pending rewind or a raised snd_una as the alternatives
         seq = dec.seq
         expected = state.snd_nxt
@@ -136,7 +140,8 @@ class Scoreboard:
                 self.error(f"flow {dec.flow}: RTS with length {dec.len}")
             if not (state.modes & {Mode.PULL, Mode.HYBRID}):
                 self.error(f"flow {dec.flow}: RTS in mode {state.modes}")
-            if not seq_gt(dec.demand, state.demand_sent):
+            resent = model.timer.on_rts(state, dec, ts)
+            if not seq_gt(dec.demand, state.demand_sent) and not resent:
                 self.error(f"flow {dec.flow}: RTS demand {dec.demand:#x} not beyond "
                            f"announced {state.demand_sent:#x}")
             state.demand_sent = seq_max(state.demand_sent, dec.demand)
@@ -147,6 +152,7 @@ class Scoreboard:
             state.sendable_since = now if now is not None and model.sendable(state) else None
             self.class_decisions[state.cls] += 1
             model.counters[state.cls].decisions += 1
+            model.timer.after_decision(state, dec, ts, False)
             for listener in self.listeners:
                 listener(dec, ts, state)
             return
@@ -189,6 +195,7 @@ class Scoreboard:
                            f"(last_len {state.last_len})")
             model.advance_elig(state, ts)
 
+        left_idle = not seq_gt(state.snd_max, state.snd_una)
         state.snd_nxt = end
         state.snd_max = seq_max(state.snd_max, end)
         state.demand_sent = seq_max(state.demand_sent, dec.demand)
@@ -217,6 +224,7 @@ class Scoreboard:
             state.sendable_since = max(now_value, hi) if hi is not None else now_value
         else:
             state.sendable_since = None
+        model.timer.after_decision(state, dec, ts, left_idle)
         for listener in self.listeners:
             listener(dec, ts, state)
 
