@@ -54,6 +54,8 @@ class Scoreboard:
         self.service_checks = 0
         self.service_worst = None  # (wait, bound, flow)
         self.len_min = [None] * 8
+        # A path selector model that checks paths and takes probe decisions
+        self.path_checker = None
 
     def error(self, text):
         cycle = self.env.cycle
@@ -65,6 +67,10 @@ class Scoreboard:
     def on_decision(self, dec, cycle):
         model = self.model
         self.decisions += 1
+        if dec.kind == DecKind.PROBE and self.path_checker is not None:
+            ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
+            self.path_checker.on_probe(dec, ts)
+            return
         if dec.kind not in (DecKind.DATA, DecKind.RTS):
             self.error(f"decision of kind {dec.kind} not expected in this build: {dec}")
             return
@@ -99,7 +105,7 @@ class Scoreboard:
         if dec.cls != state.cls or dec.dest != state.dest:
             self.error(f"flow {dec.flow}: class/dest {dec.cls}/{dec.dest}, "
                        f"expected {state.cls}/{state.dest}")
-        if dec.path != state.path:
+        if self.path_checker is None and dec.path != state.path:
             self.error(f"flow {dec.flow}: path {dec.path}, expected fixed path {state.path}")
         if state.last_ts is not None and ts < state.last_ts:
             self.error(f"flow {dec.flow}: stamps out of order {ts} < {state.last_ts}")

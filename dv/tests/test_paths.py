@@ -1,57 +1,38 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb.desc import DecKind, Mode, Policy, pack_req
+from tb.desc import DecKind, FbType, Mode, Policy, pack_fb, pack_req, seq_add
 from tb.env import Env, figure
-from tb.path_model import NUM_PATHS, PathModel
+from tb.path_model import NUM_PATHS, PathChecker
 from tb.regs import Regs
 
 RCC_BUILD = "layout"
 
 RATE = 32 << 24  # 32 bytes per cycle, a 4,096-byte packet every 128 cycles
-PATH_COUNTER_BASE = 0x1200
 HYSTERESIS = 0x0030
+EWMA_SHIFT = 0x002C
 
 
-class PathBench:
-    """Sender flows with their programmed and last used paths, checked per decision."""
+class PathFlows:
+    """Flows of the path tests, with posts, drains and READ checks of the path fields."""
 
-    def __init__(self, env):
+    def __init__(self, env, checker):
         self.env = env
-        self.model = PathModel(stamp_w=env.model.build.stamp_w)
+        self.checker = checker
         self.flows = {}
-        self.decisions = []  # (flow, kind, path, expected)
-        self.mismatches = 0
-        self.per_path = [0] * NUM_PATHS
-        env.scoreboard.listeners.append(self.on_decision)
-        # The shared scoreboard knows only the fixed policy, so its path check is
-        # replaced here by the selector model.
-        shared_error = env.scoreboard.error
 
-        def error(text):
-            if "expected fixed path" not in text:
-                shared_error(text)
-        env.scoreboard.error = error
-
-    def policy(self, flow):
-        info = self.flows[flow]
-        if info["policy"] == Policy.CLASS:
-            return self.env.model.classes[info["cls"]].policy
-        return info["policy"]
-
-    async def setup(self, flow, policy, cls, dest, path):
-        await self.env.regs.setup(flow, mode=Mode.CLASS, cls=cls, policy=policy, path=path,
-                                  dest=dest, rate=RATE)
-        self.flows[flow] = dict(policy=policy, cls=cls, dest=dest, fb_path=path,
-                                tx_path=None, last_send=None, gen=self.env.model.flow(flow).gen,
-                                posted=0, sent=0, paths=set(), rts_paths=[])
+    async def setup(self, flow, policy, cls, dest, path, mode=Mode.PULL, rate=RATE):
+        await self.env.regs.setup(flow, mode=mode, cls=cls, policy=policy, path=path,
+                                  dest=dest, rate=rate)
+        self.flows[flow] = dict(policy=policy, cls=cls, dest=dest, path=path, mode=mode,
+                                rate=rate, gen=self.env.model.flow(flow).gen, posted=0)
 
     async def modify(self, flow, path):
         info = self.flows[flow]
-        await self.env.regs.modify(flow, mode=Mode.CLASS, cls=info["cls"],
+        await self.env.regs.modify(flow, mode=info["mode"], cls=info["cls"],
                                    policy=info["policy"], path=path, dest=info["dest"],
-                                   rate=RATE)
-        info["fb_path"] = path
+                                   rate=info["rate"])
+        info["path"] = path
 
     async def teardown(self, flow):
         await self.env.regs.teardown(flow)
@@ -59,42 +40,18 @@ class PathBench:
 
     def post(self, flow, nbytes):
         info = self.flows[flow]
-        info["posted"] += nbytes
+        info["posted"] = seq_add(info["posted"], nbytes)
         self.env.send_req(pack_req(flow, info["gen"], info["posted"]))
 
-    def on_decision(self, dec, ts, state):
-        info = self.flows.get(dec.flow)
-        if info is None or dec.gen != info["gen"]:
-            return
-        if info["tx_path"] is None:
-            info["tx_path"] = info["fb_path"]
-            info["last_send"] = ts
-        if dec.kind == DecKind.RTS:
-            expected = info["tx_path"]
-            info["rts_paths"].append((dec.path, expected, info["fb_path"]))
-        else:
-            expected = self.model.data_path(self.policy(dec.flow), info["fb_path"],
-                                            info["dest"], info["tx_path"],
-                                            ts - info["last_send"])
-            info["tx_path"] = dec.path
-            info["last_send"] = ts
-            info["sent"] = dec.seq + dec.len
-            info["paths"].add(dec.path)
-            self.per_path[dec.path] += 1
-        self.decisions.append((dec.flow, dec.kind, dec.path, expected))
-        if dec.path != expected:
-            self.mismatches += 1
-            self.env.scoreboard.error(
-                f"flow {dec.flow} ({Policy(self.policy(dec.flow)).name}) "
-                f"{DecKind(dec.kind).name} on path {dec.path}, expected {expected} "
-                f"(FB.path {info['fb_path']})")
+    def sent(self, flow):
+        return self.env.model.flow(flow).snd_nxt
 
-    async def drain(self, flows, limit=6000):
+    async def drain(self, flows, limit=8000):
         start = self.env.cycle
-        while any(self.flows[f]["sent"] != self.flows[f]["posted"] for f in flows):
+        while any(self.sent(f) != self.flows[f]["posted"] for f in flows):
             if self.env.cycle - start > limit:
                 self.env.scoreboard.error(
-                    f"flows {[f for f in flows if self.flows[f]['sent'] != self.flows[f]['posted']]}"
+                    f"flows {[f for f in flows if self.sent(f) != self.flows[f]['posted']]}"
                     f" did not send their posted bytes within {limit} cycles")
                 return
             await ClockCycles(self.env.dut.clk, 50)
@@ -107,24 +64,50 @@ class PathBench:
             if result.fb is None:
                 self.env.scoreboard.error(f"READ of flow {flow} failed")
                 continue
-            if result.fb.path != info["fb_path"]:
+            if result.fb.path != info["path"]:
                 self.env.scoreboard.error(f"READ flow {flow}: FB.path {result.fb.path}, "
-                                          f"programmed {info['fb_path']}")
-            if info["tx_path"] is not None and result.tx.path != info["tx_path"]:
+                                          f"programmed {info['path']}")
+            known = self.checker.tx.get(flow)
+            if known is not None and known[0] == info["gen"] and result.tx.path != known[1]:
                 self.env.scoreboard.error(f"READ flow {flow}: TX.path {result.tx.path}, last "
-                                          f"data decision on {info['tx_path']}")
+                                          f"data decision on {known[1]}")
+
+
+class DepthEcho:
+    """Datapath that acknowledges every data decision with a depth chosen per path."""
+
+    def __init__(self, env, depth, delay=(60, 160)):
+        self.env = env
+        self.depth = depth  # (dest, path) -> qdepth
+        self.delay = delay
+        self.held = set()
+        self.acks = 0
+        env.scoreboard.listeners.append(self.on_decision)
+
+    def on_decision(self, dec, ts, state):
+        if dec.kind != DecKind.DATA or dec.flow in self.held:
+            return
+        word = pack_fb(FbType.ACK, dec.flow, gen=dec.gen, offset=seq_add(dec.seq, dec.len),
+                       ts_echo=dec.ts, qdepth=self.depth(dec.dest, dec.path),
+                       dest=dec.dest, path=dec.path)
+        self.env.after(self.env.rng.randint(*self.delay), lambda: self._send(word))
+
+    def _send(self, word):
+        self.acks += 1
+        self.env.send_fb(word)
 
 
 async def start(dut, seed, budget):
     env = Env(dut, seed=seed, tx_stall=0.0, grant_stall=0.0, cycle_budget=budget)
     await env.start()
-    return env, PathBench(env)
+    checker = PathChecker(env)
+    return env, checker, PathFlows(env, checker)
 
 
 @cocotb.test()
 async def test_policies(dut):
     """Fixed follows FB.path; spray and flowlet keep TX.path while every EWMA is equal."""
-    env, bench = await start(dut, seed=11, budget=40000)
+    env, checker, bench = await start(dut, seed=11, budget=40000)
     await env.regs.set_class(1, policy=Policy.SPRAY)
     plan = [  # flow, policy, class, dest, path
         (40, Policy.FIXED, 0, 10, 3),
@@ -156,9 +139,9 @@ async def test_policies(dut):
     # After a gap longer than FLOWLET_GAP the flowlet chooses again and keeps its path
     # With HYSTERESIS 0 an equal EWMA is still no reason to move
     await env.regs.wr(Regs.FLOWLET_GAP, 300)
-    bench.model.flowlet_gap = 300
+    checker.set_flowlet_gap(300)
     await env.regs.wr(HYSTERESIS, 0)
-    bench.model.hysteresis = 0
+    checker.set_hysteresis(0)
     await ClockCycles(dut.clk, 800)
     for flow in flows:
         bench.post(flow, 16384)
@@ -174,28 +157,22 @@ async def test_policies(dut):
     await bench.drain(flows)
     await bench.check_read(flows)
 
-    spray = [f for f, policy, cls, _, _ in plan
-             if policy == Policy.SPRAY or (policy == Policy.CLASS and cls == 1)]
-    figure("spray_distinct_paths_per_generation",
-           max(len(bench.flows[f]["paths"]) for f in spray), "expected 1 (every EWMA 0)")
-    figure("path_decisions_checked", len(bench.decisions))
-    figure("path_mismatches", bench.mismatches, "expected 0")
-
-    # Per-path decision counters are listed for the path selector's later build, so
-    # they are logged here and not checked.
-    counts = [await env.regs.read64(PATH_COUNTER_BASE + 0x10 * p) for p in range(NUM_PATHS)]
-    env.log.info("path counters %s, decisions per path seen %s", counts, bench.per_path)
+    figure("path_decisions_checked", len(checker.decisions))
+    figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
 
 
 @cocotb.test()
 async def test_rts_path(dut):
     """An RTS carries TX.path, so a spray flow announces on the path it last used."""
-    env, bench = await start(dut, seed=12, budget=30000)
+    env, checker, bench = await start(dut, seed=12, budget=30000)
     await env.regs.set_class(2, bdp=8192)
     plan = [(50, Policy.SPRAY, 2, 20, 2), (51, Policy.FIXED, 2, 21, 4),
             (52, Policy.FLOWLET, 2, 22, 13)]
     flows = [row[0] for row in plan]
+    rts = []
+    env.scoreboard.listeners.append(
+        lambda dec, ts, state: rts.append(dec.flow) if dec.kind == DecKind.RTS else None)
     for flow, policy, cls, dest, path in plan:
         await bench.setup(flow, policy, cls, dest, path)
     for flow in flows:
@@ -213,12 +190,188 @@ async def test_rts_path(dut):
     await ClockCycles(dut.clk, 1000)
     await bench.check_read(flows)
     for flow in flows:
-        info = bench.flows[flow]
-        env.log.info("flow %d: sent %d posted %d paths %s", flow, info["sent"], info["posted"],
-                     info["paths"])
-        if not info["rts_paths"]:
+        if flow not in rts:
             env.scoreboard.error(f"flow {flow}: no RTS after its window of 8192 bytes")
-        for seen, expected, fb_path in info["rts_paths"]:
-            env.log.info("flow %d RTS on path %d, TX.path %d, FB.path %d", flow, seen,
-                         expected, fb_path)
+    env.finish()
+
+
+# PATH BALANCE
+BALANCE_DEST = 7
+DEEP_PATH = 5
+BALANCE_EVENTS = 2000
+BALANCE_FROM = 1500
+SHARE_TARGET = 0.05
+
+
+@cocotb.test()
+async def test_path_balance(dut):
+    """One of 16 paths echoes three times the depth of the others: its share falls below 5%."""
+    env, checker, bench = await start(dut, seed=21, budget=60000)
+    rng = env.rng
+
+    def depth(dest, path):
+        base = 300 if path == DEEP_PATH else 100
+        return base + rng.randrange(base // 5)
+
+    echo = DepthEcho(env, depth)
+    # A quarter of the spray flows start on the deep path, the rest on the others
+    spray = list(range(100, 132))
+    fixed = list(range(200, 204))
+    for index, flow in enumerate(spray):
+        path = DEEP_PATH if index < 8 else [p for p in range(NUM_PATHS) if p != DEEP_PATH][index % 15]
+        await bench.setup(flow, Policy.SPRAY, 0, BALANCE_DEST, path)
+    # Fixed flows on the deep path never move
+    for flow in fixed:
+        await bench.setup(flow, Policy.FIXED, 0, BALANCE_DEST, DEEP_PATH)
+
+    event_times = []
+    env.fb_listeners.append(lambda desc, reason, cycle: event_times.append(env.now()))
+    for flow in spray + fixed:
+        bench.post(flow, 200 * 4096)
+    start_cycle = env.cycle
+    while len(event_times) < BALANCE_EVENTS:
+        if env.cycle - start_cycle > 30000:
+            env.scoreboard.error(f"only {len(event_times)} feedback events in 30,000 cycles")
+            break
+        await ClockCycles(dut.clk, 100)
+
+    if len(event_times) >= BALANCE_EVENTS:
+        first_share, first_count = checker.share(DEEP_PATH, last_ts=event_times[199])
+        share, count = checker.share(DEEP_PATH, event_times[BALANCE_FROM - 1],
+                                     event_times[BALANCE_EVENTS - 1])
+        # First 100-decision window of spray choices below the target, in feedback events
+        picked = [d for d in checker.decisions if d[2] != Policy.FIXED]
+        below = None
+        for end in range(100, len(picked) + 1):
+            window = picked[end - 100:end]
+            if sum(1 for d in window if d[3] == DEEP_PATH) < 100 * SHARE_TARGET:
+                below = sum(1 for t in event_times if t <= window[-1][0])
+                break
+        figure("deep_path_share_first_200_events", f"{first_share:.4f}",
+               f"({first_count} decisions)")
+        figure("deep_path_share_events_1500_to_2000", f"{share:.4f}",
+               f"target below {SHARE_TARGET} ({count} decisions)")
+        figure("deep_path_first_window_below_target_event", below)
+        if share is None or share >= SHARE_TARGET:
+            env.scoreboard.error(f"deep path share {share} over feedback events "
+                                 f"{BALANCE_FROM} to {BALANCE_EVENTS}, target below "
+                                 f"{SHARE_TARGET}")
+    fixed_off = [d for d in checker.decisions if d[1] in fixed and d[3] != DEEP_PATH]
+    if fixed_off:
+        env.scoreboard.error(f"{len(fixed_off)} decisions of fixed flows off their path")
+    figure("path_decisions_checked", len(checker.decisions))
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
+
+
+@cocotb.test()
+async def test_flowlet_gap(dut):
+    """A flowlet keeps its path, deep or not, until a gap longer than FLOWLET_GAP."""
+    env, checker, bench = await start(dut, seed=22, budget=60000)
+    rng = env.rng
+    gap = 400
+    await env.regs.wr(Regs.FLOWLET_GAP, gap)
+    checker.set_flowlet_gap(gap)
+
+    def depth(dest, path):
+        base = 300 if path == DEEP_PATH else 100
+        return base + rng.randrange(base // 5)
+
+    DepthEcho(env, depth)
+    dest = 9
+    # Spray flows load every path with samples; flowlet flows start on the deep path
+    spray = list(range(300, 316))
+    flowlet = list(range(400, 408))
+    fixed = [500]
+    for index, flow in enumerate(spray):
+        await bench.setup(flow, Policy.SPRAY, 0, dest, index)
+    for flow in flowlet:
+        await bench.setup(flow, Policy.FLOWLET, 0, dest, DEEP_PATH)
+    for flow in fixed:
+        await bench.setup(flow, Policy.FIXED, 0, dest, DEEP_PATH)
+
+    # Back-to-back packets, 128 cycles apart, stay within the gap
+    for flow in spray + flowlet + fixed:
+        bench.post(flow, 24 * 4096)
+    await bench.drain(spray + flowlet + fixed, limit=12000)
+    stayed = [d for d in checker.decisions if d[1] in flowlet]
+    moved = [d for d in stayed if d[3] != DEEP_PATH]
+    if moved:
+        env.scoreboard.error(f"{len(moved)} flowlet decisions left the deep path within the gap")
+    figure("flowlet_decisions_within_gap", len(stayed), f"off the deep path {len(moved)}")
+
+    # After a longer gap each flowlet chooses again, and the deep path loses
+    await ClockCycles(dut.clk, 2 * gap)
+    mark = len(checker.decisions)
+    for flow in flowlet + fixed:
+        bench.post(flow, 8 * 4096)
+    await bench.drain(flowlet + fixed, limit=6000)
+    after = [d for d in checker.decisions[mark:] if d[1] in flowlet]
+    first = {}
+    for d in after:
+        first.setdefault(d[1], d[3])
+    stuck = [flow for flow, path in first.items() if path == DEEP_PATH]
+    figure("flowlets_moved_after_gap", len(first) - len(stuck), f"of {len(flowlet)}")
+    if stuck or len(first) != len(flowlet):
+        env.scoreboard.error(f"flowlets {stuck} stayed on the deep path after the gap "
+                             f"({len(first)} of {len(flowlet)} sent)")
+    switches = 0
+    last = {}
+    for d in after:
+        if d[1] in last and last[d[1]] != d[3]:
+            switches += 1
+        last[d[1]] = d[3]
+    if switches:
+        env.scoreboard.error(f"{switches} flowlet path changes between packets inside the gap")
+    await bench.check_read(flowlet + fixed)
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
+
+
+SPREAD_SHARE_MIN = 0.02
+SPREAD_PATHS_MIN = 12
+SPREAD_SHARE_MAX = 0.15
+
+
+@cocotb.test()
+async def test_spray_spread(dut):
+    """Paths of equal capacity: spray spreads the packets of one destination over all 16."""
+    env, checker, bench = await start(dut, seed=23, budget=60000)
+    dest = 11
+    window = 512
+    recent = {p: [] for p in range(NUM_PATHS)}
+
+    # Every path echoes the same depth for the same load: its packets in the last 512 cycles
+    def depth(dest_id, path):
+        now = env.cycle
+        times = recent[path]
+        while times and times[0] < now - window:
+            times.pop(0)
+        return 20 + 10 * len(times)
+
+    def note(dec, ts, state):
+        if dec.kind == DecKind.DATA:
+            recent[dec.path].append(env.cycle)
+
+    env.scoreboard.listeners.insert(0, note)
+    DepthEcho(env, depth)
+    flows = list(range(600, 632))
+    for index, flow in enumerate(flows):
+        await bench.setup(flow, Policy.SPRAY, 0, dest, index % NUM_PATHS)
+    for flow in flows:
+        bench.post(flow, 64 * 4096)
+    await bench.drain(flows, limit=20000)
+    decisions = [d for d in checker.decisions if d[1] in flows]
+    late = decisions[len(decisions) // 2:]
+    shares = [sum(1 for d in late if d[3] == p) / max(1, len(late)) for p in range(NUM_PATHS)]
+    used = len({d[3] for d in decisions})
+    spread = sum(1 for share in shares if share >= SPREAD_SHARE_MIN)
+    figure("spray_paths_used", used, "of 16")
+    figure("spray_paths_at_2_percent", spread, f"second half, at least {SPREAD_PATHS_MIN}")
+    figure("spray_share_max", f"{max(shares):.4f}", f"second half, at most {SPREAD_SHARE_MAX}")
+    # A path that loses its traffic keeps its last EWMA, so a few can fall out of use
+    if used != NUM_PATHS or spread < SPREAD_PATHS_MIN or max(shares) > SPREAD_SHARE_MAX:
+        env.scoreboard.error(f"spray shares {[round(s, 3) for s in shares]}: {used} paths used, "
+                             f"{spread} at 2% or more")
+    figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
