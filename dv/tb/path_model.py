@@ -18,6 +18,8 @@ SAMPLE_SETTLED = 16 + 4
 SAMPLE_LEAD = 14
 # In-flight samples of one path up to this count are tried in every order
 ORDER_LIMIT = 3
+# Paths of one destination whose up bit may be changing, tried in every combination
+UNSURE_LIMIT = 4
 # Largest set of LFSR values the checker keeps when steps may be unseen
 LFSR_SET_LIMIT = 64
 
@@ -208,8 +210,10 @@ class PathChecker:
         self.flowlet_gap = value
 
     def allow_unseen_steps(self, allowed=True):
-        """Passes without a decision (no path up) step the LFSR out of sight."""
+        """Passes without a decision (no path up) step the LFSR out of sight, so it is lost."""
         self.unseen_steps = allowed
+        if allowed:
+            self.lfsr = None
 
     # PORT EVENTS
     def on_fb(self, desc, reason, cycle):
@@ -272,6 +276,7 @@ class PathChecker:
         return state
 
     def _up_sets(self, dest, ts):
+        """Up sets the path table can hold at a pass, or None when too many are open."""
         fixed = []
         unsure = []
         for path in range(NUM_PATHS):
@@ -280,9 +285,8 @@ class PathChecker:
                 fixed.append(path)
             elif options == {True, False}:
                 unsure.append(path)
-        if len(unsure) > 4:
-            # Too many to enumerate: every subset would be allowed anyway
-            unsure = unsure[:4]
+        if len(unsure) > UNSURE_LIMIT:
+            return None
         sets = []
         for mask in range(1 << len(unsure)):
             chosen = [p for bit, p in enumerate(unsure) if mask >> bit & 1]
@@ -316,7 +320,7 @@ class PathChecker:
             self.mismatches += 1
             self._error(f"flow {dec.flow} ({Policy(policy).name}) data on path {dec.path}, "
                         f"allowed {sorted(p for p in allowed if p is not None)} (TX.path "
-                        f"{tx_path}, FB.path {state.path}, lfsr {sorted(self.lfsr)[:4]})")
+                        f"{tx_path}, FB.path {state.path}, lfsr {sorted(self.lfsr or [])[:4]})")
         elif choice is not None:
             self._advance(choice, dec.path)
         self.tx[dec.flow] = (dec.gen, dec.path, ts)
@@ -327,10 +331,23 @@ class PathChecker:
             return {state.path}, None
         up_sets = self._up_sets(dest, ts)
         gap = (ts - last_send) % (1 << self.stamp_w)
+        if up_sets is None:
+            # Any up path can come out, and the LFSR may or may not have stepped
+            if self.lfsr is not None:
+                self.lfsr = self._spread(self.lfsr | {lfsr_step(v) for v in self.lfsr})
+            return set(range(NUM_PATHS)), None
         tx_down = [tx_path not in up for up in up_sets]
         if policy == Policy.FLOWLET and gap <= self.flowlet_gap and not any(tx_down):
             return {tx_path}, None
         keeps = policy == Policy.FLOWLET and gap <= self.flowlet_gap
+        if self.lfsr is None:
+            # The LFSR is lost: any up path, or the kept one
+            allowed = set()
+            for up, down in zip(up_sets, tx_down):
+                allowed |= set(up) if up else {None}
+                if keeps and not down:
+                    allowed.add(tx_path)
+            return allowed, None
         low = [0] * NUM_PATHS
         high = [0] * NUM_PATHS
         for path in range(NUM_PATHS):
@@ -365,19 +382,22 @@ class PathChecker:
                 following.add(value)
         if any(not (keeps and not down) for down in tx_down):
             self.chosen += 1
-        if self.unseen_steps:
-            spread = set(following)
-            for value in following:
-                for _ in range(8):
-                    value = lfsr_step(value)
-                    spread.add(value)
-            following = spread
-        if len(following) > LFSR_SET_LIMIT:
-            following = set(sorted(following)[:LFSR_SET_LIMIT])
-        self.lfsr = following or self.lfsr
+        if following:
+            self.lfsr = self._spread(following)
+        else:
+            self._error(f"no LFSR value gives path {path}")
+            self.lfsr = None
+
+    def _spread(self, values):
+        """Allow for unseen steps where the test says they happen, within the set limit."""
+        if self.unseen_steps or len(values) > LFSR_SET_LIMIT:
+            return None
+        return values
 
     def step_unseen(self, count):
         """Advance the LFSR set by passes that made no decision."""
+        if self.lfsr is None:
+            return
         values = set()
         for value in self.lfsr:
             for _ in range(count):

@@ -1,0 +1,257 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.counters import (FAIL_THRESHOLD, IRQ_ENABLE, IRQ_STATUS, IRQ_UNREACHABLE,
+                         PROBE_INTERVAL, PROBES, UNREACH_RETRY, path_counter, read_counter,
+                         UNREACHABLE)
+from tb.desc import DecKind, FbType, Policy, pack_fb
+from tb.env import Env, figure
+from tb.path_bench import DepthEcho, PathFlows
+from tb.path_model import NUM_PATHS, PathChecker
+from tb.regs import Regs
+
+RCC_BUILD = "layout"
+
+RTO_MIN = 2000
+RTO_MAX = 4000
+# A check acts no later than this after its deadline, and the deadline is
+# stored in units of 1,024 cycles rounded up
+RTO_LATE = 8192 + 1024
+FAR = 1 << 62
+
+
+class Outcome:
+    """Decisions and probes of the test, with their pass times."""
+
+    def __init__(self, env, checker):
+        self.data = {}  # flow -> [(ts, seq, path)]
+        self.probes = []  # (ts, dest, path)
+        env.scoreboard.listeners.append(self.on_decision)
+        checker.probe_listeners.append(self.on_probe)
+
+    def on_decision(self, dec, ts, state):
+        if dec.kind == DecKind.DATA:
+            self.data.setdefault(dec.flow, []).append((ts, dec.seq, dec.path))
+
+    def on_probe(self, dec, ts):
+        self.probes.append((ts, dec.dest, dec.path))
+
+
+def allow_rewind(env, flow):
+    """An RTO rewind shows at the port only as a resend from snd_una."""
+    state = env.model.flow(flow)
+    state.rewind_pending = True
+    state.una_at_nack = state.snd_una
+    state.last_nack_time = FAR
+
+
+async def start(dut, seed, budget):
+    env = Env(dut, seed=seed, tx_stall=0.0, grant_stall=0.0, cycle_budget=budget)
+    await env.start()
+    checker = PathChecker(env)
+    # RTO_MIN first, so that each write stays within the other's bound
+    await env.regs.wr(Regs.cls_reg(0, Regs.CLS_SENDER["rto_min"]), RTO_MIN)
+    await env.regs.wr(Regs.cls_reg(0, Regs.CLS_SENDER["rto_max"]), RTO_MAX)
+    env.model.classes[0].rto_min = RTO_MIN
+    env.model.classes[0].rto_max = RTO_MAX
+    return env, checker, PathFlows(env, checker), Outcome(env, checker)
+
+
+def check_probe_order(env, probes, failed, interval, slack=8):
+    """Probes walk the failed paths in destination then path order, one per interval."""
+    order = sorted(failed)
+    if not probes:
+        env.scoreboard.error("no probe decision")
+        return
+    for (ts, dest, path), (next_ts, next_dest, next_path) in zip(probes, probes[1:]):
+        if (dest, path) not in failed or (next_dest, next_path) not in failed:
+            continue
+        spacing = next_ts - ts
+        if not interval <= spacing <= interval + slack:
+            env.scoreboard.error(f"probes of {dest}/{path} and {next_dest}/{next_path} "
+                                 f"{spacing} cycles apart, PROBE_INTERVAL {interval}")
+        want = order[(order.index((dest, path)) + 1) % len(order)]
+        if (next_dest, next_path) != want:
+            env.scoreboard.error(f"probe of {next_dest}/{next_path} after {dest}/{path}, "
+                                 f"expected {want[0]}/{want[1]}")
+
+
+@cocotb.test()
+async def test_timeout_failure_and_probe(dut):
+    """RTOs with data in flight fail the path at FAIL_THRESHOLD; probes; PROBE_ACK restores it."""
+    env, checker, bench, outcome = await start(dut, seed=31, budget=80000)
+    dest, path = 17, 3
+    interval = 600
+    await env.regs.wr(FAIL_THRESHOLD, 2)
+    checker.threshold = 2
+    await env.regs.wr(PROBE_INTERVAL, interval)
+    echo = DepthEcho(env, lambda d, p: 0)
+    held, spray = 700, 701
+    echo.held.add(held)
+    await bench.setup(held, Policy.FIXED, 0, dest, path)
+    await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=1 << 24)
+    failures_before = await read_counter(env.regs, path_counter(path, "failures"))
+    allow_rewind(env, held)
+    bench.post(held, 4096)
+    bench.post(spray, 40 * 4096)
+    await ClockCycles(dut.clk, 50)
+    first_send = env.now()
+    checker.mark_down(dest, path, first_send + RTO_MIN, FAR)
+
+    # Two RTOs: the first leaves the path up, the second takes it down
+    limit = env.cycle + 3 * (RTO_MAX + RTO_LATE)
+    while not outcome.probes and env.cycle < limit:
+        await ClockCycles(dut.clk, 100)
+    resends = [d for d in outcome.data.get(held, [])[1:]]
+    figure("resends_before_first_probe", len(resends), "expected 2 at FAIL_THRESHOLD 2")
+    if not outcome.probes:
+        env.scoreboard.error("no probe after the RTOs of a flow with data in flight")
+        env.finish()
+        return
+    first_probe = outcome.probes[0][0]
+    checker.up_changes[(dest, path)][-1] = (first_send + RTO_MIN, first_probe, False)
+    if len(resends) < 1 or resends[0][0] > first_probe:
+        env.scoreboard.error(f"path failed before the second RTO (resends {resends}, first "
+                             f"probe {first_probe})")
+    if any(seq != 0 for _, seq, _ in resends):
+        env.scoreboard.error(f"RTO resends {resends} not from snd_una 0")
+    if outcome.probes[0][1:] != (dest, path):
+        env.scoreboard.error(f"first probe for {outcome.probes[0][1:]}, expected {(dest, path)}")
+
+    # Probes repeat at PROBE_INTERVAL while the path is down
+    await ClockCycles(dut.clk, 4 * interval + 100)
+    check_probe_order(env, outcome.probes, {(dest, path)}, interval)
+    figure("probes_while_down", len(outcome.probes))
+    probe_count = await read_counter(env.regs, PROBES)
+    if probe_count != len(outcome.probes):
+        env.scoreboard.error(f"probe counter {probe_count}, probes seen {len(outcome.probes)}")
+    failures = await read_counter(env.regs, path_counter(path, "failures")) - failures_before
+    figure("path_failures_counted", failures, "expected 2")
+    if failures < 2:
+        env.scoreboard.error(f"failure counter of path {path} grew by {failures}, expected 2")
+
+    # While down, the spray flow of the destination avoids the path
+    on_path = [d for d in outcome.data.get(spray, []) if d[0] > first_probe + 32 and d[2] == path]
+    if on_path:
+        env.scoreboard.error(f"{len(on_path)} spray decisions on the failed path")
+
+    # PROBE_ACK brings it up and ends the probes
+    env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=path))
+    await ClockCycles(dut.clk, 40)
+    ack_time = env.now()
+    count = len(outcome.probes)
+    await ClockCycles(dut.clk, 3 * interval)
+    late = [p for p in outcome.probes[count:] if p[0] > ack_time]
+    if late:
+        env.scoreboard.error(f"probes after PROBE_ACK: {late}")
+    echo.held.discard(held)
+    env.send_fb(pack_fb(FbType.ACK, held, gen=env.model.flow(held).gen, offset=4096,
+                        dest=dest, path=path))
+    await bench.drain([spray], limit=60000)
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
+
+
+@cocotb.test()
+async def test_all_paths_fail(dut):
+    """Every path of one destination fails: no decisions, unreachable retries, probes, resume."""
+    env, checker, bench, outcome = await start(dut, seed=32, budget=120000)
+    dest = 23
+    interval = 300
+    retry = 1000
+    await env.regs.wr(FAIL_THRESHOLD, 1)
+    checker.threshold = 1
+    await env.regs.wr(PROBE_INTERVAL, interval)
+    await env.regs.wr(UNREACH_RETRY, retry)
+    await env.regs.wr(IRQ_ENABLE, IRQ_UNREACHABLE)
+    echo = DepthEcho(env, lambda d, p: 0)
+    checker.allow_unseen_steps()
+
+    # One fixed flow per path with its ACKs held, and two slow spray flows
+    fixed = list(range(800, 800 + NUM_PATHS))
+    spray = [830, 831]
+    for path, flow in enumerate(fixed):
+        echo.held.add(flow)
+        await bench.setup(flow, Policy.FIXED, 0, dest, path)
+    for index, flow in enumerate(spray):
+        await bench.setup(flow, Policy.SPRAY, 0, dest, 4 + 5 * index, rate=2 << 24)
+    unreach_before = await read_counter(env.regs, UNREACHABLE)
+    for flow in fixed:
+        allow_rewind(env, flow)
+        bench.post(flow, 4096)
+    for flow in spray:
+        bench.post(flow, 48 * 4096)
+    await ClockCycles(dut.clk, 50)
+    first_send = env.now()
+    for path in range(NUM_PATHS):
+        checker.mark_down(dest, path, first_send + RTO_MIN, FAR)
+
+    # Every path down: the probe walk covers all 16
+    limit = env.cycle + 2 * (RTO_MAX + RTO_LATE)
+    while len({p[2] for p in outcome.probes}) < NUM_PATHS and env.cycle < limit:
+        await ClockCycles(dut.clk, 100)
+    seen_paths = {p[2] for p in outcome.probes}
+    if len(seen_paths) < NUM_PATHS:
+        env.scoreboard.error(f"probes reached only paths {sorted(seen_paths)}")
+        env.finish()
+        return
+    all_down = max(min(p[0] for p in outcome.probes if p[2] == path) for path in range(NUM_PATHS))
+    env.model.blind_until = FAR
+    for path in range(NUM_PATHS):
+        first = min(p[0] for p in outcome.probes if p[2] == path)
+        checker.up_changes[(dest, path)][-1] = (first_send + RTO_MIN, first, False)
+
+    # Outage: no decision for the spray flows, retries counted, interrupt raised
+    unreach_start = await read_counter(env.regs, UNREACHABLE)
+    outage_start = env.now()
+    await ClockCycles(dut.clk, 8 * retry)
+    unreach_end = await read_counter(env.regs, UNREACHABLE)
+    outage_end = env.now()
+    during = [d for flow in spray for d in outcome.data.get(flow, [])
+              if all_down + 32 < d[0] <= outage_end]
+    if during:
+        env.scoreboard.error(f"{len(during)} spray decisions while every path was down")
+    retries = unreach_end - unreach_start
+    span = outage_end - outage_start
+    low = len(spray) * (span // (retry + 64) - 1)
+    high = len(spray) * (span // retry + 2)
+    figure("unreachable_retries_in_outage", retries, f"expected {low} to {high} over {span} cycles")
+    if not low <= retries <= high:
+        env.scoreboard.error(f"{retries} unreachable retries in {span} cycles, expected {low} "
+                             f"to {high}")
+    status = await env.regs.rd(IRQ_STATUS)
+    if not status & IRQ_UNREACHABLE:
+        env.scoreboard.error(f"IRQ_STATUS {status:#x} without the unreachable bit")
+    if str(dut.irq.value) != "1":
+        env.scoreboard.error("irq low with IRQ_ENABLE[2] set and a destination unreachable")
+    check_probe_order(env, [p for p in outcome.probes if p[0] >= all_down],
+                      {(dest, p) for p in range(NUM_PATHS)}, interval)
+    probes_in_outage = [p for p in outcome.probes if outage_start <= p[0] <= outage_end]
+    figure("probes_in_outage", len(probes_in_outage), f"over {span} cycles")
+
+    # One path recovers: traffic resumes on it alone, with no credit lost
+    recovered = 6
+    env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=recovered))
+    await ClockCycles(dut.clk, 20)
+    env.model.blind_until = env.now()
+    await env.regs.wr(IRQ_STATUS, IRQ_UNREACHABLE)
+    await bench.drain(spray, limit=48 * 2048 + 20000)
+    after = [d for flow in spray for d in outcome.data.get(flow, []) if d[0] > outage_end + 32]
+    off = [d for d in after if d[2] != recovered]
+    if not after or off:
+        env.scoreboard.error(f"after recovery {len(after)} spray decisions, {len(off)} off "
+                             f"path {recovered}")
+    for flow in spray:
+        state = env.model.flow(flow)
+        result = await env.regs.read_flow(flow)
+        if result.fb is not None and (result.fb.grant_end != state.grant_end or
+                                      result.tx.snd_nxt != bench.flows[flow]["posted"]):
+            env.scoreboard.error(f"flow {flow}: grant_end {result.fb.grant_end:#x} "
+                                 f"(model {state.grant_end:#x}), snd_nxt "
+                                 f"{result.tx.snd_nxt:#x} of {bench.flows[flow]['posted']:#x}")
+    total = await read_counter(env.regs, UNREACHABLE) - unreach_before
+    figure("unreachable_retries_total", total)
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    for flow in fixed:
+        echo.held.discard(flow)
+    env.finish()
