@@ -26,8 +26,14 @@ UNREACHABLE = 0x11A0
 PROBES = 0x11A8
 RX_DROPS = 0x11B0
 PATH_COUNTERS = 0x1200
-PATH_STRIDE = 0x10
-PATH_FIELDS = ("decisions", "failures")
+PATH_STRIDE = 0x20
+PATH_FIELDS = ("decisions", "bytes", "timeouts", "failures")
+EVENT_COUNTERS = 0x1400
+EVENT_STRIDE = 0x80
+EVENT_FIELDS = ("ack", "nack", "grant", "cnp", "post", "marks", "rto", "grants", "grant_bytes",
+                "invalid", "gen", "range", "unsupported")
+# Offsets of a class event block that hold no counter
+EVENT_EMPTY = range(0x68, 0x80, 8)
 
 
 def class_counter(cls, field):
@@ -36,6 +42,10 @@ def class_counter(cls, field):
 
 def path_counter(path, field):
     return PATH_COUNTERS + PATH_STRIDE * path + 8 * PATH_FIELDS.index(field)
+
+
+def event_counter(cls, field):
+    return EVENT_COUNTERS + EVENT_STRIDE * cls + 8 * EVENT_FIELDS.index(field)
 
 
 def drop_counter(reason):

@@ -10,12 +10,19 @@ FAIL_THRESHOLD_RESET = 3
 FAIL_COUNT_MAX = 15
 EWMA_MAX = (1 << 20) - 1
 
-# Visibility of a path-table update to a choice, in cycles relative to the
-# pass time of the decision. A sample transferred SAMPLE_SETTLED or more
-# cycles before the pass is always seen, and one transferred more than
-# SAMPLE_LEAD cycles after it never is. In between either is possible.
-SAMPLE_SETTLED = 16 + 4
-SAMPLE_LEAD = 14
+# Visibility of a depth sample to a choice, against the pass time t of the
+# decision: the sample of an event transferred at or before t - SAMPLE_SEEN is
+# always seen, and that of an event transferred at or after t - SAMPLE_UNSEEN
+# never is. In between either is possible.
+SAMPLE_SEEN = 8
+SAMPLE_UNSEEN = 3
+# The testbench time base can sit a cycle or two off the engine's
+TIME_MARGIN = 2
+# The specification gives no such window for an up bit, so a change from a
+# PROBE_ACK or a failure is taken as open from UP_EARLY cycles before its time
+# to UP_LATE cycles after it.
+UP_EARLY = 16
+UP_LATE = 32
 # In-flight samples of one path up to this count are tried in every order
 ORDER_LIMIT = 3
 # Paths of one destination whose up bit may be changing, tried in every combination
@@ -245,12 +252,12 @@ class PathChecker:
         samples = self.samples.get(key, [])
         value, start = self.settled.get(key, (0, 0))
         index = start
-        while index < len(samples) and samples[index][0] < ts - SAMPLE_SETTLED:
+        while index < len(samples) and samples[index][0] <= ts - SAMPLE_SEEN - TIME_MARGIN:
             value = ewma_update(value, samples[index][1], self.shift)
             index += 1
         # Samples behind the oldest pass still to come are settled for good
         self.settled[key] = (value, index)
-        pending = [q for time, q, _ in samples[index:] if time <= ts + SAMPLE_LEAD]
+        pending = [q for time, q, _ in samples[index:] if time < ts - SAMPLE_UNSEEN + TIME_MARGIN]
         if not pending:
             return value, value
         if len(pending) <= ORDER_LIMIT:
@@ -269,9 +276,9 @@ class PathChecker:
         """Up states the path can have at a pass at ts: {True}, {False} or both."""
         state = {True}
         for time_lo, time_hi, up in self.up_changes.get(key, []):
-            if time_hi + SAMPLE_SETTLED <= ts:
+            if time_hi + UP_LATE <= ts:
                 state = {up}
-            elif time_lo <= ts + SAMPLE_LEAD:
+            elif time_lo - UP_EARLY <= ts:
                 state = state | {up}
         return state
 
