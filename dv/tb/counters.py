@@ -1,4 +1,4 @@
-from .desc import DecKind, Drop, FbType
+from .desc import DecKind, Drop, FbType, REQ_POST, seq_diff
 
 # PATH AND COUNTER REGISTERS
 EWMA_SHIFT = 0x002C
@@ -35,6 +35,11 @@ EVENT_FIELDS = ("ack", "nack", "grant", "cnp", "post", "marks", "rto", "grants",
 # Offsets of a class event block that hold no counter
 EVENT_EMPTY = range(0x68, 0x80, 8)
 
+EVENT_KINDS = {FbType.ACK: "ack", FbType.NACK: "nack", FbType.GRANT: "grant",
+               FbType.CNP: "cnp"}
+DROP_FIELDS = {Drop.INVALID: "invalid", Drop.GEN: "gen", Drop.RANGE: "range",
+               Drop.UNSUPPORTED: "unsupported"}
+
 
 def class_counter(cls, field):
     return CLASS_COUNTERS + CLASS_STRIDE * cls + 8 * CLASS_FIELDS.index(field)
@@ -60,54 +65,76 @@ async def read_counter(regs, address):
 
 
 class CounterModel:
-    """Counts that the port traffic implies, kept apart from the flow model.
+    """Counts that the port traffic implies, beside the flow model's class counters.
 
-    Decisions, bytes, probes and grants come from the output ports. Drops come
-    from the feedback model's verdict on each beat. RTO events, failures and
-    unreachable retries have no port event, so a test adds what it expects.
+    Decisions, probes and grants come from the output ports, and events and
+    drops from the flow model's verdict on each beat. RTO events, timeouts,
+    failures and unreachable retries have no port event, so a test adds what
+    it expects to those. The class block at 0x1000 is the flow model's own.
     """
 
     def __init__(self, env):
         self.env = env
-        self.cls = {c: dict.fromkeys(CLASS_FIELDS, 0) for c in range(8)}
+        self.events = {c: dict.fromkeys(EVENT_FIELDS, 0) for c in range(8)}
         self.drops = {reason: 0 for reason in Drop if reason != Drop.NONE}
         self.path = {p: dict.fromkeys(PATH_FIELDS, 0) for p in range(16)}
-        self.probes = 0
-        self.grants = 0
-        self.rto_events = 0
-        self.unreachable = 0
-        env.fb_listeners.append(self.on_event)
-        env.req_listeners.append(self.on_event)
-        env.scoreboard.listeners.append(self.on_decision)
+        self.globals = {RTO_EVENTS: 0, RTS_RESENT: 0, GRANTS: 0, GRANT_WRITE_OFF: 0,
+                        UNREACHABLE: 0, PROBES: 0, RX_DROPS: 0}
+        self.granted = {}  # receive flow -> last grant_end
         self.grant_seen = len(env.grants)
+        env.fb_listeners.append(self.on_fb)
+        env.req_listeners.append(self.on_req)
+        env.scoreboard.listeners.append(self.on_decision)
 
-    def on_event(self, desc, reason, cycle):
-        if reason == Drop.NONE:
+    def on_fb(self, desc, reason, cycle):
+        if reason != Drop.NONE:
+            self._drop(desc, reason)
             return
+        field = EVENT_KINDS.get(desc.kind)
+        if field is None:
+            return
+        counts = self.events[self.env.model.flow(desc.flow).cls]
+        counts[field] += 1
+        if desc.kind == FbType.CNP or desc.ecn or desc.cnp:
+            counts["marks"] += 1
+
+    def on_req(self, desc, reason, cycle):
+        if reason != Drop.NONE:
+            self._drop(desc, reason)
+            return
+        if desc.kind == REQ_POST:
+            self.events[self.env.model.flow(desc.flow).cls]["post"] += 1
+
+    def _drop(self, desc, reason):
         self.drops[Drop(reason)] += 1
-        if reason >= Drop.INVALID:
-            state = self.env.model.flow(desc.flow)
-            field = "duplicates" if reason == Drop.DUPLICATE else "drops"
-            self.cls[state.cls][field] += 1
+        field = DROP_FIELDS.get(Drop(reason))
+        if field is not None:
+            self.events[self.env.model.flow(desc.flow).cls][field] += 1
 
     def on_decision(self, dec, ts, state):
-        cls = self.cls[dec.cls]
-        cls["decisions"] += 1
-        cls["bytes"] += dec.len
         if dec.kind == DecKind.DATA:
             self.path[dec.path]["decisions"] += 1
+            self.path[dec.path]["bytes"] += dec.len
 
     def on_probe(self, dec, ts):
-        self.probes += 1
+        self.globals[PROBES] += 1
 
     def sync_grants(self):
-        self.grants += len(self.env.grants) - self.grant_seen
+        """Grants that left on m_axis_grant since the last call."""
+        for _, grant in self.env.grants[self.grant_seen:]:
+            previous = self.granted.get((grant.flow, grant.gen), 0)
+            length = seq_diff(grant.grant_end, previous)
+            self.granted[(grant.flow, grant.gen)] = grant.grant_end
+            self.globals[GRANTS] += 1
+            self.events[grant.cls]["grants"] += 1
+            self.events[grant.cls]["grant_bytes"] += length
         self.grant_seen = len(self.env.grants)
 
-    async def check(self, regs, classes=range(8), paths=range(16), extra=True):
-        """Every counter against the model; returns the number of mismatches."""
+    async def check(self, regs, classes=range(8), paths=range(16)):
+        """Every counter against the models; returns the number of mismatches."""
         self.sync_grants()
         error = self.env.scoreboard.error
+        model = self.env.model
         misses = 0
 
         async def compare(name, address, want):
@@ -119,19 +146,16 @@ class CounterModel:
 
         for c in classes:
             for field in CLASS_FIELDS:
-                await compare(f"class {c} {field}", class_counter(c, field), self.cls[c][field])
+                await compare(f"class {c} {field}", class_counter(c, field),
+                              getattr(model.counters[c], field))
+            for field in EVENT_FIELDS:
+                await compare(f"class {c} event {field}", event_counter(c, field),
+                              self.events[c][field])
         for reason, count in self.drops.items():
             await compare(f"drops {reason.name}", drop_counter(reason), count)
         for p in paths:
             for field in PATH_FIELDS:
                 await compare(f"path {p} {field}", path_counter(p, field), self.path[p][field])
-        if extra:
-            await compare("probes", PROBES, self.probes)
-            await compare("grants", GRANTS, self.grants)
-            await compare("RTO events", RTO_EVENTS, self.rto_events)
-            await compare("unreachable", UNREACHABLE, self.unreachable)
+        for address, count in self.globals.items():
+            await compare(f"global {address:#06x}", address, count)
         return misses
-
-
-# Feedback types that take part in the flow checks of the pipeline
-PIPELINE_TYPES = (FbType.ACK, FbType.NACK, FbType.GRANT, FbType.CNP)
