@@ -129,3 +129,83 @@ async def test_empty_event_offsets(dut):
             if value != 0:
                 env.scoreboard.error(f"empty event offset {address:#06x} reads {value:#x}")
     env.finish()
+
+
+class IrqWatch:
+    """Cycles at which the irq output changes."""
+
+    def __init__(self, env):
+        self.env = env
+        self.level = 0
+        self.changes = []
+        env.cycle_hooks.append(self.on_cycle)
+
+    def on_cycle(self, cycle):
+        level = int(str(self.env.dut.irq.value) == "1")
+        if level != self.level:
+            self.changes.append((cycle, level))
+            self.level = level
+
+    def check(self, level, since, within, what):
+        """irq at level no later than within cycles after since, and held there."""
+        late = [c for c, v in self.changes if c > since + within]
+        if self.level != level or late:
+            self.env.scoreboard.error(f"{what}: irq {self.level}, changes after cycle "
+                                      f"{since + within}: {late[:4]}")
+
+
+@cocotb.test()
+async def test_interrupts(dut):
+    """Each interrupt source, IRQ_ENABLE masking, write-one-to-clear and irq timing."""
+    env, datapath, rx, host = await bench(dut, seed=54, budget=40000, tx_stall=0.0)
+    regs = env.regs
+    watch = IrqWatch(env)
+    irq_status, irq_enable = 0x0018, 0x001C
+
+    # An ingress drop sets bit 0, which stays masked until enabled
+    env.send_fb(pack_fb(0, 1, 0))
+    await ClockCycles(dut.clk, 40)
+    status = await regs.rd(irq_status)
+    if status != 0x1:
+        env.scoreboard.error(f"IRQ_STATUS {status:#x} after an ingress drop, expected 0x1")
+    watch.check(0, env.cycle, 0, "ingress drop with IRQ_ENABLE 0")
+    await regs.wr(irq_enable, 0x1)
+    done = env.cycle
+    await ClockCycles(dut.clk, 10)
+    watch.check(1, done, 2, "IRQ_ENABLE[0] set with IRQ_STATUS[0] pending")
+    await regs.wr(irq_enable, 0x6)
+    done = env.cycle
+    await ClockCycles(dut.clk, 10)
+    watch.check(0, done, 2, "IRQ_ENABLE[0] cleared")
+
+    # A command error sets bit 1, and writing 1 to bit 0 leaves it
+    await regs.command(CmdOp.TEARDOWN, 999)
+    await ClockCycles(dut.clk, 10)
+    status = await regs.rd(irq_status)
+    if status != 0x3:
+        env.scoreboard.error(f"IRQ_STATUS {status:#x} after a command error, expected 0x3")
+    watch.check(1, env.cycle, 2, "command error with IRQ_ENABLE[1]")
+    await regs.wr(irq_status, 0x1)
+    await ClockCycles(dut.clk, 10)
+    watch.check(1, env.cycle, 2, "bit 0 cleared, bit 1 still set")
+    await regs.wr(irq_status, 0x2)
+    done = env.cycle
+    await ClockCycles(dut.clk, 10)
+    status = await regs.rd(irq_status)
+    if status != 0:
+        env.scoreboard.error(f"IRQ_STATUS {status:#x} after both bits were cleared")
+    watch.check(0, done, 2, "IRQ_STATUS cleared")
+
+    # A drop in every cycle around a clear keeps bit 0 set
+    await regs.wr(irq_enable, 0x1)
+    for _ in range(60):
+        env.send_fb(pack_fb(12, 1, 0))
+    await ClockCycles(dut.clk, 10)
+    await regs.wr(irq_status, 0x1)
+    await ClockCycles(dut.clk, 60)
+    status = await regs.rd(irq_status)
+    if not status & 1:
+        env.scoreboard.error("IRQ_STATUS[0] lost to a clear while drops kept arriving")
+    watch.check(1, env.cycle, 0, "drops after a clear")
+    figure("irq_changes", len(watch.changes))
+    env.finish()
