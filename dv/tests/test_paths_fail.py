@@ -2,8 +2,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.counters import (FAIL_THRESHOLD, IRQ_ENABLE, IRQ_STATUS, IRQ_UNREACHABLE,
-                         PROBE_INTERVAL, PROBES, UNREACH_RETRY, path_counter, read_counter,
-                         UNREACHABLE)
+                         PROBE_INTERVAL, PROBES, RTO_EVENTS, UNREACH_RETRY, UNREACHABLE,
+                         event_counter, path_counter, read_counter)
 from tb.desc import DecKind, FbType, Policy, pack_fb
 from tb.env import Env, figure
 from tb.path_bench import DepthEcho, PathFlows
@@ -90,7 +90,6 @@ async def test_timeout_failure_and_probe(dut):
     echo.held.add(held)
     await bench.setup(held, Policy.FIXED, 0, dest, path)
     await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=1 << 24)
-    failures_before = await read_counter(env.regs, path_counter(path, "failures"))
     allow_rewind(env, held)
     bench.post(held, 4096)
     bench.post(spray, 40 * 4096)
@@ -125,17 +124,19 @@ async def test_timeout_failure_and_probe(dut):
     probe_count = await read_counter(env.regs, PROBES)
     if probe_count != len(outcome.probes):
         env.scoreboard.error(f"probe counter {probe_count}, probes seen {len(outcome.probes)}")
-    failures = await read_counter(env.regs, path_counter(path, "failures")) - failures_before
-    figure("path_failures_counted", failures, "expected 2")
-    if failures < 2:
-        env.scoreboard.error(f"failure counter of path {path} grew by {failures}, expected 2")
 
     # While down, the spray flow of the destination avoids the path
     on_path = [d for d in outcome.data.get(spray, []) if d[0] > first_probe + 32 and d[2] == path]
     if on_path:
         env.scoreboard.error(f"{len(on_path)} spray decisions on the failed path")
 
-    # PROBE_ACK brings it up and ends the probes
+    # The held data is acknowledged, which ends the RTOs, and PROBE_ACK brings the path
+    # up and ends the probes
+    echo.held.discard(held)
+    env.send_fb(pack_fb(FbType.ACK, held, gen=env.model.flow(held).gen, offset=4096,
+                        dest=dest, path=path))
+    await ClockCycles(dut.clk, 40)
+    timeouts = len(outcome.data.get(held, [])) - 1
     env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=path))
     await ClockCycles(dut.clk, 40)
     ack_time = env.now()
@@ -144,10 +145,20 @@ async def test_timeout_failure_and_probe(dut):
     late = [p for p in outcome.probes[count:] if p[0] > ack_time]
     if late:
         env.scoreboard.error(f"probes after PROBE_ACK: {late}")
-    echo.held.discard(held)
-    env.send_fb(pack_fb(FbType.ACK, held, gen=env.model.flow(held).gen, offset=4096,
-                        dest=dest, path=path))
     await bench.drain([spray], limit=60000)
+
+    # Every RTO resent the held packet; one of them took the path down
+    seen = {name: await read_counter(env.regs, address) for name, address in (
+        ("timeouts", path_counter(path, "timeouts")), ("failures", path_counter(path, "failures")),
+        ("RTO events", RTO_EVENTS), ("class 0 RTO events", event_counter(0, "rto")))}
+    # An RTO that acted just before the ACK may have had no pass to resend
+    want = {"timeouts": timeouts, "failures": 1, "RTO events": timeouts,
+            "class 0 RTO events": timeouts}
+    figure("rto_counters", " ".join(f"{k}={v}" for k, v in seen.items()),
+           f"expected {want}, RTO counts up to one more")
+    for name, value in seen.items():
+        if not want[name] <= value <= want[name] + (name != "failures"):
+            env.scoreboard.error(f"{name} counter {value}, expected {want[name]}")
     figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
 
@@ -229,8 +240,13 @@ async def test_all_paths_fail(dut):
     probes_in_outage = [p for p in outcome.probes if outage_start <= p[0] <= outage_end]
     figure("probes_in_outage", len(probes_in_outage), f"over {span} cycles")
 
-    # One path recovers: traffic resumes on it alone, with no credit lost
+    # One path recovers: traffic resumes on it alone, with no credit lost. Its fixed
+    # flow is acknowledged first, or its next RTO would take the path down again.
     recovered = 6
+    echo.held.discard(fixed[recovered])
+    env.send_fb(pack_fb(FbType.ACK, fixed[recovered], gen=env.model.flow(fixed[recovered]).gen,
+                        offset=4096, dest=dest, path=recovered))
+    await ClockCycles(dut.clk, 40)
     env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=recovered))
     await ClockCycles(dut.clk, 20)
     env.model.blind_until = env.now()
@@ -251,6 +267,13 @@ async def test_all_paths_fail(dut):
                                  f"{result.tx.snd_nxt:#x} of {bench.flows[flow]['posted']:#x}")
     total = await read_counter(env.regs, UNREACHABLE) - unreach_before
     figure("unreachable_retries_total", total)
+    for path in range(NUM_PATHS):
+        failures = await read_counter(env.regs, path_counter(path, "failures"))
+        timeouts = await read_counter(env.regs, path_counter(path, "timeouts"))
+        resends = len(outcome.data.get(fixed[path], [])) - 1
+        if failures != 1 or not resends <= timeouts <= resends + 1:
+            env.scoreboard.error(f"path {path}: failures {failures} (expected 1), timeouts "
+                                 f"{timeouts} (expected {resends}, one per resend)")
     figure("path_mismatches", checker.mismatches, "expected 0")
     for flow in fixed:
         echo.held.discard(flow)
