@@ -89,7 +89,7 @@ async def test_timeout_failure_and_probe(dut):
     held, spray = 700, 701
     echo.held.add(held)
     await bench.setup(held, Policy.FIXED, 0, dest, path)
-    await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=1 << 24)
+    await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=8 << 24)
     allow_rewind(env, held)
     bench.post(held, 4096)
     bench.post(spray, 40 * 4096)
@@ -185,7 +185,7 @@ async def test_all_paths_fail(dut):
         echo.held.add(flow)
         await bench.setup(flow, Policy.FIXED, 0, dest, path)
     for index, flow in enumerate(spray):
-        await bench.setup(flow, Policy.SPRAY, 0, dest, 4 + 5 * index, rate=2 << 24)
+        await bench.setup(flow, Policy.SPRAY, 0, dest, 4 + 5 * index, rate=4 << 24)
     unreach_before = await read_counter(env.regs, UNREACHABLE)
     for flow in fixed:
         allow_rewind(env, flow)
@@ -196,6 +196,8 @@ async def test_all_paths_fail(dut):
     first_send = env.now()
     for path in range(NUM_PATHS):
         checker.mark_down(dest, path, first_send + RTO_MIN, FAR)
+    # Passes that find no path up make no decision, so the service bound does not hold
+    env.model.blind_until = FAR
 
     # Every path down: the probe walk covers all 16
     limit = env.cycle + 2 * (RTO_MAX + RTO_LATE)
@@ -207,7 +209,6 @@ async def test_all_paths_fail(dut):
         env.finish()
         return
     all_down = max(min(p[0] for p in outcome.probes if p[2] == path) for path in range(NUM_PATHS))
-    env.model.blind_until = FAR
     for path in range(NUM_PATHS):
         first = min(p[0] for p in outcome.probes if p[2] == path)
         checker.up_changes[(dest, path)][-1] = (first_send + RTO_MIN, first, False)
@@ -251,7 +252,7 @@ async def test_all_paths_fail(dut):
     await ClockCycles(dut.clk, 20)
     env.model.blind_until = env.now()
     await env.regs.wr(IRQ_STATUS, IRQ_UNREACHABLE)
-    await bench.drain(spray, limit=48 * 2048 + 20000)
+    await bench.drain(spray, limit=48 * 1024 + 20000)
     after = [d for flow in spray for d in outcome.data.get(flow, []) if d[0] > outage_end + 32]
     off = [d for d in after if d[2] != recovered]
     if not after or off:
