@@ -84,6 +84,13 @@ async def test_counters_mixed(dut):
     for word in words:
         env.send_fb(word)
         await ClockCycles(dut.clk, 20)
+    # Marks count on every accepted event with ecn or cnp set, GRANTs included
+    await regs.setup(500, mode=Mode.PULL, cls=7, policy=Policy.FIXED, dest=1, path=1,
+                     rate=rate_raw(10))
+    env.send_fb(pack_fb(FbType.GRANT, 500, env.model.flow(500).gen, offset=MTU, ecn=1))
+    await ClockCycles(dut.clk, 20)
+    env.send_fb(pack_fb(FbType.GRANT, 500, env.model.flow(500).gen, offset=2 * MTU, cnp=1))
+    await ClockCycles(dut.clk, 20)
     env.send_req(pack_req(1, 0, MTU, kind=3))
     env.send_req(pack_req(num_flows + 5, 0, MTU))
     await ClockCycles(dut.clk, 40)
