@@ -209,6 +209,19 @@ class PathChecker:
         env.scoreboard.listeners.append(self.on_decision)
         env.scoreboard.path_checker = self
 
+    def reset(self):
+        """The engine was reset: every EWMA 0, every path up, the LFSR at its seed."""
+        self.hysteresis = HYSTERESIS_RESET
+        self.flowlet_gap = 2048
+        self.shift = EWMA_SHIFT_RESET
+        self.threshold = FAIL_THRESHOLD_RESET
+        self.lfsr = {1}
+        self.unseen_steps = False
+        self.samples = {}
+        self.settled = {}
+        self.up_changes = {}
+        self.tx = {}
+
     # CONFIGURATION
     def set_hysteresis(self, value):
         self.hysteresis = value

@@ -290,3 +290,58 @@ async def test_spray_spread(dut):
                              f"{spread} at 2% or more")
     figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
+
+
+async def reset_mid_traffic(env, checker, bench):
+    """Reset with traffic in flight; the path table and the LFSR start over."""
+    env.dut.rst_n.value = 0
+    env.in_reset = True
+    await ClockCycles(env.dut.clk, 10)
+    env.scheduled.clear()
+    env.fb_source.clear()
+    env.req_source.clear()
+    bench.flows.clear()
+    checker.reset()
+    await env.reset()
+    await env.regs.set_time(1 << 21)
+
+
+@cocotb.test()
+async def test_path_reset(dut):
+    """A reset in mid-traffic clears every EWMA: spray flows on the old deep path stay there."""
+    env, checker, bench = await start(dut, seed=24, budget=80000)
+    rng = env.rng
+    deep = {"on": True}
+
+    def depth(dest, path):
+        base = 300 if path == DEEP_PATH and deep["on"] else 100
+        return base + rng.randrange(20)
+
+    echo = DepthEcho(env, depth)
+    flows = list(range(700, 716))
+    for index, flow in enumerate(flows):
+        await bench.setup(flow, Policy.SPRAY, 0, BALANCE_DEST, DEEP_PATH if index < 8 else index)
+    for flow in flows:
+        bench.post(flow, 40 * 4096)
+    await ClockCycles(dut.clk, 3000)
+    left = {d[1] for d in checker.decisions if d[3] != DEEP_PATH}
+    figure("flows_off_deep_path_before_reset", len(left & set(flows[:8])), "of 8")
+
+    await reset_mid_traffic(env, checker, bench)
+    deep["on"] = False
+    echo.held.clear()
+    mark = len(checker.decisions)
+    for index, flow in enumerate(flows):
+        await bench.setup(flow, Policy.SPRAY, 0, BALANCE_DEST, DEEP_PATH if index < 8 else index)
+    for flow in flows:
+        bench.post(flow, 6 * 4096)
+    await bench.drain(flows, limit=12000)
+    first = {}
+    for d in checker.decisions[mark:]:
+        first.setdefault(d[1], d[3])
+    moved = [flow for flow in flows[:8] if first.get(flow) != DEEP_PATH]
+    if moved:
+        env.scoreboard.error(f"flows {moved} left the old deep path at their first decision "
+                             f"after reset")
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()

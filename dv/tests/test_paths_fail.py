@@ -279,3 +279,60 @@ async def test_all_paths_fail(dut):
     for flow in fixed:
         echo.held.discard(flow)
     env.finish()
+
+
+@cocotb.test()
+async def test_reset_clears_failures(dut):
+    """A reset while a path is down brings every path up, ends the probes and restarts counts."""
+    env, checker, bench, outcome = await start(dut, seed=33, budget=80000)
+    dest, path = 40, 2
+    await env.regs.wr(FAIL_THRESHOLD, 1)
+    checker.threshold = 1
+    await env.regs.wr(PROBE_INTERVAL, 500)
+    echo = DepthEcho(env, lambda d, p: 0)
+    held = 720
+    echo.held.add(held)
+    await bench.setup(held, Policy.FIXED, 0, dest, path)
+    allow_rewind(env, held)
+    bench.post(held, 4096)
+    await ClockCycles(dut.clk, 50)
+    checker.mark_down(dest, path, env.now(), FAR)
+    limit = env.cycle + 2 * (RTO_MAX + RTO_LATE)
+    while len(outcome.probes) < 3 and env.cycle < limit:
+        await ClockCycles(dut.clk, 100)
+    if len(outcome.probes) < 3:
+        env.scoreboard.error(f"{len(outcome.probes)} probes before the reset, expected 3")
+
+    # Reset while the probes go on
+    dut.rst_n.value = 0
+    env.in_reset = True
+    await ClockCycles(dut.clk, 10)
+    env.scheduled.clear()
+    env.fb_source.clear()
+    env.req_source.clear()
+    bench.flows.clear()
+    echo.held.clear()
+    checker.reset()
+    await env.reset()
+    await env.regs.set_time(1 << 21)
+    count = len(outcome.probes)
+    for name, address in (("failures", path_counter(path, "failures")),
+                          ("timeouts", path_counter(path, "timeouts")), ("probes", PROBES)):
+        value = await read_counter(env.regs, address)
+        if value != 0:
+            env.scoreboard.error(f"{name} counter {value} after reset")
+
+    # The path is up again: a spray flow programmed on it stays, and no probe follows
+    spray = 721
+    await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=32 << 24)
+    bench.post(spray, 16 * 4096)
+    await bench.drain([spray], limit=8000)
+    await ClockCycles(dut.clk, 5000)
+    after = outcome.probes[count:]
+    if after:
+        env.scoreboard.error(f"probes after reset: {after[:4]}")
+    off = [d for d in outcome.data.get(spray, []) if d[2] != path]
+    if off or not outcome.data.get(spray):
+        env.scoreboard.error(f"spray flow on path {path} after reset: {len(off)} decisions off it")
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
