@@ -8,21 +8,21 @@ HYSTERESIS_RESET = 16
 EWMA_SHIFT_RESET = 3
 FAIL_THRESHOLD_RESET = 3
 FAIL_COUNT_MAX = 15
-EWMA_MAX = (1 << 20) - 1
 
 # Visibility of a depth sample to a choice, against the pass time t of the
 # decision: the sample of an event transferred at or before t - SAMPLE_SEEN is
 # always seen, and that of an event transferred at or after t - SAMPLE_UNSEEN
 # never is. In between either is possible.
-SAMPLE_SEEN = 8
-SAMPLE_UNSEEN = 3
+SAMPLE_SEEN = 6
+SAMPLE_UNSEEN = 1
+# A PROBE_ACK transferred at T is unseen by a pass before T - UP_EARLY. It is
+# taken in a gap among ACK and NACK events, so it has no upper bound in
+# general. The tests send it while those events are sparse and take it as
+# seen from T + UP_LATE. A failure is declared by the test with its own window.
+UP_EARLY = 2
+UP_LATE = 32
 # The testbench time base can sit a cycle or two off the engine's
 TIME_MARGIN = 2
-# The specification gives no such window for an up bit, so a change from a
-# PROBE_ACK or a failure is taken as open from UP_EARLY cycles before its time
-# to UP_LATE cycles after it.
-UP_EARLY = 16
-UP_LATE = 32
 # In-flight samples of one path up to this count are tried in every order
 ORDER_LIMIT = 3
 # Paths of one destination whose up bit may be changing, tried in every combination

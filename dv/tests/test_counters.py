@@ -7,7 +7,7 @@ from tb.counters import (EVENT_COUNTERS, EVENT_EMPTY, EVENT_STRIDE, GRANT_WRITE_
 from tb.desc import CmdOp, FbType, Mode, Policy, pack_fb, pack_req
 from tb.env import figure
 from tb.path_model import PathChecker
-from tb.regs import Regs
+from tb.regs import OKAY, Regs
 
 RCC_BUILD = "layout"
 
@@ -195,7 +195,10 @@ async def test_interrupts(dut):
     await regs.wr(irq_status, 0x1)
     await ClockCycles(dut.clk, 10)
     watch.check(1, env.cycle, 2, "bit 0 cleared, bit 1 still set")
-    await regs.wr(irq_status, 0x2)
+    # Reserved bits of a clear are ignored
+    resp = await regs.write(irq_status, 0xFFFFFFF8 | 0x2)
+    if resp != OKAY:
+        env.scoreboard.error(f"IRQ_STATUS clear with reserved bits answered {int(resp)}")
     done = env.cycle
     await ClockCycles(dut.clk, 10)
     status = await regs.rd(irq_status)
