@@ -345,3 +345,50 @@ async def test_path_reset(dut):
                              f"after reset")
     figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
+
+
+@cocotb.test()
+async def test_flowlet_boundary(dut):
+    """Packet spacing near FLOWLET_GAP: a gap of exactly FLOWLET_GAP keeps the path, one more
+    cycle chooses."""
+    env, checker, bench = await start(dut, seed=25, budget=60000)
+    rng = env.rng
+    gap = 128  # the spacing of a 4,096-byte packet at 32 bytes per cycle
+    await env.regs.wr(Regs.FLOWLET_GAP, gap)
+    checker.set_flowlet_gap(gap)
+
+    def depth(dest, path):
+        base = 300 if path == DEEP_PATH else 100
+        return base + rng.randrange(base // 5)
+
+    DepthEcho(env, depth)
+    dest = 13
+    spray = list(range(800, 816))
+    flowlet = list(range(820, 836))
+    for index, flow in enumerate(spray):
+        await bench.setup(flow, Policy.SPRAY, 0, dest, index)
+    for flow in flowlet:
+        await bench.setup(flow, Policy.FLOWLET, 0, dest, DEEP_PATH)
+    for flow in spray + flowlet:
+        bench.post(flow, 24 * 4096)
+    await bench.drain(spray + flowlet, limit=12000)
+
+    # Gaps between consecutive data decisions of each flowlet, by pass time
+    gaps = {}
+    last = {}
+    for ts, flow, _, path, _ in checker.decisions:
+        if flow in flowlet:
+            if flow in last:
+                key = ts - last[flow][0]
+                gaps.setdefault(key, [0, 0])[path != last[flow][1]] += 1
+            last[flow] = (ts, path)
+    at_gap = gaps.get(gap, [0, 0])
+    beyond = sum(v[1] for k, v in gaps.items() if k > gap)
+    inside_moves = sum(v[1] for k, v in gaps.items() if k <= gap)
+    figure("flowlet_gaps_equal_to_gap", sum(at_gap), f"moved {at_gap[1]}")
+    figure("flowlet_gaps_beyond_gap", sum(sum(v) for k, v in gaps.items() if k > gap),
+           f"moved {beyond}")
+    if inside_moves:
+        env.scoreboard.error(f"{inside_moves} flowlet moves after a gap of at most {gap} cycles")
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
