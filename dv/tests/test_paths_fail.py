@@ -7,7 +7,7 @@ from tb.counters import (FAIL_THRESHOLD, IRQ_ENABLE, IRQ_STATUS, IRQ_UNREACHABLE
 from tb.desc import DecKind, FbType, Policy, pack_fb
 from tb.env import Env, figure
 from tb.path_bench import DepthEcho, PathFlows
-from tb.path_model import NUM_PATHS, PathChecker
+from tb.path_model import NUM_PATHS, UP_LATE, PathChecker
 from tb.regs import Regs
 
 RCC_BUILD = "layout"
@@ -186,18 +186,31 @@ async def test_all_paths_fail(dut):
         await bench.setup(flow, Policy.FIXED, 0, dest, path)
     for index, flow in enumerate(spray):
         await bench.setup(flow, Policy.SPRAY, 0, dest, 4 + 5 * index, rate=4 << 24)
+    # A flow of another destination is not held up
+    bystander = 840
+    await bench.setup(bystander, Policy.SPRAY, 0, dest + 1, 0, rate=8 << 24)
     unreach_before = await read_counter(env.regs, UNREACHABLE)
     for flow in fixed:
         allow_rewind(env, flow)
         bench.post(flow, 4096)
     for flow in spray:
         bench.post(flow, 48 * 4096)
+    bench.post(bystander, 96 * 4096)
     await ClockCycles(dut.clk, 50)
     first_send = env.now()
     for path in range(NUM_PATHS):
         checker.mark_down(dest, path, first_send + RTO_MIN, FAR)
+
     # Passes that find no path up make no decision, so the service bound does not hold
-    env.model.blind_until = FAR
+    # for the flows of the destination while any of its paths may be down
+    outage = {"on": True}
+
+    def unbound(cycle):
+        if outage["on"]:
+            for flow in spray:
+                env.model.flow(flow).sendable_since = None
+
+    env.cycle_hooks.append(unbound)
 
     # Every path down: the probe walk covers all 16
     limit = env.cycle + 2 * (RTO_MAX + RTO_LATE)
@@ -249,8 +262,8 @@ async def test_all_paths_fail(dut):
                         offset=4096, dest=dest, path=recovered))
     await ClockCycles(dut.clk, 40)
     env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=recovered))
-    await ClockCycles(dut.clk, 20)
-    env.model.blind_until = env.now()
+    await ClockCycles(dut.clk, 20 + UP_LATE)
+    outage["on"] = False
     await env.regs.wr(IRQ_STATUS, IRQ_UNREACHABLE)
     await bench.drain(spray, limit=48 * 1024 + 20000)
     after = [d for flow in spray for d in outcome.data.get(flow, []) if d[0] > outage_end + 32]
@@ -266,6 +279,12 @@ async def test_all_paths_fail(dut):
             env.scoreboard.error(f"flow {flow}: grant_end {result.fb.grant_end:#x} "
                                  f"(model {state.grant_end:#x}), snd_nxt "
                                  f"{result.tx.snd_nxt:#x} of {bench.flows[flow]['posted']:#x}")
+    bystander_sends = [d[0] for d in outcome.data.get(bystander, [])]
+    in_outage = [t for t in bystander_sends if outage_start <= t <= outage_end]
+    figure("bystander_decisions_in_outage", len(in_outage), f"over {span} cycles")
+    if len(in_outage) < span // 512 - 2:
+        env.scoreboard.error(f"flow of another destination made {len(in_outage)} decisions "
+                             f"in the outage of {span} cycles, expected one per 512")
     total = await read_counter(env.regs, UNREACHABLE) - unreach_before
     figure("unreachable_retries_total", total)
     for path in range(NUM_PATHS):
