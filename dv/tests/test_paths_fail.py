@@ -355,3 +355,60 @@ async def test_reset_clears_failures(dut):
         env.scoreboard.error(f"spray flow on path {path} after reset: {len(off)} decisions off it")
     figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
+
+
+@cocotb.test()
+async def test_ack_clears_count(dut):
+    """An ACK on a path clears its failure count, a NACK does not: the path fails later."""
+    env, checker, bench, outcome = await start(dut, seed=34, budget=120000)
+    await env.regs.wr(FAIL_THRESHOLD, 3)
+    await env.regs.wr(PROBE_INTERVAL, 400)
+    echo = DepthEcho(env, lambda d, p: 0)
+    cases = {  # name: (dest, path, held flow, helper flow)
+        "ack": (60, 4, 740, 741),
+        "nack": (61, 7, 742, 743),
+    }
+    for name, (dest, path, held, helper) in cases.items():
+        echo.held.add(held)
+        await bench.setup(held, Policy.FIXED, 0, dest, path)
+        await bench.setup(helper, Policy.FIXED, 0, dest, path)
+        allow_rewind(env, held)
+        checker.mark_down(dest, path, env.now(), FAR)
+    echo.held.add(cases["nack"][3])
+    for _, _, held, _ in cases.values():
+        bench.post(held, 4096)
+
+    # After the second RTO of each held flow, its helper sends one packet on the same path:
+    # acknowledged on the ack case, answered by a NACK of its whole range on the other
+    helped = set()
+    limit = env.cycle + 8 * (RTO_MAX + RTO_LATE)
+    while env.cycle < limit and len({p[1] for p in outcome.probes}) < 2:
+        await ClockCycles(dut.clk, 50)
+        for name, (dest, path, held, helper) in cases.items():
+            if name not in helped and len(outcome.data.get(held, [])) >= 3:
+                helped.add(name)
+                bench.post(helper, 4096)
+        nack_helper = cases["nack"][3]
+        if "nack" in helped and outcome.data.get(nack_helper) and \
+                env.model.flow(nack_helper).snd_una == 0:
+            env.send_fb(pack_fb(FbType.NACK, nack_helper, gen=env.model.flow(nack_helper).gen,
+                                offset=4096, dest=cases["nack"][0], path=cases["nack"][1]))
+            await ClockCycles(dut.clk, 30)
+
+    for name, (dest, path, held, helper) in cases.items():
+        probes = [p[0] for p in outcome.probes if p[1:] == (dest, path)]
+        if not probes:
+            env.scoreboard.error(f"{name}: no probe of {dest}/{path}")
+            continue
+        resends = [d[0] for d in outcome.data.get(held, [])[1:] if d[0] < probes[0]]
+        # The RTO that takes the path down may resend just after its first probe
+        want = (4, 5) if name == "ack" else (2, 3)
+        figure(f"{name}_rtos_before_first_probe", len(resends), f"expected {want[0]} or {want[1]}")
+        if not want[0] <= len(resends) <= want[1]:
+            env.scoreboard.error(f"{name}: {len(resends)} RTO resends before the first probe of "
+                                 f"{dest}/{path}, expected {want[0]} or {want[1]}")
+        failures = await read_counter(env.regs, path_counter(path, "failures"))
+        if failures != 1:
+            env.scoreboard.error(f"{name}: failures counter of path {path} {failures}, expected 1")
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
