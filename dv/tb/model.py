@@ -147,6 +147,7 @@ class FlowState:
     dest: int = 0
     policy: int = Policy.CLASS
     path: int = 0
+    tx_path: int = 0  # path of the last data decision, TX.path once TX is written
     rate: int = 0
     window: int = 0
     snd_una: int = 0

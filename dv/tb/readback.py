@@ -134,7 +134,7 @@ async def check_readback(env, flow, stats=None, adopt=True):
         compare("tx.snd_max", tx.snd_max, state.snd_max)
         compare("tx.demand_sent", tx.demand_sent, state.demand_sent)
         compare("tx.last_len", tx.last_len, state.last_len)
-        compare("tx.path", tx.path, state.path)
+        compare("tx.path", tx.path, state.tx_path)
         compare("tx.last_send", tx.last_send & mask, state.tx_last_send & mask)
         compare_set("tx.rewind_cnt", tx.rewind_cnt, state.tx_rewind_cnt)
         compare_set("tx.idle_since", tx.idle_since & mask,

@@ -1,7 +1,7 @@
 from bisect import bisect_left, bisect_right
 from fractions import Fraction
 
-from .desc import DecKind, Mode, seq_add, seq_ge, seq_gt, seq_max
+from .desc import DecKind, Mode, Policy, seq_add, seq_ge, seq_gt, seq_max
 from .model import FRAC, TX_PIPE_DEPTH, TimeBase
 
 # A decision leaves the port at most this many cycles after its stamp when
@@ -105,8 +105,7 @@ class Scoreboard:
         if dec.cls != state.cls or dec.dest != state.dest:
             self.error(f"flow {dec.flow}: class/dest {dec.cls}/{dec.dest}, "
                        f"expected {state.cls}/{state.dest}")
-        if self.path_checker is None and dec.path != state.path:
-            self.error(f"flow {dec.flow}: path {dec.path}, expected fixed path {state.path}")
+        self._check_path(dec, state)
         if state.last_ts is not None and ts < state.last_ts:
             self.error(f"flow {dec.flow}: stamps out of order {ts} < {state.last_ts}")
 
@@ -296,11 +295,31 @@ class Scoreboard:
             self.error(f"flow {state.flow} of class {state.cls}: due from {start}, decided at "
                        f"{ts}, {wait} cycles, service bound {bound}")
 
+    # PATHS
+    def _check_path(self, dec, state):
+        """Fixed flows send on FB.path. A spray or flowlet data decision takes the path
+        selector's choice, which this scoreboard does not model, and an RTS decision of such a
+        flow repeats TX.path."""
+        policy = state.policy
+        if policy == Policy.CLASS:
+            policy = self.model.classes[state.cls].policy
+        if policy == Policy.FIXED:
+            if dec.path != state.path:
+                self.error(f"flow {dec.flow}: path {dec.path}, expected fixed path {state.path}")
+        elif dec.kind == DecKind.RTS:
+            tx_path = state.tx_path if state.tx_written else state.path
+            if dec.path != tx_path:
+                self.error(f"flow {dec.flow}: RTS on path {dec.path}, expected TX.path {tx_path}")
+
     # TX WORD SHADOW
     def _tx_shadow(self, state, dec, ts):
         """TX fields that READ can show, written by this decision."""
         first = not state.tx_written
         state.tx_written = True
+        if first:
+            state.tx_path = state.path
+        if dec.kind == DecKind.DATA:
+            state.tx_path = dec.path
         state.tx_rewind_cnt = state.rewind_hist.candidates(ts)
         if first:
             state.tx_init_ts = ts
