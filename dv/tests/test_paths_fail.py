@@ -92,7 +92,6 @@ async def test_timeout_failure_and_probe(dut):
     await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=8 << 24)
     allow_rewind(env, held)
     bench.post(held, 4096)
-    bench.post(spray, 40 * 4096)
     await ClockCycles(dut.clk, 50)
     first_send = env.now()
     checker.mark_down(dest, path, first_send + RTO_MIN, FAR)
@@ -117,6 +116,10 @@ async def test_timeout_failure_and_probe(dut):
     if outcome.probes[0][1:] != (dest, path):
         env.scoreboard.error(f"first probe for {outcome.probes[0][1:]}, expected {(dest, path)}")
 
+    # A spray flow programmed on the failed path starts now. Before, its ACKs on the path
+    # would have cleared the failure count.
+    bench.post(spray, 40 * 4096)
+
     # Probes repeat at PROBE_INTERVAL while the path is down
     await ClockCycles(dut.clk, 4 * interval + 100)
     check_probe_order(env, outcome.probes, {(dest, path)}, interval)
@@ -126,9 +129,10 @@ async def test_timeout_failure_and_probe(dut):
         env.scoreboard.error(f"probe counter {probe_count}, probes seen {len(outcome.probes)}")
 
     # While down, the spray flow of the destination avoids the path
-    on_path = [d for d in outcome.data.get(spray, []) if d[0] > first_probe + 32 and d[2] == path]
-    if on_path:
-        env.scoreboard.error(f"{len(on_path)} spray decisions on the failed path")
+    sent = outcome.data.get(spray, [])
+    on_path = [d for d in sent if d[0] > first_probe + UP_LATE and d[2] == path]
+    if on_path or not sent:
+        env.scoreboard.error(f"{len(on_path)} of {len(sent)} spray decisions on the failed path")
 
     # The held data is acknowledged, which ends the RTOs, and PROBE_ACK brings the path
     # up and ends the probes
