@@ -392,3 +392,59 @@ async def test_flowlet_boundary(dut):
         env.scoreboard.error(f"{inside_moves} flowlet moves after a gap of at most {gap} cycles")
     figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
+
+
+@cocotb.test()
+async def test_policy_change(dut):
+    """MODIFY between fixed and spray on idle flows: spray chooses from TX.path, fixed jumps."""
+    env, checker, bench = await start(dut, seed=26, budget=60000)
+    rng = env.rng
+
+    def depth(dest, path):
+        base = 300 if path == DEEP_PATH else 100
+        return base + rng.randrange(base // 5)
+
+    DepthEcho(env, depth)
+    dest = 15
+    loaders = list(range(900, 916))
+    movers = list(range(920, 928))
+    for index, flow in enumerate(loaders):
+        await bench.setup(flow, Policy.SPRAY, 0, dest, index)
+    for flow in movers:
+        await bench.setup(flow, Policy.FIXED, 0, dest, DEEP_PATH)
+    for flow in loaders + movers:
+        bench.post(flow, 8 * 4096)
+    await bench.drain(loaders + movers, limit=8000)
+
+    # Fixed to spray: the next packet chooses with c = the deep path, and leaves it
+    for flow in movers:
+        info = bench.flows[flow]
+        info["policy"] = Policy.SPRAY
+        await bench.modify(flow, DEEP_PATH)
+    mark = len(checker.decisions)
+    for flow in loaders + movers:
+        bench.post(flow, 4 * 4096)
+    await bench.drain(loaders + movers, limit=8000)
+    first = {}
+    for d in checker.decisions[mark:]:
+        first.setdefault(d[1], d[3])
+    stayed = [flow for flow in movers if first.get(flow) == DEEP_PATH]
+    if stayed:
+        env.scoreboard.error(f"flows {stayed} kept the deep path after becoming spray")
+
+    # Spray to fixed on another path: every packet goes there at once
+    for index, flow in enumerate(movers):
+        info = bench.flows[flow]
+        info["policy"] = Policy.FIXED
+        await bench.modify(flow, index)
+    mark = len(checker.decisions)
+    for flow in movers:
+        bench.post(flow, 4 * 4096)
+    await bench.drain(movers, limit=8000)
+    wrong = [d for d in checker.decisions[mark:] if d[1] in movers and
+             d[3] != movers.index(d[1])]
+    if wrong:
+        env.scoreboard.error(f"{len(wrong)} decisions of fixed flows off their new path")
+    await bench.check_read(movers)
+    figure("path_mismatches", checker.mismatches, "expected 0")
+    env.finish()
