@@ -416,3 +416,56 @@ async def test_ack_clears_count(dut):
             env.scoreboard.error(f"{name}: failures counter of path {path} {failures}, expected 1")
     figure("path_mismatches", checker.mismatches, "expected 0")
     env.finish()
+
+
+@cocotb.test()
+async def test_probe_walk(dut):
+    """Failed paths of several destinations are probed in destination then path order, and a
+    path brought up leaves the walk."""
+    env, checker, bench, outcome = await start(dut, seed=35, budget=120000)
+    interval = 300
+    await env.regs.wr(FAIL_THRESHOLD, 1)
+    await env.regs.wr(PROBE_INTERVAL, interval)
+    echo = DepthEcho(env, lambda d, p: 0)
+    failed = [(50, 1), (50, 3), (51, 0), (52, 15)]
+    held = {}
+    for index, (dest, path) in enumerate(failed):
+        flow = 760 + index
+        held[(dest, path)] = flow
+        echo.held.add(flow)
+        await bench.setup(flow, Policy.FIXED, 0, dest, path)
+        allow_rewind(env, flow)
+        checker.mark_down(dest, path, env.now(), FAR)
+    for flow in held.values():
+        bench.post(flow, 4096)
+
+    limit = env.cycle + 2 * (RTO_MAX + RTO_LATE)
+    while len({p[1:] for p in outcome.probes}) < len(failed) and env.cycle < limit:
+        await ClockCycles(dut.clk, 100)
+    all_down = max((min((p[0] for p in outcome.probes if p[1:] == key), default=FAR)
+                    for key in failed))
+    if all_down == FAR:
+        env.scoreboard.error(f"probes reached only {sorted({p[1:] for p in outcome.probes})}")
+        env.finish()
+        return
+    await ClockCycles(dut.clk, 3 * len(failed) * interval)
+    walk = [p for p in outcome.probes if p[0] >= all_down]
+    check_probe_order(env, walk, set(failed), interval)
+    figure("probes_in_full_walk", len(walk))
+
+    # (51, 0) comes up: its flow is acknowledged first so that no RTO takes it down again
+    key = (51, 0)
+    echo.held.discard(held[key])
+    env.send_fb(pack_fb(FbType.ACK, held[key], gen=env.model.flow(held[key]).gen, offset=4096,
+                        dest=key[0], path=key[1]))
+    await ClockCycles(dut.clk, 40)
+    env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=key[0], path=key[1]))
+    await ClockCycles(dut.clk, 40)
+    acked = env.now()
+    await ClockCycles(dut.clk, 3 * len(failed) * interval)
+    later = [p for p in outcome.probes if p[0] > acked + interval]
+    if any(p[1:] == key for p in later):
+        env.scoreboard.error(f"{key} still probed after its PROBE_ACK")
+    check_probe_order(env, later, set(failed) - {key}, interval)
+    figure("probes_after_probe_ack", len(later))
+    env.finish()
