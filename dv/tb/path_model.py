@@ -201,6 +201,7 @@ class PathChecker:
         self.per_path = {}
         self.mismatches = 0
         self.chosen = 0
+        self.loose = 0  # decisions checked without a known LFSR
         self.feedback_events = 0
         self.probes = []  # (ts, dest, path)
         self.probe_listeners = []
@@ -362,6 +363,7 @@ class PathChecker:
         keeps = policy == Policy.FLOWLET and gap <= self.flowlet_gap
         if self.lfsr is None:
             # The LFSR is lost: any up path, or the kept one
+            self.loose += 1
             allowed = set()
             for up, down in zip(up_sets, tx_down):
                 allowed |= set(up) if up else {None}
