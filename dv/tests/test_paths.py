@@ -174,8 +174,10 @@ async def test_path_balance(dut):
     fixed_off = [d for d in checker.decisions if d[1] in fixed and d[3] != DEEP_PATH]
     if fixed_off:
         env.scoreboard.error(f"{len(fixed_off)} decisions of fixed flows off their path")
-    figure("path_decisions_checked", len(checker.decisions))
+    figure("path_decisions_checked", len(checker.decisions), f"choices {checker.chosen}")
     figure("path_mismatches", checker.mismatches, "expected 0")
+    if checker.loose:
+        env.scoreboard.error(f"{checker.loose} choices checked without a known LFSR")
     env.finish()
 
 
