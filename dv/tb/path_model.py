@@ -258,6 +258,10 @@ class PathChecker:
 
     def on_probe(self, dec, ts):
         self.probes.append((ts, dec.dest, dec.path))
+        fields = {name: getattr(dec, name) for name in ("demand", "seq", "flow", "len", "gen",
+                                                         "cls", "unsched", "rsvd")}
+        if any(fields.values()):
+            self._error(f"probe of {dec.dest}/{dec.path} with fields {fields}, expected 0")
         for listener in self.probe_listeners:
             listener(dec, ts)
 
