@@ -453,6 +453,9 @@ async def test_probe_walk(dut):
     check_probe_order(env, walk, set(failed), interval)
     figure("probes_in_full_walk", len(walk))
 
+    # A PROBE_ACK of a path that is up changes nothing
+    env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=50, path=2))
+
     # (51, 0) comes up: its flow is acknowledged first so that no RTO takes it down again
     key = (51, 0)
     echo.held.discard(held[key])
