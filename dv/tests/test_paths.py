@@ -132,8 +132,9 @@ async def test_path_balance(dut):
     # A quarter of the spray flows start on the deep path, the rest on the others
     spray = list(range(100, 132))
     fixed = list(range(200, 204))
+    others = [p for p in range(NUM_PATHS) if p != DEEP_PATH]
     for index, flow in enumerate(spray):
-        path = DEEP_PATH if index < 8 else [p for p in range(NUM_PATHS) if p != DEEP_PATH][index % 15]
+        path = DEEP_PATH if index < 8 else others[index % len(others)]
         await bench.setup(flow, Policy.SPRAY, 0, BALANCE_DEST, path)
     # Fixed flows on the deep path never move
     for flow in fixed:

@@ -63,7 +63,8 @@ async def random_run(dut, seed, shift, hysteresis, gap):
                           mode=Mode.PULL, rate=rng.choice((16, 32, 64, 128)) << 24)
         flows.append(flow)
     for flow in flows:
-        env.after(rng.randint(1, 300), lambda flow=flow: bench.post(flow, rng.randint(4, 40) * 4096))
+        size = rng.randint(4, 40) * 4096
+        env.after(rng.randint(1, 300), lambda flow=flow, size=size: bench.post(flow, size))
     await ClockCycles(dut.clk, 400)
     await bench.drain(flows, limit=40000)
     await bench.check_read(rng.sample(flows, 8))
