@@ -14,12 +14,13 @@ DESTS = (3, 4, 200, 255)
 
 
 class RandomEcho:
-    """ACKs with random depth over the whole qdepth range, some repeated as duplicates."""
+    """ACKs and NACKs with random depth over the whole qdepth range, some repeated."""
 
-    def __init__(self, env, duplicate=0.05):
+    def __init__(self, env, duplicate=0.05, nack=0.03):
         self.env = env
         self.rng = env.rng
         self.duplicate = duplicate
+        self.nack = nack
         self.bias = {(d, p): self.rng.choice((0, 10, 500, 30000, 65535))
                      for d in DESTS for p in range(NUM_PATHS)}
         env.scoreboard.listeners.append(self.on_decision)
@@ -33,9 +34,13 @@ class RandomEcho:
     def on_decision(self, dec, ts, state):
         if dec.kind != DecKind.DATA:
             return
-        word = pack_fb(FbType.ACK, dec.flow, gen=dec.gen, offset=seq_add(dec.seq, dec.len),
-                       ts_echo=dec.ts, qdepth=self.depth(dec.dest, dec.path), dest=dec.dest,
-                       path=dec.path)
+        # A NACK asks for the packet again, and its depth is a sample too
+        if self.rng.random() < self.nack:
+            kind, offset = FbType.NACK, dec.seq
+        else:
+            kind, offset = FbType.ACK, seq_add(dec.seq, dec.len)
+        word = pack_fb(kind, dec.flow, gen=dec.gen, offset=offset, ts_echo=dec.ts,
+                       qdepth=self.depth(dec.dest, dec.path), dest=dec.dest, path=dec.path)
         delay = self.rng.randint(20, 200)
         self.env.after(delay, lambda: self.env.send_fb(word))
         if self.rng.random() < self.duplicate:
