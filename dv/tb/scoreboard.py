@@ -54,6 +54,8 @@ class Scoreboard:
         self.service_checks = 0
         self.service_worst = None  # (wait, bound, flow)
         self.len_min = [None] * 8
+        # A path selector model that checks paths and takes probe decisions
+        self.path_checker = None
 
     def error(self, text):
         cycle = self.env.cycle
@@ -65,6 +67,10 @@ class Scoreboard:
     def on_decision(self, dec, cycle):
         model = self.model
         self.decisions += 1
+        if dec.kind == DecKind.PROBE and self.path_checker is not None:
+            ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
+            self.path_checker.on_probe(dec, ts)
+            return
         if dec.kind not in (DecKind.DATA, DecKind.RTS):
             probe_ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
             if not (dec.kind == DecKind.PROBE and model.timer.probe_allowed(dec, probe_ts)):
