@@ -12,8 +12,8 @@ CHECK_WRITE = 16
 # A check's wake reaches the pacer this long after the check is taken
 CHECK_WAKE = CHECK_WRITE + 1
 # Each check issued ahead of a flow's own while the streams are busy may hold
-# it this much longer
-CHECK_SPACING = 8
+# it this much longer (checks are taken one per 256 cycles under stream load)
+CHECK_SPACING = 256
 # A woken flow shows the effect of a check within this many cycles, once eligible
 EVIDENCE_GRACE = 4096
 REWIND_MOD = 16

@@ -239,7 +239,8 @@ async def incast(dut, seed, loaded):
     times = sorted(ts for f in flows for ts, _ in loss.resends[f])
     if times:
         figure("incast_resend_spread", times[-1] - times[0])
-    figure("incast_latest_check", lateness(env, flows), CHECK_LATE)
+    bound = CHECK_LATE + (CHECK_SPACING * (len(flows) - 1) if loaded else 0)
+    figure("incast_latest_check", lateness(env, flows), bound)
     if loaded:
         figure("incast_background_beats", load["beats"])
     return env
