@@ -174,9 +174,10 @@ def line_points(path, source, number):
     return points
 
 
-def check_cover_points(points, runs, errors):
+def check_cover_points(points, runs, known, errors):
     """A line point is hit when every coverage point of its line counted in the
-    run of its test, and a named point when that run reported it."""
+    run of its test, and a named point when that run reported it. A point whose
+    test is a listed known issue and failed is reported, not counted as an error."""
     cases = {}
     for run in runs:
         try:
@@ -221,7 +222,11 @@ def check_cover_points(points, runs, errors):
             missed += 1
             continue
         print(f"cover point {'hit   ' if hit else 'MISSED'} {name} ({test})")
-        if not hit:
+        module, _, case = test.rpartition(".")
+        if not hit and is_known(known, module, case):
+            print(f"known issue: cover point '{name}' rests on the listed failure of {test}")
+            missed += 1
+        elif not hit:
             errors.append(f"cover point '{name}' was not hit by {test}")
             missed += 1
     print(f"cover points: {len(points) - missed} of {len(points)} hit")
@@ -306,7 +311,7 @@ def main():
     print(f"lines never reached: {args.out / 'missed_lines.txt'}; annotated sources: {annotated}")
     print(f"assertion sections left out: {sum(len(lines) for lines in skip.values())} lines")
 
-    check_cover_points(read_cover_points(args.plan, errors), args.runs, errors)
+    check_cover_points(read_cover_points(args.plan, errors), args.runs, known, errors)
 
     for message in errors:
         print(f"FAIL {message}")

@@ -36,7 +36,7 @@ WAKE_SLACK = 1024
 # The specification's build table decides whether checks are raised and
 # counted. The timer is connected, and RCC_TIMER=0 runs the model without it.
 TIMER_CONNECTED = os.environ.get("RCC_TIMER", "1") != "0"
-COUNTERS_WIRED = False
+COUNTERS_WIRED = True
 
 DATA = "data"
 RTS = "rts"
