@@ -14,6 +14,10 @@ from test_sender import COPY_FIELDS, FB_FIELDS, fb_matches, sender_bench, settle
     wait_decisions
 
 MTU = 4096
+# A command takes a slot that the ports leave free, or one in 8 while they
+# have events waiting, so the burst must be longer than 8 events for the
+# command to fall inside it.
+ACKS = 9
 
 
 class CommandWrites:
@@ -109,7 +113,7 @@ def adopt_setup_times(env, flow, fb):
 
 @cocotb.test()
 async def test_modify_inside_burst(dut):
-    """A MODIFY of the mode whose CMD_OP write starts around a burst of five events of its flow.
+    """A MODIFY of the mode whose CMD_OP write starts around a burst of twelve events of its flow.
 
     The write leads or trails the burst by -4 to 10 cycles, so that the command
     falls before, inside and after the burst, and FB must match one order that
@@ -146,17 +150,20 @@ async def test_modify_inside_burst(dut):
             env.scoreboard.error(f"fewer than 2 decisions before step {step}")
         await ClockCycles(dut.clk, 60)
         una, top = state.snd_una, state.snd_max
-        quarter = ((top - una) & 0xFFFFFFFF) // 4
+        step_bytes = ((top - una) & 0xFFFFFFFF) // (ACKS + 2)
         now = env.now()
-        words = [
-            pack_fb(FbType.ACK, flow, gen=state.gen, offset=seq_add(una, quarter),
-                    ts_echo=now - 200),
-            pack_fb(FbType.CNP, flow, gen=state.gen),
-            pack_fb(FbType.NACK, flow, gen=state.gen, offset=seq_add(una, 2 * quarter)),
-            pack_fb(FbType.ACK, flow, gen=state.gen, offset=seq_add(una, 3 * quarter),
-                    ts_echo=now - 100, ecn=step % 2),
-            pack_fb(FbType.GRANT, flow, gen=state.gen, offset=seq_add(una, 40 * MTU)),
+        burst = [
+            (FbType.ACK, seq_add(una, step_bytes), dict(ts_echo=now - 200)),
+            (FbType.CNP, 0, {}),
+            (FbType.NACK, seq_add(una, 2 * step_bytes), {}),
+            (FbType.ACK, seq_add(una, 3 * step_bytes), dict(ts_echo=now - 100, ecn=step % 2)),
+            (FbType.GRANT, seq_add(una, 40 * MTU), {}),
         ]
+        for index in range(4, ACKS + 2):
+            burst.append((FbType.ACK, seq_add(una, index * step_bytes), dict(ts_echo=now - 100)))
+        words = [pack_fb(kind, flow, gen=state.gen, offset=offset, **extra)
+                 for kind, offset, extra in burst]
+        burst = [(kind, offset) for kind, offset, _ in burst]
         snapshot = copy.deepcopy(model)
         listed.clear()
         rate = rate_raw(30 + 5 * step)
@@ -168,10 +175,6 @@ async def test_modify_inside_burst(dut):
         await env.regs._stage(env.regs.CMD_RATE, rate)
 
         # The command and the burst race
-        burst = [(FbType(word_kind), offset) for word_kind, offset in
-                 ((FbType.ACK, seq_add(una, quarter)), (FbType.CNP, 0),
-                  (FbType.NACK, seq_add(una, 2 * quarter)), (FbType.ACK, seq_add(una, 3 * quarter)),
-                  (FbType.GRANT, seq_add(una, 40 * MTU)))]
         writes.times.clear()
         if lead < 0:
             for word in words:
@@ -228,6 +231,8 @@ async def test_modify_inside_burst(dut):
         live.settle_time = env.now()
     figure("modify_places_by_lead", " ".join(f"{lead}:{text}" for lead, text in places.items()))
     figure("modify_inside_burst", inside, ">=1")
+    if not inside:
+        env.scoreboard.error("no step showed the MODIFY inside the burst")
     if not await env.drain(limit=20000, quiet_cycles=1200):
         env.scoreboard.error("traffic did not drain")
     env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=state.snd_max,
