@@ -321,8 +321,10 @@ class Regs:
                 compare("rewind_cnt", fb.rewind_cnt, state.rewind_cnt)
                 if state.rewind_cnt:
                     compare("rewind_off", fb.rewind_off, state.rewind_off)
-            if state.rate and not interval_in_bound(fb.interval, state.rate):
-                errors.append(f"interval {fb.interval:#x} not within 2^-16 of 2^48/{state.rate}")
+            # With the rate undecided, hold the interval to the rate read back
+            rate = state.rate if state.arith_known else fb.rate
+            if state.rate and not (rate and interval_in_bound(fb.interval, rate)):
+                errors.append(f"interval {fb.interval:#x} not within 2^-16 of 2^48/{rate}")
             if state.arith_known:
                 compare("window", fb.window, state.window)
             elif state.valid:
