@@ -1,114 +1,21 @@
 import copy
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
-from cocotb.utils import get_sim_time
+from cocotb.triggers import ClockCycles
 
 from tb import cover
 from tb.bench import rate_raw
-from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
-from tb.env import CLOCK_PERIOD_NS, figure
-from tb.model import COMMAND_FREE_BEFORE
-from tb.regs import Regs
-from test_sender import COPY_FIELDS, FB_FIELDS, fb_matches, sender_bench, settled_check, \
-    wait_decisions
+from tb.desc import FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
+from tb.env import figure
+from test_sender import (COPY_FIELDS, FB_FIELDS, CommandWrites, adopt_setup_times,
+                         command_orders, order_matches, same_state, sender_bench, settled_check,
+                         wait_decisions)
 
 MTU = 4096
 # A command takes a slot that the ports leave free, or one in 8 while they
 # have events waiting, so the burst must be longer than 8 events for the
 # command to fall inside it.
 ACKS = 9
-
-
-class CommandWrites:
-    """Time of every CMD_OP write, taken in the cycle both its address and data are taken."""
-
-    def __init__(self, env):
-        self.env = env
-        self.times = []
-        cocotb.start_soon(self._watch())
-
-    async def _watch(self):
-        dut = self.env.dut
-        address = data = False
-        while True:
-            await RisingEdge(dut.clk)
-            if str(dut.rst_n.value) != "1":
-                address = data = False
-                continue
-            if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
-                address = (int(dut.s_axil_awaddr.value) & ~3) == Regs.CMD_OP
-            if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
-                data = True
-            if address and data:
-                cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
-                self.times.append(self.env.model.time.now(cycle))
-                address = data = False
-
-
-def command_orders(snapshot, flow, args, write_time, done_time, events):
-    """FB of the flow for every place of a MODIFY among its events that the specification allows.
-
-    An event transferred more than 16 cycles before the CMD_OP write applies
-    before the command, and one transferred after its completion applies after
-    it. The completion is known only as the poll that saw it, so events up to
-    that poll may fall on either side. Each order is applied in full, so the
-    rate and window it gives are exact.
-    """
-    outcomes = []
-    for place in range(len(events) + 1):
-        before, after = events[:place], events[place:]
-        if any(time < write_time - COMMAND_FREE_BEFORE for _, time in after):
-            continue
-        if any(time > done_time for _, time in before):
-            continue
-        model = copy.deepcopy(snapshot)
-        for desc, time in before:
-            model.apply_fb(desc, time)
-        state = model.flows[flow]
-        known = state.arith_known
-        model.command(CmdOp.MODIFY, flow, args, write_time)
-        state.modify_open = False
-        state.arith_known = known
-        for desc, time in after:
-            model.apply_fb(desc, time)
-        outcomes.append((place, state))
-    return outcomes
-
-
-def order_matches(fb, alt, mask):
-    """FB agrees with one order in every field that later events and passes read."""
-    if not fb_matches(fb, alt):
-        return False
-    if fb.post_end != alt.post_end or fb.rewind_off != alt.rewind_off:
-        return False
-    if alt.arith_known and fb.last_dec != alt.last_dec & mask:
-        return False
-    return any((fb.last_prog - time) & mask == 0
-               for time in range(alt.last_prog_lo, alt.last_prog_hi + 1))
-
-
-def adopt_setup_times(env, flow, fb):
-    """Take last_dec and last_prog of a SETUP from FB where they lie in the command's window.
-
-    A command stores its event time anywhere from the CMD_OP write to the
-    completion. The first decrease gate of the flow reads last_dec, so the
-    model takes the stored value once it has checked it against that window.
-    """
-    state = env.model.flow(flow)
-    mask = (1 << env.model.build.stamp_w) - 1
-    for name in ("last_dec", "last_prog"):
-        seen = getattr(fb, name)
-        low, high = getattr(state, name + "_lo"), getattr(state, name + "_hi")
-        found = [time for time in range(low, high + 1) if (time - seen) & mask == 0]
-        if not found:
-            env.scoreboard.error(f"flow {flow}: SETUP stored {name} {seen:#x} outside "
-                                 f"[{low & mask:#x}, {high & mask:#x}]")
-            continue
-        setattr(state, name + "_lo", found[0])
-        setattr(state, name + "_hi", found[0])
-        if name == "last_dec":
-            state.last_dec = found[0]
 
 
 @cocotb.test()
@@ -204,16 +111,7 @@ async def test_modify_inside_burst(dut):
                                  f"{len(events)} events that the command order rules allow "
                                  f"(places {[place for place, _ in outcomes]})")
             continue
-        found = dict(outcomes)
-        chosen = found[matches[0]]
-        # Orders that FB cannot tell apart must leave the same state behind
-        for place in matches[1:]:
-            other = found[place]
-            differ = [name for name in COPY_FIELDS
-                      if getattr(other, name) != getattr(chosen, name)]
-            if differ:
-                env.scoreboard.error(f"step {step}: places {matches[0]} and {place} both match "
-                                     f"FB but differ in {differ}")
+        chosen = same_state(env, f"step {step}", outcomes, matches)
         places[lead] = "".join(str(place) for place in matches)
         # The command fell inside the burst when every matching order puts it
         # after the burst's first event and before its last

@@ -2,11 +2,13 @@ import copy
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
 
 from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
-from tb.env import figure
-from tb.model import FB_LATENCY, TX_PIPE_DEPTH, interval_in_bound
+from tb.env import CLOCK_PERIOD_NS, figure
+from tb.model import COMMAND_FREE_BEFORE, FB_LATENCY, TX_PIPE_DEPTH, interval_in_bound
+from tb.regs import Regs
 from tb.scoreboard import Scoreboard
 
 MTU = 4096
@@ -361,22 +363,95 @@ async def test_feedback_latency(dut):
     env.finish()
 
 
-def command_alternatives(snapshot, op, flow, args, issue_now, events):
-    """FB of one flow for every place a command can take among back-to-back events.
+class CommandWrites:
+    """Time of every CMD_OP write, taken in the cycle both its address and data are taken."""
 
-    events: (descriptor, transfer time) in transfer order. The command keeps the
-    events' order and may fall before, between or after them.
+    def __init__(self, env):
+        self.env = env
+        self.times = []
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        address = data = False
+        while True:
+            await RisingEdge(dut.clk)
+            if str(dut.rst_n.value) != "1":
+                address = data = False
+                continue
+            if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
+                address = (int(dut.s_axil_awaddr.value) & ~3) == Regs.CMD_OP
+            if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
+                data = True
+            if address and data:
+                cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
+                self.times.append(self.env.model.time.now(cycle))
+                address = data = False
+
+
+def command_orders(snapshot, flow, args, write_time, done_time, events):
+    """FB of the flow for every place of a MODIFY among its events that the specification allows.
+
+    An event transferred more than 16 cycles before the CMD_OP write applies
+    before the command, and one transferred after its completion applies after
+    it. The completion is known only as the poll that saw it, so events up to
+    that poll may fall on either side. Each order is applied in full, so the
+    rate and window it gives are exact.
     """
     outcomes = []
     for place in range(len(events) + 1):
+        before, after = events[:place], events[place:]
+        if any(time < write_time - COMMAND_FREE_BEFORE for _, time in after):
+            continue
+        if any(time > done_time for _, time in before):
+            continue
         model = copy.deepcopy(snapshot)
-        for desc, time in events[:place]:
+        for desc, time in before:
             model.apply_fb(desc, time)
-        model.command(op, flow, args, issue_now)
-        for desc, time in events[place:]:
+        state = model.flows[flow]
+        known = state.arith_known
+        model.command(CmdOp.MODIFY, flow, args, write_time)
+        state.modify_open = False
+        state.arith_known = known
+        for desc, time in after:
             model.apply_fb(desc, time)
-        outcomes.append((place, model.flows[flow]))
+        outcomes.append((place, state))
     return outcomes
+
+
+def order_matches(fb, alt, mask):
+    """FB agrees with one order in every field that later events and passes read."""
+    if not fb_matches(fb, alt):
+        return False
+    if fb.post_end != alt.post_end or fb.rewind_off != alt.rewind_off:
+        return False
+    if alt.arith_known and fb.last_dec != alt.last_dec & mask:
+        return False
+    return any((fb.last_prog - time) & mask == 0
+               for time in range(alt.last_prog_lo, alt.last_prog_hi + 1))
+
+
+def adopt_setup_times(env, flow, fb):
+    """Take last_dec and last_prog of a SETUP from FB where they lie in the command's window.
+
+    A command stores its event time anywhere from the CMD_OP write to the
+    completion. The first decrease gate of the flow reads last_dec, so the
+    model takes the stored value once it has checked it against that window.
+    """
+    state = env.model.flow(flow)
+    mask = (1 << env.model.build.stamp_w) - 1
+    for name in ("last_dec", "last_prog"):
+        seen = getattr(fb, name)
+        low, high = getattr(state, name + "_lo"), getattr(state, name + "_hi")
+        found = [time for time in range(low, high + 1) if (time - seen) & mask == 0]
+        if not found:
+            env.scoreboard.error(f"flow {flow}: SETUP stored {name} {seen:#x} outside "
+                                 f"[{low & mask:#x}, {high & mask:#x}]")
+            continue
+        setattr(state, name + "_lo", found[0])
+        setattr(state, name + "_hi", found[0])
+        if name == "last_dec":
+            state.last_dec = found[0]
 
 
 FB_FIELDS = ("mode", "rate", "window", "snd_una", "grant_end", "unsched_end", "rewind_cnt",
@@ -384,6 +459,19 @@ FB_FIELDS = ("mode", "rate", "window", "snd_una", "grant_end", "unsched_end", "r
 COPY_FIELDS = FB_FIELDS + ("srtt_lo", "srtt_hi", "rttvar_lo", "rttvar_hi", "rto_lo", "rto_hi",
                            "last_dec_lo", "last_dec_hi", "last_prog_lo", "last_prog_hi",
                            "arith_known", "rewind_off", "post_end", "policy", "path")
+
+
+def same_state(env, where, outcomes, matches):
+    """State of the first matching order, once every other matching order leaves the same."""
+    found = dict(outcomes)
+    chosen = found[matches[0]]
+    for place in matches[1:]:
+        differ = [name for name in COPY_FIELDS
+                  if getattr(found[place], name) != getattr(chosen, name)]
+        if differ:
+            env.scoreboard.error(f"{where}: places {matches[0]} and {place} both match FB but "
+                                 f"differ in {differ}")
+    return chosen
 
 
 def fb_matches(fb, alt):
@@ -407,8 +495,13 @@ async def test_mode_change_back_to_back(dut):
     flows = [0x0500 + 19 * k for k in range(3)]
     modes = [Mode.HYBRID, Mode.PULL, Mode.SENDER, Mode.HYBRID, Mode.SENDER, Mode.PULL,
              Mode.SENDER]
+    writes = CommandWrites(env)
+    mask = (1 << model.build.stamp_w) - 1
     for flow in flows:
         await env.regs.setup(flow, mode=Mode.SENDER, cls=2, dest=2, path=5, rate=rate_raw(60))
+        setup = await env.regs.read_flow(flow)
+        if setup.fb is not None:
+            adopt_setup_times(env, flow, setup.fb)
     listed = {}
 
     def on_fb(desc, reason, cycle):
@@ -449,6 +542,7 @@ async def test_mode_change_back_to_back(dut):
                                   cmd_args_word(mode, state.cls, Policy.FIXED, state.path))
             await env.regs._stage(env.regs.CMD_DEST, state.dest)
             await env.regs._stage(env.regs.CMD_RATE, rate)
+            writes.times.clear()
             for word in words:
                 env.send_fb(word)
             await ClockCycles(dut.clk, 1 + (step + index) % 4)
@@ -459,19 +553,23 @@ async def test_mode_change_back_to_back(dut):
             read = await env.regs.read_flow(flow)
             if read.fb is None:
                 continue
-            outcomes = command_alternatives(snapshot, CmdOp.MODIFY, flow, args,
-                                            result.issue_now, events)
-            matches = [place for place, alt in outcomes if fb_matches(read.fb, alt)]
+            if len(writes.times) != 2:
+                env.scoreboard.error(f"flow {flow} step {step}: saw {len(writes.times)} CMD_OP "
+                                     f"writes, not the MODIFY and the READ")
+                continue
+            outcomes = command_orders(snapshot, flow, args, writes.times[0], result.done_now,
+                                      events)
+            matches = [place for place, alt in outcomes if order_matches(read.fb, alt, mask)]
             if not matches:
                 seen = {name: getattr(read.fb, name) for name in FB_FIELDS}
                 wants = [{name: getattr(alt, name) for name in FB_FIELDS} for _, alt in outcomes]
                 env.scoreboard.error(f"flow {flow} step {step}: FB {seen} matches no order of "
                                      f"the MODIFY among {len(events)} events: {wants}")
                 continue
-            place = matches[-1]
-            accepted[place] = accepted.get(place, 0) + 1
+            seen_places = "".join(str(place) for place in matches)
+            accepted[seen_places] = accepted.get(seen_places, 0) + 1
             # Continue from the order the engine took
-            chosen = dict(outcomes)[place]
+            chosen = same_state(env, f"flow {flow} step {step}", outcomes, matches)
             live = model.flows[flow]
             for name in COPY_FIELDS:
                 setattr(live, name, getattr(chosen, name))
@@ -487,7 +585,7 @@ async def test_mode_change_back_to_back(dut):
                             ts_echo=env.now() - 50))
         await ClockCycles(dut.clk, 40)
     for flow in flows:
-        await env.regs.check_flow(flow)
+        await settled_check(env, flow, limit=20000)
     figure("mode_change_orders_seen", "/".join(f"{k}:{v}" for k, v in sorted(accepted.items())))
     env.finish()
 
