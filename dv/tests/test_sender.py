@@ -373,20 +373,22 @@ class CommandWrites:
 
     async def _watch(self):
         dut = self.env.dut
-        address = data = False
+        addresses = []  # taken, each waiting for its data
+        data = 0  # data beats taken ahead of their address
         while True:
             await RisingEdge(dut.clk)
             if str(dut.rst_n.value) != "1":
-                address = data = False
+                addresses, data = [], 0
                 continue
             if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
-                address = (int(dut.s_axil_awaddr.value) & ~3) == Regs.CMD_OP
+                addresses.append((int(dut.s_axil_awaddr.value) & ~3) == Regs.CMD_OP)
             if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
-                data = True
-            if address and data:
-                cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
-                self.times.append(self.env.model.time.now(cycle))
-                address = data = False
+                data += 1
+            while addresses and data:
+                data -= 1
+                if addresses.pop(0):
+                    cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
+                    self.times.append(self.env.model.time.now(cycle))
 
 
 def command_orders(snapshot, flow, args, write_time, done_time, events):
