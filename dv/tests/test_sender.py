@@ -459,7 +459,7 @@ def adopt_setup_times(env, flow, fb):
 FB_FIELDS = ("mode", "rate", "window", "snd_una", "grant_end", "unsched_end", "rewind_cnt",
              "srtt", "rttvar", "rto")
 COPY_FIELDS = FB_FIELDS + ("srtt_lo", "srtt_hi", "rttvar_lo", "rttvar_hi", "rto_lo", "rto_hi",
-                           "last_dec_lo", "last_dec_hi", "last_prog_lo", "last_prog_hi",
+                           "last_dec", "last_dec_lo", "last_dec_hi", "last_prog_lo", "last_prog_hi",
                            "arith_known", "rewind_off", "post_end", "policy", "path")
 
 
