@@ -5,28 +5,39 @@ from cocotb.triggers import ClockCycles
 
 from tb import cover
 from tb.bench import rate_raw
-from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
+from tb.desc import FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add, seq_gt
 from tb.env import figure
-from test_sender import (COPY_FIELDS, FB_FIELDS, command_alternatives, fb_matches, sender_bench,
+from test_sender import (COPY_FIELDS, FB_FIELDS, CommandWrites, adopt_setup_times,
+                         command_orders, order_matches, same_state, sender_bench, settled_check,
                          wait_decisions)
 
 MTU = 4096
+# A command takes a slot that the ports leave free, or one in 8 while they
+# have events waiting, so the burst must be longer than 8 events for the
+# command to fall inside it.
+ACKS = 9
 
 
 @cocotb.test()
 async def test_modify_inside_burst(dut):
-    """A MODIFY of the mode whose CMD_OP write starts around a burst of five events of its flow.
+    """A MODIFY of the mode whose CMD_OP write starts around a burst of twelve events of its flow.
 
     The write leads or trails the burst by -4 to 10 cycles, so that the command
-    falls before, inside and after the burst, and FB must match one order.
+    falls before, inside and after the burst, and FB must match one order that
+    the command order rules allow.
     """
     env, datapath, rx, host = await sender_bench(dut, seed=607, budget=200000, ack=False,
                                                  tx_stall=0.0)
     model = env.model
     flow = 0x0521
     modes = [Mode.HYBRID, Mode.PULL, Mode.SENDER]
+    writes = CommandWrites(env)
+    mask = (1 << model.build.stamp_w) - 1
     await env.regs.setup(flow, mode=Mode.SENDER, cls=2, dest=2, path=5, rate=rate_raw(60))
     state = model.flow(flow)
+    setup = await env.regs.read_flow(flow)
+    if setup.fb is not None:
+        adopt_setup_times(env, flow, setup.fb)
     listed = []
 
     def on_fb(desc, reason, cycle):
@@ -46,17 +57,20 @@ async def test_modify_inside_burst(dut):
             env.scoreboard.error(f"fewer than 2 decisions before step {step}")
         await ClockCycles(dut.clk, 60)
         una, top = state.snd_una, state.snd_max
-        quarter = ((top - una) & 0xFFFFFFFF) // 4
+        step_bytes = ((top - una) & 0xFFFFFFFF) // (ACKS + 2)
         now = env.now()
-        words = [
-            pack_fb(FbType.ACK, flow, gen=state.gen, offset=seq_add(una, quarter),
-                    ts_echo=now - 200),
-            pack_fb(FbType.CNP, flow, gen=state.gen),
-            pack_fb(FbType.NACK, flow, gen=state.gen, offset=seq_add(una, 2 * quarter)),
-            pack_fb(FbType.ACK, flow, gen=state.gen, offset=seq_add(una, 3 * quarter),
-                    ts_echo=now - 100, ecn=step % 2),
-            pack_fb(FbType.GRANT, flow, gen=state.gen, offset=seq_add(una, 40 * MTU)),
+        burst = [
+            (FbType.ACK, seq_add(una, step_bytes), dict(ts_echo=now - 200)),
+            (FbType.CNP, 0, {}),
+            (FbType.NACK, seq_add(una, 2 * step_bytes), {}),
+            (FbType.ACK, seq_add(una, 3 * step_bytes), dict(ts_echo=now - 100, ecn=step % 2)),
+            (FbType.GRANT, seq_add(una, 40 * MTU), {}),
         ]
+        for index in range(4, ACKS + 2):
+            burst.append((FbType.ACK, seq_add(una, index * step_bytes), dict(ts_echo=now - 100)))
+        words = [pack_fb(kind, flow, gen=state.gen, offset=offset, **extra)
+                 for kind, offset, extra in burst]
+        burst = [(kind, offset) for kind, offset, _ in burst]
         snapshot = copy.deepcopy(model)
         listed.clear()
         rate = rate_raw(30 + 5 * step)
@@ -68,6 +82,7 @@ async def test_modify_inside_burst(dut):
         await env.regs._stage(env.regs.CMD_RATE, rate)
 
         # The command and the burst race
+        writes.times.clear()
         if lead < 0:
             for word in words:
                 env.send_fb(word)
@@ -84,20 +99,27 @@ async def test_modify_inside_burst(dut):
         read = await env.regs.read_flow(flow)
         if read.fb is None:
             continue
-        outcomes = command_alternatives(snapshot, CmdOp.MODIFY, flow, args, result.issue_now,
-                                        events)
-        matches = [place for place, alt in outcomes if fb_matches(read.fb, alt)]
+        if len(writes.times) != 2:
+            env.scoreboard.error(f"step {step}: saw {len(writes.times)} CMD_OP writes, not the "
+                                 f"MODIFY and the READ")
+            continue
+        outcomes = command_orders(snapshot, flow, args, writes.times[0], result.done_now, events)
+        matches = [place for place, alt in outcomes if order_matches(read.fb, alt, mask)]
         if not matches:
             seen = {name: getattr(read.fb, name) for name in FB_FIELDS}
             env.scoreboard.error(f"step {step}: FB {seen} matches no order of the MODIFY among "
-                                 f"{len(events)} events")
+                                 f"{len(events)} events that the command order rules allow "
+                                 f"(places {[place for place, _ in outcomes]})")
             continue
+        chosen = same_state(env, f"step {step}", outcomes, matches)
         places[lead] = "".join(str(place) for place in matches)
-        # Only an order that no place at either end matches proves the command fell inside
-        if all(0 < place < len(events) for place in matches):
+        # The command fell inside the burst when every matching order puts it
+        # after the burst's first event and before its last
+        keys = [(desc.kind, desc.offset if desc.kind != FbType.CNP else 0) for desc, _ in events]
+        marks = [index for index, key in enumerate(keys) if key in burst]
+        if len(marks) == len(burst) and all(marks[0] < place <= marks[-1] for place in matches):
             inside += 1
             cover.hit("modify_between_events_of_one_flow")
-        chosen = dict(outcomes)[matches[-1]]
         live = model.flows[flow]
         for name in COPY_FIELDS:
             setattr(live, name, getattr(chosen, name))
@@ -107,10 +129,11 @@ async def test_modify_inside_burst(dut):
         live.settle_time = env.now()
     figure("modify_places_by_lead", " ".join(f"{lead}:{text}" for lead, text in places.items()))
     figure("modify_inside_burst", inside, ">=1")
+    if not inside:
+        env.scoreboard.error("no step showed the MODIFY inside the burst")
     if not await env.drain(limit=20000, quiet_cycles=1200):
         env.scoreboard.error("traffic did not drain")
     env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=state.snd_max,
                         ts_echo=env.now() - 50))
-    await ClockCycles(dut.clk, 40)
-    await env.regs.check_flow(flow)
+    await settled_check(env, flow, limit=20000)
     env.finish()
