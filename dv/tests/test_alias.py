@@ -12,6 +12,10 @@ MTU = 4096
 STAMP_W = 20
 READY_TO_DECISION = 64 + 12
 LEVEL0_SPAN = 1024
+# Timing bounds: a due flow decides within DUE_BOUND cycles of its event, and
+# one idle past half the stored-time range may take IDLE_EXTRA more.
+DUE_BOUND = 64
+IDLE_EXTRA = 1020
 
 
 @cocotb.test()
@@ -119,4 +123,60 @@ async def test_spacing_clamp(dut):
     await env.drain(limit=5000, quiet_cycles=300)
     await env.regs.check_flow(flow)
     await env.regs.teardown(flow)
+    env.finish()
+
+
+async def post_after_alias(env, host, flow, setup_now, lead):
+    """Post one MTU when the flow's SETUP lies lead cycles short of the stored-time range."""
+    state = env.model.flow(flow)
+    await env.idle(setup_now + (1 << STAMP_W) - lead - env.now())
+    post_now = env.now()
+    count = len(state.record)
+    host.post(flow, MTU)
+    await ClockCycles(env.dut.clk, DUE_BOUND + IDLE_EXTRA + 2 * READY_TO_DECISION)
+    if len(state.record) == count:
+        env.scoreboard.error(f"flow {flow:#06x} sent nothing within the bound of its POST")
+        return None
+    wait = state.record[count][0] - post_now
+    if wait > DUE_BOUND + IDLE_EXTRA:
+        env.scoreboard.error(f"flow {flow:#06x} sent {wait} cycles after its POST, "
+                             f"bound {DUE_BOUND + IDLE_EXTRA}")
+    return wait
+
+
+@cocotb.test()
+async def test_wake_after_alias(dut):
+    """A flow woken after its stored pass time reads as 1,600 cycles ahead sends in bound."""
+    budget = (1 << STAMP_W) + 40000
+    env, datapath, rx, host = await bench(dut, seed=503, budget=budget, tx_stall=0.0)
+    if env.model.build.stamp_w != STAMP_W:
+        env.scoreboard.error(f"model stamp_w {env.model.build.stamp_w}, run RCC_BUILD=narrow")
+    fresh, renewed = 0x0232, 0x0345
+
+    # Set up and never sent, so its TX word is never written
+    await env.regs.setup(fresh, mode=Mode.PULL, cls=1, dest=2, path=1, rate=rate_raw(100))
+    fresh_setup = env.now()
+    env.model.flow(fresh).record = []
+
+    # Sent in one generation, set up again and left idle with a TX word of the old one
+    await env.regs.setup(renewed, mode=Mode.PULL, cls=1, dest=3, path=2, rate=rate_raw(100))
+    host.post(renewed, MTU)
+    await env.drain(limit=5000, quiet_cycles=300)
+    await env.regs.teardown(renewed)
+    await ClockCycles(dut.clk, 3000)
+    await env.regs.setup(renewed, mode=Mode.PULL, cls=1, dest=3, path=2, rate=rate_raw(100))
+    renewed_setup = env.now()
+    env.model.flow(renewed).record = []
+    await adopt_intervals(env, [fresh, renewed])
+    await env.drain(limit=5000, quiet_cycles=300)
+
+    lead = 1600
+    for name, flow, setup_now in (("fresh", fresh, fresh_setup),
+                                  ("renewed", renewed, renewed_setup)):
+        wait = await post_after_alias(env, host, flow, setup_now, lead)
+        if wait is not None:
+            figure(f"alias_wake_{name}_wait_cycles", wait, f"<={DUE_BOUND + IDLE_EXTRA}")
+        await env.drain(limit=5000, quiet_cycles=300)
+    for flow in (fresh, renewed):
+        await env.regs.check_flow(flow)
     env.finish()
