@@ -133,9 +133,12 @@ async def post_after_alias(env, host, flow, setup_now, lead):
     post_now = env.now()
     count = len(state.record)
     host.post(flow, MTU)
-    await ClockCycles(env.dut.clk, DUE_BOUND + IDLE_EXTRA + 2 * READY_TO_DECISION)
+    # Wait past the bound for a late decision, so the checks after it still hold
+    limit = env.cycle + (1 << (STAMP_W - 2))
+    while len(state.record) == count and env.cycle < limit:
+        await ClockCycles(env.dut.clk, 50)
     if len(state.record) == count:
-        env.scoreboard.error(f"flow {flow:#06x} sent nothing within the bound of its POST")
+        env.scoreboard.error(f"flow {flow:#06x} sent nothing after its POST")
         return None
     wait = state.record[count][0] - post_now
     if wait > DUE_BOUND + IDLE_EXTRA:
@@ -147,7 +150,7 @@ async def post_after_alias(env, host, flow, setup_now, lead):
 @cocotb.test()
 async def test_wake_after_alias(dut):
     """A flow woken after its stored pass time reads as 1,600 cycles ahead sends in bound."""
-    budget = (1 << STAMP_W) + 40000
+    budget = (1 << STAMP_W) + (1 << (STAMP_W - 1)) + 40000
     env, datapath, rx, host = await bench(dut, seed=503, budget=budget, tx_stall=0.0)
     if env.model.build.stamp_w != STAMP_W:
         env.scoreboard.error(f"model stamp_w {env.model.build.stamp_w}, run RCC_BUILD=narrow")
