@@ -56,7 +56,7 @@ module rcc_tx_pacer_time
   // PARAMETERS
   localparam int unsigned TimeBankW = $clog2(TimeBanks);
   localparam int unsigned TimeRows = Cfg.num_flows / TimeBanks;
-  localparam int unsigned TimeDataW = StampW + ClassW;
+  localparam int unsigned TimeDataW = 1 + StampW + ClassW;
   localparam int unsigned L0Slots = Cfg.l0_slots;
   // A RAM request made in a cycle has its data RamLatency cycles later.
   localparam int unsigned ReadDelay = RamLatency;
@@ -94,7 +94,11 @@ module rcc_tx_pacer_time
     logic [ClassW-1:0]      cls;
   } time_op_t;
 
+  // A stored time that was not ahead of now when written is marked due, and a
+  // wake that reads it lists the flow at once. Its stamp would otherwise read
+  // as ahead again once the flow has slept for three quarters of the range.
   typedef struct packed {
+    logic              due;
     logic [StampW-1:0] stamp;
     logic [ClassW-1:0] cls;
   } time_word_t;
@@ -114,6 +118,12 @@ module rcc_tx_pacer_time
     if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
     if (diff >= StampW'(L0Slots)) return DelayW'(L0Slots);
     return DelayW'(diff);
+  endfunction
+
+  function automatic logic is_ahead(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
+    logic [StampW-1:0] diff;
+    diff = (stamp - now_stamp) & StampMask;
+    return (diff != '0) && (diff <= FutureLimit);
   endfunction
 
   function automatic logic is_near(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
@@ -251,6 +261,7 @@ module rcc_tx_pacer_time
       time_we[j] = !init_done_q || (!walk_req_i[j] && (tq_head[j].op != OpRead));
       time_addr[j] = !init_done_q ? init_row_q
                    : walk_req_i[j] ? walk_row_i[j] : tq_head[j].flow[FlowW-1:TimeBankW];
+      time_wdata[j].due = !init_done_q || !is_ahead(tq_head[j].stamp, now_stamp_i);
       time_wdata[j].stamp = init_done_q ? tq_head[j].stamp : '0;
       time_wdata[j].cls = init_done_q ? tq_head[j].cls : '0;
     end
@@ -350,6 +361,7 @@ module rcc_tx_pacer_time
     wake_pipe_read_q[0] <= (granted_op.op == OpRead);
     wake_pipe_bank_q[0] <= time_bank(granted_op.flow);
     wake_pipe_flow_q[0] <= granted_op.flow;
+    wake_pipe_word_q[0].due <= 1'b0;
     wake_pipe_word_q[0].stamp <= granted_op.stamp;
     wake_pipe_word_q[0].cls <= granted_op.cls;
     for (int j = 1; j < ReadDelay; j++) begin
@@ -369,7 +381,7 @@ module rcc_tx_pacer_time
 
   assign ins_valid_o = wake_pipe_valid_q[ReadDelay-1];
   assign ins_flow_o = wake_pipe_flow_q[ReadDelay-1];
-  assign ins_stamp_o = wake_word.stamp;
+  assign ins_stamp_o = wake_word.due ? now_stamp_i : wake_word.stamp;
   assign ins_cls_o = wake_word.cls;
 
   // ASSERTIONS
