@@ -407,3 +407,16 @@ the README's known issues.
        starts every level-1 slot and the overflow list once.
      - test_tx_pacer_long.test_time_base_forward and
        test_tx_pacer_long.test_time_base_backward.
+   * - RL17
+     - A pull flow is set up and never sent, and one MTU is posted to it
+       2^20 - 1,600 cycles later in the narrow build. Its first pass found
+       no backlog and stored the pass time in the pacer. The wake read that
+       time as about 1,600 cycles ahead and listed the flow through level 1,
+       beyond the 64 + 1,020 cycles that the timing bounds allow. A flow set
+       up again over a TX word of its old generation does the same.
+     - medium
+     - A stored time that is not ahead when written is marked due, and a
+       wake that reads it lists the flow at once. A flow that slept on a
+       time ahead can still be held by up to that spacing after a long
+       sleep, which the service bound of the testbench allows.
+     - test_alias.test_wake_after_alias (narrow build).

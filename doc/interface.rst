@@ -2298,6 +2298,15 @@ inserts it. Each bank issues its ops in order, one per cycle. Over all banks,
 one op that inserts and one far store issue per cycle. The level-1 walkers
 read the same banks and skip a bank while its queue holds 4 or more ops.
 
+A stored time that is not ahead of now when it is written is marked due,
+and a wake that reads it lists the flow at once. Such a time is stored by
+the sleep of a pass that leaves the flow nothing to wait for, for example
+the first pass after a SETUP, which finds no backlog. Without the mark, the
+time of a flow that sleeps for more than three quarters of the stamp range
+would read as up to 2^(stamp_w - 2) cycles ahead, and its wake would wait
+that long. A flow that sleeps with a time ahead keeps it, so its wake after
+a long sleep can still be held by up to the spacing it slept on.
+
 Level 1 takes one insert per cycle from a queue of 8 entries. An op that may
 insert into level 1 issues only when an entry is free for it and holds that
 entry until its insert leaves the time RAM. Queued and held entries stay
