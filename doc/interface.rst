@@ -1303,7 +1303,9 @@ Timing bounds
   its decision within 64 cycles of the transfer of the event that made it so,
   when its class is the only one with due flows and m_axis_tx is ready. A
   flow idle for more than 2^(stamp_w - 1) cycles may wait up to one level-0
-  span (1,020 cycles) longer, because the pacer can misread its stored time.
+  span (1,020 cycles) and its last spacing (last_len x interval, at most
+  2^(stamp_w - 2) cycles) longer, because the pacer and the pass can misread
+  a stored time that lies ahead.
 - A class's level-0 wheel takes times up to 960 cycles ahead of its own
   position. Later times go to level 1 or the overflow list (see Pacer
   levels). A listed entry is never moved, so after a SETUP the flow's first
@@ -2388,6 +2390,15 @@ room. Otherwise the restart queues an op that stores its time and then
 inserts it. Each bank issues its ops in order, one per cycle. Over all banks,
 one op that inserts and one far store issue per cycle. The level-1 walkers
 read the same banks and skip a bank while its queue holds 4 or more ops.
+
+A stored time that is not ahead of now when it is written is marked due,
+and a wake that reads it lists the flow at once. Such a time is stored by
+the sleep of a pass that leaves the flow nothing to wait for, for example
+the first pass after a SETUP, which finds no backlog. Without the mark, the
+time of a flow that sleeps for more than three quarters of the stamp range
+would read as up to 2^(stamp_w - 2) cycles ahead, and its wake would wait
+that long. A flow that sleeps with a time ahead keeps it, so its wake after
+a long sleep can still be held by up to the spacing it slept on.
 
 Level 1 takes one insert per cycle from a queue of 8 entries. An op that may
 insert into level 1 issues only when an entry is free for it and holds that
