@@ -27,21 +27,24 @@ Resia-CC is the congestion-control and pacing engine of an 800 Gb/s AI-fabric NI
           | SRPT, active set|  commits  +-----------------+
           +-----------------+
 
-  rcc_timer (deadline table and scanner) is built and unit-tested but not yet connected.
+  rcc_timer: per-flow RTO deadlines and the grant-slot timers. It takes arms from the
+  transmit pipeline and refreshes and check answers from the feedback pipeline, sends
+  RTO checks to ingress, and times the grant slots of rcc_grant_sched.
 ```
 
 ## Features
 
 What this build does, each item tested as the Results section says:
 
-- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer.
-- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank has an FB write buffer of 16 entries, in which later writes of a flow replace its buffered one, and a TX write buffer of 6 entries, both searched by every read. Every event reaches FB within 16 cycles of its transfer, which an assertion checks and FB_LAT_MAX records.
-- Pull mode (unscheduled window, credit against grants, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
+- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load.
+- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank has an FB write buffer of 16 entries, in which later writes of a flow replace its buffered one, and a TX write buffer of 6 entries, both searched by every read. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
+- Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
 - Reciprocal (seed table and one Newton step, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision.
-- Path selector with spray, flowlet and fixed policies, failed-path probes and unreachable retry.
-- Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout and write-off.
-- AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), 64-bit counters, interrupts and the worst feedback latency (FB_LAT_MAX). The C header is sw/rcc_regs.h.
+- Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit, and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision.
+- Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
+- Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
+- AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The C header is sw/rcc_regs.h.
 
 ## Layout
 
@@ -56,12 +59,14 @@ What this build does, each item tested as the Results section says:
 
 ## Running
 
-The test command is `make -j8 test` (any job count works). Long test modules run in parts, each its own simulator run, so a parallel make runs them side by side (`TEST_PARTS_` in the Makefile), and every case keeps its `module.case` name. CI (.ci/run) installs the Python packages and runs `make lint`, `make elab`, the test command with one job per core, and `make mutants`, which runs the mutant table's rows for the units whose tests pass.
+The test command is `make -j8 test` (any job count works). Long test modules run in parts, each its own simulator run, so a parallel make runs them side by side (`TEST_PARTS_` in the Makefile), and every case keeps its `module.case` name. CI (.ci/run) installs the Python packages and runs `make lint`, `make elab`, the test command with one job per core, `make formal`, `make coverage` and `make mutants`.
+
+- `make formal` runs the SymbiYosys proofs in dv/formal (see dv/formal/README.rst).
+- `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
+- `make mutants` runs the mutant table's rows for the units whose tests pass.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
-- `make formal` runs the SymbiYosys proofs in dv/formal (see dv/formal/README.rst).
-- `make coverage` runs the test modules under Verilator with line and branch coverage and fails when a file or the total is below 90% of its lines or branches, or a module did not run. Exclusions go in dv/coverage_waivers.vlt, each with its reason.
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
 
 Which tool runs each step is in tools/README.rst.
