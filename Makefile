@@ -201,7 +201,7 @@ coverage: coverage-run
 # not killed, proved equivalent or waived fails.
 MUTANT_TESTS ?= unit/ctx_store/test_ctx_store unit/rate_unit/test_rate_unit unit/path_sel/test_path_sel \
 	unit/grant/test_grant_unit unit/tx_pacer/test_tx_pacer tests/test_pull tests/test_smoke \
-	tests/test_registers unit/timer/test_timer unit/ingress/test_ingress
+	tests/test_registers unit/timer/test_timer unit/ingress/test_ingress tests/test_timeout
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 900
 

@@ -449,7 +449,8 @@ the README's known issues.
      - high
      - An uncredited pass or an RTS arms only with nothing in flight. Data
        in flight keeps the deadline of its last progress.
-     - Planned: top-level test, which mutant row 36 also waits for.
+     - test_timeout.test_rto_wakes_with_data_in_flight, which also kills
+       mutant row 36.
    * - TM5
      - The check stage reads rto three stages before rto closes, so a check
        right behind an ACK with an RTT sample tests the time against the rto
