@@ -20,6 +20,7 @@ rtl/rcc_fb_rules.sv
 rtl/rcc_fb_rate.sv
 rtl/rcc_fb_modify.sv
 rtl/rcc_ctx_store.sv
+rtl/rcc_wheel_l0_insert.sv
 rtl/rcc_wheel_l0.sv
 rtl/rcc_wheel_l1_walk.sv
 rtl/rcc_wheel_l1.sv

@@ -1,4 +1,4 @@
-// Level-0 timing wheel of the transmit pacer: slot tables, insert queues and expiry.
+// Level-0 timing wheel of the transmit pacer: slot tables, executors and expiry.
 module rcc_wheel_l0
   import rcc_pkg::*;
 #(
@@ -50,13 +50,6 @@ module rcc_wheel_l0
   localparam int unsigned HistDepth = ReadDelay - 1;
   // The last slot of the span leaves room to move an insert by L0Banks-1 slots.
   localparam int unsigned SpanLast = L0Slots - L0Banks;
-  localparam int unsigned InsDepth = 8;
-  localparam int unsigned InsCountW = $clog2(InsDepth + 1);
-  // Cascaded flows stop at InsBusyLevel queued inserts. Pops stop only at
-  // InsFullLevel, which leaves room for the inserts of every flow in the
-  // transmit pipeline, so a cascade burst does not hold them.
-  localparam int unsigned InsBusyLevel = 8;
-  localparam int unsigned InsFullLevel = 12;
   localparam int unsigned SlotDataW = 2 * FlowW;
   localparam int unsigned RmwPerCycle = 2;  // one per link append port
   // Cycles a cursor is behind the current time. The count saturates, which
@@ -64,17 +57,28 @@ module rcc_wheel_l0
   // insert of the class is held at the end of its span anyway.
   localparam int unsigned LagW = SlotW + 2;
   localparam int unsigned LagMax = (1 << LagW) - 1;
+  localparam int unsigned StepW = BankW + 1;  // cursor steps of 1 to L0Banks slots
 
-  typedef struct packed {
-    logic [FlowW-1:0] flow;
-    logic [ClassW-1:0] cls;
-    logic [WheelW-1:0] slot_time;
-  } ins_entry_t;
+  if (ReadDelay < 2) begin : g_latency_check
+    $error("rcc_wheel_l0: the executors need a RAM latency of at least 2");
+  end
+
+  // Slot accesses waiting per bank. Two let an executor take a new insert
+  // on a count from registers while its oldest access waits for the RAM.
+  localparam int unsigned AccDepth = 2;
+  localparam int unsigned AccCountW = $clog2(AccDepth + 1);
 
   typedef struct packed {
     logic [FlowW-1:0] head;
     logic [FlowW-1:0] tail;
   } slot_entry_t;
+
+  typedef struct packed {
+    logic rmw;
+    logic [ClassW-1:0] cls;
+    logic [SlotW-1:0] slot;
+    logic [FlowW-1:0] flow;
+  } access_t;
 
   // Signed order of wheel times
   function automatic logic time_before(logic [WheelW-1:0] a, logic [WheelW-1:0] b);
@@ -84,13 +88,33 @@ module rcc_wheel_l0
   endfunction
 
   // STATE
+  // Occupancy sets waiting for the flops, one per bank
+  logic [L0Banks-1:0] set_valid_q;
+  logic [L0Banks-1:0][ClassW-1:0] set_cls_q;
+  logic [L0Banks-1:0][SlotW-1:0] set_slot_q;
+
+  // An occupancy set still waiting for the flops, for a slot of the class
+  function automatic logic pending_set(
+      logic [L0Banks-1:0] valid, logic [L0Banks-1:0][ClassW-1:0] set_cls,
+      logic [L0Banks-1:0][SlotW-1:0] set_slot, logic [ClassW-1:0] cls, logic [SlotW-1:0] slot);
+    logic [BankW-1:0] bank;
+    bank = slot[BankW-1:0];
+    return valid[bank] && (set_cls[bank] == cls) && (set_slot[bank] == slot);
+  endfunction
+
   logic [NumClasses-1:0][WheelW-1:0] cursor_q;
   logic [NumClasses-1:0][LagW-1:0] lag_q;
   logic [NumClasses-1:0][LagW-1:0] lag_next;
+  logic [NumClasses-1:0] clear_valid_q;
+  logic [NumClasses-1:0][SlotW-1:0] clear_slot_q;
   logic [NumClasses-1:0][L0Slots-1:0] occ_q;
   logic [NumClasses-1:0][L0Slots-1:0] occ_d;
 
-  // Executor read pipelines, one per bank, the last stage with the write
+  // Slot accesses decided ahead, oldest first
+  access_t [L0Banks-1:0][AccDepth-1:0] acc_q;
+  logic [L0Banks-1:0][AccCountW-1:0] acc_count_q;
+
+  // Read-modify-write pipelines, one per bank, the last stage with the write
   logic [L0Banks-1:0][ReadDelay-1:0] ex_valid_q;
   logic [L0Banks-1:0][ReadDelay-1:0][ClassW-1:0] ex_cls_q;
   logic [L0Banks-1:0][ReadDelay-1:0][SlotW-1:0] ex_slot_q;
@@ -135,83 +159,36 @@ module rcc_wheel_l0
   end
 
   // INSERT QUEUES
-  logic [1:0][WheelW-1:0] target;
-  logic [1:0][WheelW-1:0] placed;
-  logic [1:0][BankW-1:0] placed_bank;
-  logic [1:0] placed_ok;
-  logic [L0Banks-1:0][InsCountW-1:0] queue_count;
-  logic [L0Banks-1:0] queue_empty;
-  ins_entry_t [L0Banks-1:0] queue_head;
-  logic [L0Banks-1:0] queue_pop;
-  logic [L0Banks-1:0] push_first;
-  logic [L0Banks-1:0] push_second;
-  ins_entry_t [1:0] new_entry;
-  logic [InsCountW+BankW-1:0] queued_total;
+  logic [L0Banks-1:0] head_valid;
+  logic [L0Banks-1:0][FlowW-1:0] head_flow;
+  logic [L0Banks-1:0][ClassW-1:0] head_cls;
+  logic [L0Banks-1:0][WheelW-1:0] head_time;
+  logic [L0Banks-1:0] head_pop;
 
-  // Target slot time, the delay after the current time of the class, at
-  // most the end of the span from its cursor. Then the first bank from it
-  // with room. Moving an insert to a later slot delays it by at most
-  // L0Banks-1 cycles and never releases it early.
-  always_comb begin
-    logic [L0Banks-1:0][InsCountW-1:0] free;
-    logic [BankW-1:0] bank;
-    logic [LagW:0] offset;
-    for (int b = 0; b < L0Banks; b++) begin
-      free[b] = InsCountW'(InsDepth) - queue_count[b];
-    end
-    for (int i = 0; i < 2; i++) begin
-      offset = {1'b0, lag_q[ins_cls_i[i]]} + (LagW + 1)'(ins_delay_i[i]);
-      if (offset > (LagW + 1)'(SpanLast)) offset = (LagW + 1)'(SpanLast);
-      target[i] = cursor_q[ins_cls_i[i]] + WheelW'(offset);
-      placed[i] = target[i];
-      placed_bank[i] = target[i][BankW-1:0];
-      placed_ok[i] = 1'b0;
-      for (int k = L0Banks - 1; k >= 0; k--) begin
-        bank = target[i][BankW-1:0] + BankW'(k);
-        if (free[bank] != '0) begin
-          placed[i] = target[i] + WheelW'(k);
-          placed_bank[i] = bank;
-          placed_ok[i] = 1'b1;
-        end
-      end
-      if (ins_valid_i[i] && placed_ok[i]) free[placed_bank[i]] = free[placed_bank[i]] - 1'b1;
-      new_entry[i].flow = ins_flow_i[i];
-      new_entry[i].cls = ins_cls_i[i];
-      new_entry[i].slot_time = placed[i];
-    end
-    for (int b = 0; b < L0Banks; b++) begin
-      push_first[b]  = ins_valid_i[0] && placed_ok[0] && (placed_bank[0] == BankW'(b));
-      push_second[b] = ins_valid_i[1] && placed_ok[1] && (placed_bank[1] == BankW'(b));
-    end
-  end
-
-  for (genvar b = 0; b < L0Banks; b++) begin : g_queue
-    rcc_fifo_dual_push #(
-        .T    (ins_entry_t),
-        .Depth(InsDepth)
-    ) u_insert_queue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_first_i (push_first[b]),
-        .data_first_i (new_entry[0]),
-        .push_second_i(push_second[b]),
-        .data_second_i(new_entry[1]),
-        .pop_i        (queue_pop[b]),
-        .data_o       (queue_head[b]),
-        .empty_o      (queue_empty[b]),
-        .count_o      (queue_count[b])
-    );
-  end
-
-  always_comb begin
-    queued_total = '0;
-    for (int b = 0; b < L0Banks; b++) begin
-      queued_total = queued_total + (InsCountW + BankW)'(queue_count[b]);
-    end
-  end
-
-  assign ins_busy_o = (queued_total >= (InsCountW + BankW)'(InsBusyLevel));
-  assign ins_full_o = (queued_total >= (InsCountW + BankW)'(InsFullLevel));
+  rcc_wheel_l0_insert #(
+      .Cfg   (Cfg),
+      .FlowW (FlowW),
+      .DelayW(DelayW),
+      .WheelW(WheelW),
+      .LagW  (LagW)
+  ) u_insert (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ins_valid_i (ins_valid_i),
+      .ins_flow_i  (ins_flow_i),
+      .ins_cls_i   (ins_cls_i),
+      .ins_delay_i (ins_delay_i),
+      .ins_busy_o  (ins_busy_o),
+      .ins_full_o  (ins_full_o),
+      .cursor_i    (cursor_q),
+      .lag_i       (lag_q),
+      .room_i      (room_o),
+      .head_valid_o(head_valid),
+      .head_flow_o (head_flow),
+      .head_cls_o  (head_cls),
+      .head_time_o (head_time),
+      .head_pop_i  (head_pop)
+  );
 
   // Longest delay each class takes without clamping, shorter while its cursor lags
   always_comb begin
@@ -232,114 +209,218 @@ module rcc_wheel_l0
   logic [NumClasses-1:0][BankW-1:0] cursor_bank;
   logic [NumClasses-1:0] occ_here;
   logic [NumClasses-1:0] expire_conflict;
-  logic [NumClasses-1:0] stripe_room;
   logic [NumClasses-1:0] expire_ready;
-  logic [NumClasses-1:0] merge_grant;
+  logic [NumClasses-1:0][Stripes-1:0] stripe_open;
+  logic [NumClasses-1:0] stripe_room;
   logic [NumClasses-1:0][StripeW-1:0] splice_stripe;
+  logic [NumClasses-1:0] merge_want;
+  logic [NumClasses-1:0] merge_grant;
   logic [NumClasses-1:0] expire_issue;
   logic [NumClasses-1:0] advance;
+  logic [NumClasses-1:0][StepW-1:0] step;
+  logic [NumClasses-1:0][StepW:0] lag_change;
+  logic [NumClasses-1:0][StepW:0] lag_low;
+  logic [NumClasses-1:0][LagW-BankW-1:0] lag_up;
+  logic [NumClasses-1:0][LagW-BankW-1:0] lag_down;
+  logic [NumClasses-1:0][BankW:0] cursor_low;
+  logic [NumClasses-1:0][WheelW-BankW-1:0] cursor_up;
   logic [NumClasses-1:0][WheelW-1:0] cursor_next;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      logic [2:0] inflight;
-      logic [StripeW-1:0] stripe;
+      logic [  StripeW-1:0] base;
+      logic [2*Stripes-1:0] doubled;
+      logic [  Stripes-1:0] rotated;
+      logic [  StripeW-1:0] first;
       cursor_slot[c] = cursor_q[c][SlotW-1:0];
       cursor_bank[c] = cursor_slot[c][BankW-1:0];
-      occ_here[c] = occ_q[c][cursor_slot[c]];
+      occ_here[c] = occ_q[c][cursor_slot[c]] ||
+          pending_set(set_valid_q, set_cls_q, set_slot_q, ClassW'(c), cursor_slot[c]);
 
-      // The bank executor may be writing this class, or have a read of this
-      // very slot in flight whose write the splice must see.
+      // The bank executor may be writing this class, or have an access to
+      // this very slot waiting or a read of it in flight, whose write the
+      // splice must see.
       expire_conflict[c] = ex_valid_q[cursor_bank[c]][ReadDelay-1]
           && (ex_cls_q[cursor_bank[c]][ReadDelay-1] == ClassW'(c));
+      for (int j = 0; j < AccDepth; j++) begin
+        if ((acc_count_q[cursor_bank[c]] > AccCountW'(j))
+            && (acc_q[cursor_bank[c]][j].cls == ClassW'(c))
+            && (acc_q[cursor_bank[c]][j].slot == cursor_slot[c])) begin
+          expire_conflict[c] = 1'b1;
+        end
+      end
       for (int j = 0; j < ReadDelay; j++) begin
         if (ex_valid_q[cursor_bank[c]][j] && (ex_cls_q[cursor_bank[c]][j] == ClassW'(c))
             && (ex_slot_q[cursor_bank[c]][j] == cursor_slot[c])) begin
           expire_conflict[c] = 1'b1;
         end
       end
+      expire_ready[c] = occ_here[c] && !expire_conflict[c];
 
-      stripe_room[c]   = 1'b0;
-      splice_stripe[c] = cursor_slot[c][StripeW-1:0];
-      for (int k = Stripes - 1; k >= 0; k--) begin
-        stripe   = cursor_slot[c][StripeW-1:0] + StripeW'(k);
+      // Stripes with room for one more list, counting the splices in flight
+      for (int s = 0; s < Stripes; s++) begin
+        logic [SegCountW-1:0] inflight;
         inflight = '0;
         for (int j = 0; j < ReadDelay; j++) begin
-          if (splice_valid_q[c][j] && (splice_stripe_q[c][j] == stripe)) begin
+          if (splice_valid_q[c][j] && (splice_stripe_q[c][j] == StripeW'(s))) begin
             inflight = inflight + 1'b1;
           end
         end
-        if (32'(stripe_free_i[c][stripe]) > 32'(inflight)) begin
-          stripe_room[c]   = 1'b1;
-          splice_stripe[c] = stripe;
-        end
+        stripe_open[c][s] = (stripe_free_i[c][s] > inflight);
       end
+      stripe_room[c] = (stripe_open[c] != '0);
 
-      expire_ready[c] = occ_here[c] && !expire_conflict[c];
+      // First open stripe from the slot's own
+      base = cursor_slot[c][StripeW-1:0];
+      doubled = {stripe_open[c], stripe_open[c]};
+      rotated = Stripes'(doubled >> base);
+      first = '0;
+      for (int k = Stripes - 1; k >= 0; k--) begin
+        if (rotated[k]) first = StripeW'(k);
+      end
+      splice_stripe[c] = base + first;
+
+      merge_want[c] = expire_ready[c] && !stripe_room[c] && !link_hold_i;
     end
 
-    merge_grant = '0;
-    for (int k = NumClasses - 1; k >= 0; k--) begin
-      logic [ClassW-1:0] cls;
-      cls = ClassW'((32'(merge_priority_q) + 32'(k)) % NumClasses);
-      if (expire_ready[cls] && !stripe_room[cls] && !link_hold_i) begin
-        merge_grant = '0;
-        merge_grant[cls] = 1'b1;
+    // Join grant, rotating from merge_priority_q
+    begin
+      logic [2*NumClasses-1:0] doubled;
+      logic [  NumClasses-1:0] rotated;
+      logic [  NumClasses-1:0] pick;
+      doubled = {merge_want, merge_want};
+      rotated = NumClasses'(doubled >> merge_priority_q);
+      for (int k = 0; k < NumClasses; k++) begin
+        pick[k] = rotated[k] && ((rotated & NumClasses'((1 << k) - 1)) == '0);
       end
+      merge_grant = NumClasses'(({pick, pick} << merge_priority_q) >> NumClasses);
     end
 
     for (int c = 0; c < NumClasses; c++) begin
-      logic [WheelW-1:0] step;
       expire_issue[c] = expire_ready[c] && (stripe_room[c] || merge_grant[c]);
       advance[c] = !occ_here[c] || expire_issue[c];
 
-      step = WheelW'(1);
+      step[c] = StepW'(1);
       for (int k = 1; k < L0Banks; k++) begin
-        if ((step == WheelW'(k)) && (lag_q[c] >= LagW'(k))
-            && !occ_q[c][cursor_slot[c]+SlotW'(k)]) begin
-          step = WheelW'(k + 1);
+        if ((step[c] == StepW'(k)) && (lag_q[c] >= LagW'(k))
+            && !occ_q[c][cursor_slot[c]+SlotW'(k)]
+            && !pending_set(
+                set_valid_q, set_cls_q, set_slot_q, ClassW'(c), cursor_slot[c] + SlotW'(k)
+            )) begin
+          step[c] = StepW'(k + 1);
         end
       end
-      cursor_next[c] = advance[c] ? cursor_q[c] + step : cursor_q[c];
-      if (!advance[c]) begin
-        lag_next[c] = (lag_q[c] == LagW'(LagMax)) ? lag_q[c] : lag_q[c] + 1'b1;
+
+      // Only the bank bits add the late step. The rest take a carry into a
+      // sum formed from registers.
+      cursor_low[c] = {1'b0, cursor_q[c][BankW-1:0]} + (advance[c] ? step[c] : '0);
+      cursor_up[c] = cursor_q[c][WheelW-1:BankW] + 1'b1;
+      cursor_next[c] = {
+        cursor_low[c][BankW] ? cursor_up[c] : cursor_q[c][WheelW-1:BankW], cursor_low[c][BankW-1:0]
+      };
+
+      // The lag moves by one less than the step, or grows by one unless
+      // saturated. As for the cursor, only its bank bits add late, in two's
+      // complement with two bits above them: the top one borrows from the
+      // upper part and the next one carries into it.
+      if (advance[c]) begin
+        lag_change[c] = (StepW + 1)'(1) - (StepW + 1)'(step[c]);
       end else begin
-        lag_next[c] = lag_q[c] + 1'b1 - LagW'(step);
+        lag_change[c] = (StepW + 1)'(lag_q[c] != LagW'(LagMax));
+      end
+      lag_low[c]  = (StepW + 1)'(lag_q[c][BankW-1:0]) + lag_change[c];
+      lag_up[c]   = lag_q[c][LagW-1:BankW] + 1'b1;
+      lag_down[c] = lag_q[c][LagW-1:BankW] - 1'b1;
+      if (lag_low[c][StepW]) begin
+        lag_next[c] = {lag_down[c], lag_low[c][BankW-1:0]};
+      end else if (lag_low[c][BankW]) begin
+        lag_next[c] = {lag_up[c], lag_low[c][BankW-1:0]};
+      end else begin
+        lag_next[c] = {lag_q[c][LagW-1:BankW], lag_low[c][BankW-1:0]};
       end
     end
   end
 
   // EXECUTORS
-  // Each bank executor takes the head of its insert queue. An insert whose
-  // slot the cursor has passed moves to the first slot of its bank at or
-  // after the cursor, so it is late by at most a bank group and never early.
-  // An empty slot is written at once, and an occupied slot is read and
-  // rewritten, with the link of its old tail appended. Two read-modify-writes
-  // start per cycle over all banks, one for each append port of the link
-  // store.
+  // Each bank executor takes the head of its insert queue and decides its
+  // slot a cycle or more before the RAM access. An insert whose slot the
+  // cursor may pass this cycle moves to the first slot of its bank at or
+  // after the farthest cursor step, so it is late by at most a bank group
+  // and never early. The step bound comes from registers, which keeps the
+  // cursor off this path. An empty slot is marked occupied as the insert is
+  // taken, so the cursor stops there until the write is done.
+  // Accesses wait in order for a cycle in which neither the write stage nor
+  // the expiry has the RAM. An empty slot is then written, and an occupied
+  // one is read and rewritten, with the link of its old tail appended. Two
+  // read-modify-writes start per cycle over all banks, one for each append
+  // port of the link store.
+  logic [NumClasses-1:0][StepW-1:0] step_max;
+  logic [NumClasses-1:0][L0Banks-1:0][SlotW-1:0] floor_slot;
+  logic [NumClasses-1:0][L0Banks-1:0] floor_occ;
+  logic [NumClasses-1:0][L0Banks-1:0] claim;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [SlotW-1:0] floor;
+      logic [BankW-1:0] to_bank;
+      step_max[c] = (lag_q[c] >= LagW'(L0Banks - 1)) ? StepW'(L0Banks) : StepW'(lag_q[c]) + StepW'(1);
+      floor = cursor_slot[c] + SlotW'(step_max[c]);
+      for (int b = 0; b < L0Banks; b++) begin
+        to_bank = BankW'(b) - floor[BankW-1:0];
+        floor_slot[c][b] = floor + SlotW'(to_bank);
+        floor_occ[c][b] = occ_q[c][floor_slot[c][b]] ||
+            pending_set(set_valid_q, set_cls_q, set_slot_q, ClassW'(c), floor_slot[c][b]);
+
+        // The expiry may take this RAM. Its own wait is left out, so that
+        // the access it waits for can go.
+        claim[c][b] = occ_here[c] && !expire_conflict[c] && (cursor_bank[c] == BankW'(b));
+      end
+    end
+  end
+
   logic [L0Banks-1:0] head_late;
-  logic [L0Banks-1:0] port_busy;
-  logic [L0Banks-1:0] want_empty;
+  logic [L0Banks-1:0][SlotW-1:0] head_slot;
+  logic [L0Banks-1:0] head_occupied;
+  access_t [L0Banks-1:0] acc_head;
+  logic [L0Banks-1:0] acc_valid;
+  logic [L0Banks-1:0] acc_blocked;
+  logic [L0Banks-1:0] acc_empty;
   logic [L0Banks-1:0] want_rmw;
   logic [L0Banks-1:0] grant_rmw;
-  logic [L0Banks-1:0][SlotW-1:0] head_slot;
+  logic [L0Banks-1:0] acc_perform;
+  logic [L0Banks-1:0] acc_load;
   logic [1:0] rmw_granted;
 
   always_comb begin
     for (int b = 0; b < L0Banks; b++) begin
-      logic [ClassW-1:0] cls;
-      logic [WheelW-1:0] cursor;
-      logic [ BankW-1:0] to_bank;
-      cls = queue_head[b].cls;
-      cursor = cursor_next[cls];
-      to_bank = BankW'(b) - cursor[BankW-1:0];
-      head_late[b] = time_before(queue_head[b].slot_time, cursor);
-      head_slot[b] = queue_head[b].slot_time[SlotW-1:0];
-      if (head_late[b]) head_slot[b] = cursor[SlotW-1:0] + SlotW'(to_bank);
-      port_busy[b] = (expire_issue[cls] && (cursor_bank[cls] == BankW'(b)))
-          || (ex_valid_q[b][ReadDelay-1] && (ex_cls_q[b][ReadDelay-1] == cls));
-      want_empty[b] = !queue_empty[b] && !port_busy[b] && !occ_q[cls][head_slot[b]];
-      want_rmw[b] = !queue_empty[b] && !port_busy[b] && occ_q[cls][head_slot[b]];
+      logic [SlotW-1:0] own_slot;
+      logic [NumClasses-1:0] late;
+      own_slot = {head_time[b][SlotW-1:BankW], BankW'(b)};
+
+      // Every class is compared and the class picks one, to keep the class
+      // select behind the subtraction.
+      for (int c = 0; c < NumClasses; c++) begin
+        logic [WheelW-1:0] ahead;
+        ahead   = head_time[b] - cursor_q[c];
+        late[c] = ahead[WheelW-1] || (ahead < WheelW'(step_max[c]));
+      end
+      head_late[b] = late[head_cls[b]];
+      head_slot[b] = own_slot;
+      head_occupied[b] = occ_q[head_cls[b]][own_slot]
+          || (set_valid_q[b] && (set_cls_q[b] == head_cls[b]) && (set_slot_q[b] == own_slot));
+      if (head_late[b]) begin
+        head_slot[b] = floor_slot[head_cls[b]][b];
+        head_occupied[b] = floor_occ[head_cls[b]][b];
+      end
+      acc_load[b] = head_valid[b] && (acc_count_q[b] != AccCountW'(AccDepth));
+      head_pop[b] = acc_load[b];
+
+      acc_head[b] = acc_q[b][0];
+      acc_valid[b] = (acc_count_q[b] != '0);
+      acc_blocked[b] = (ex_valid_q[b][ReadDelay-1] && (ex_cls_q[b][ReadDelay-1] == acc_head[b].cls))
+          || claim[acc_head[b].cls][b];
+      acc_empty[b] = acc_valid[b] && !acc_head[b].rmw && !acc_blocked[b];
+      want_rmw[b] = acc_valid[b] && acc_head[b].rmw && !acc_blocked[b];
     end
 
     grant_rmw   = '0;
@@ -353,7 +434,7 @@ module rcc_wheel_l0
     end
 
     for (int b = 0; b < L0Banks; b++) begin
-      queue_pop[b] = want_empty[b] || grant_rmw[b];
+      acc_perform[b] = acc_empty[b] || grant_rmw[b];
     end
   end
 
@@ -398,26 +479,28 @@ module rcc_wheel_l0
   end
 
   // SLOT RAM PORTS
+  // The write stage, the expiry and the waiting access never meet on one
+  // RAM: the expiry waits for the write stage, and the access for both.
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       for (int b = 0; b < L0Banks; b++) begin
         ram_req[c][b] = 1'b0;
         ram_we[c][b] = 1'b0;
-        ram_addr[c][b] = head_slot[b][SlotW-1:BankW];
-        ram_wdata[c][b].head = queue_head[b].flow;
-        ram_wdata[c][b].tail = queue_head[b].flow;
-        if (expire_issue[c] && (cursor_bank[c] == BankW'(b))) begin
-          ram_req[c][b]  = 1'b1;
-          ram_addr[c][b] = cursor_slot[c][SlotW-1:BankW];
-        end else if (w_valid[b] && (w_cls[b] == ClassW'(c))) begin
+        ram_addr[c][b] = acc_head[b].slot[SlotW-1:BankW];
+        ram_wdata[c][b].head = acc_head[b].flow;
+        ram_wdata[c][b].tail = acc_head[b].flow;
+        if (w_valid[b] && (w_cls[b] == ClassW'(c))) begin
           ram_req[c][b] = 1'b1;
           ram_we[c][b] = 1'b1;
           ram_addr[c][b] = w_slot[b][SlotW-1:BankW];
           ram_wdata[c][b].head = w_current[b].head;
           ram_wdata[c][b].tail = w_flow[b];
-        end else if ((want_empty[b] || grant_rmw[b]) && (queue_head[b].cls == ClassW'(c))) begin
+        end else if (expire_issue[c] && (cursor_bank[c] == BankW'(b))) begin
+          ram_req[c][b]  = 1'b1;
+          ram_addr[c][b] = cursor_slot[c][SlotW-1:BankW];
+        end else if (acc_perform[b] && (acc_head[b].cls == ClassW'(c))) begin
           ram_req[c][b] = 1'b1;
-          ram_we[c][b]  = want_empty[b];
+          ram_we[c][b]  = acc_empty[b];
         end
       end
     end
@@ -437,13 +520,18 @@ module rcc_wheel_l0
   end
 
   // OCCUPANCY
+  // A spliced slot is cleared a cycle late, which keeps the expiry off the
+  // occupancy flops. Nothing reads the bit meanwhile: the cursor has moved
+  // on, and every insert lies ahead of it within one revolution. A slot
+  // that an executor takes empty is set a cycle late as well, and every
+  // lookup sees the set waiting in the meantime (pending_set).
   always_comb begin
     occ_d = occ_q;
     for (int c = 0; c < NumClasses; c++) begin
-      if (expire_issue[c]) occ_d[c][cursor_slot[c]] = 1'b0;
+      if (clear_valid_q[c]) occ_d[c][clear_slot_q[c]] = 1'b0;
     end
     for (int b = 0; b < L0Banks; b++) begin
-      if (want_empty[b]) occ_d[queue_head[b].cls][head_slot[b]] = 1'b1;
+      if (set_valid_q[b]) occ_d[set_cls_q[b]][set_slot_q[b]] = 1'b1;
     end
   end
 
@@ -453,6 +541,9 @@ module rcc_wheel_l0
       cursor_q <= '0;
       lag_q <= '0;
       occ_q <= '0;
+      clear_valid_q <= '0;
+      set_valid_q <= '0;
+      acc_count_q <= '0;
       ex_valid_q <= '0;
       hist_valid_q <= '0;
       splice_valid_q <= '0;
@@ -463,7 +554,10 @@ module rcc_wheel_l0
       cursor_q <= cursor_next;
       lag_q <= lag_next;
       occ_q <= occ_d;
+      clear_valid_q <= expire_issue;
+      set_valid_q <= acc_load & ~head_occupied;
       for (int b = 0; b < L0Banks; b++) begin
+        acc_count_q[b]   <= acc_count_q[b] + AccCountW'(acc_load[b]) - AccCountW'(acc_perform[b]);
         ex_valid_q[b][0] <= grant_rmw[b];
         for (int j = 1; j < ReadDelay; j++) ex_valid_q[b][j] <= ex_valid_q[b][j-1];
         hist_valid_q[b][0] <= w_valid[b];
@@ -484,9 +578,23 @@ module rcc_wheel_l0
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < L0Banks; b++) begin
-      ex_cls_q[b][0]  <= queue_head[b].cls;
-      ex_slot_q[b][0] <= head_slot[b];
-      ex_flow_q[b][0] <= queue_head[b].flow;
+      set_cls_q[b]  <= head_cls[b];
+      set_slot_q[b] <= head_slot[b];
+      for (int j = 0; j < AccDepth; j++) begin
+        logic [AccCountW-1:0] index;
+        index = acc_count_q[b] - AccCountW'(acc_perform[b]);
+        if (acc_load[b] && (index == AccCountW'(j))) begin
+          acc_q[b][j].rmw  <= head_occupied[b];
+          acc_q[b][j].cls  <= head_cls[b];
+          acc_q[b][j].slot <= head_slot[b];
+          acc_q[b][j].flow <= head_flow[b];
+        end else if (acc_perform[b] && (j + 1 < AccDepth)) begin
+          acc_q[b][j] <= acc_q[b][(j+1)%AccDepth];
+        end
+      end
+      ex_cls_q[b][0]  <= acc_head[b].cls;
+      ex_slot_q[b][0] <= acc_head[b].slot;
+      ex_flow_q[b][0] <= acc_head[b].flow;
       for (int j = 1; j < ReadDelay; j++) begin
         ex_cls_q[b][j]  <= ex_cls_q[b][j-1];
         ex_slot_q[b][j] <= ex_slot_q[b][j-1];
@@ -503,7 +611,8 @@ module rcc_wheel_l0
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      splice_slot_q[c][0]   <= cursor_slot[c];
+      clear_slot_q[c] <= cursor_slot[c];
+      splice_slot_q[c][0] <= cursor_slot[c];
       splice_stripe_q[c][0] <= splice_stripe[c];
       for (int j = 1; j < ReadDelay; j++) begin
         splice_slot_q[c][j]   <= splice_slot_q[c][j-1];
@@ -514,36 +623,6 @@ module rcc_wheel_l0
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar i = 0; i < 2; i++) begin : g_insert_checks
-    property insert_placed_p;
-      @(posedge clk) disable iff (!rst_n) ins_valid_i[i] |-> placed_ok[i];
-    endproperty
-    assert property (insert_placed_p)
-    else $error("rcc_wheel_l0: insert queues full, insert %0d lost", i);
-
-    property insert_delay_p;
-      @(posedge clk) disable iff (!rst_n)
-        ins_valid_i[i] |-> (ins_delay_i[i] != '0) && (32'(ins_delay_i[i]) <= L0Slots);
-    endproperty
-    assert property (insert_delay_p)
-    else $error("rcc_wheel_l0: insert delay out of range");
-
-    // The pacer sends only delays that fit the span with room for the lag,
-    // so no insert is clamped and released early.
-    property insert_in_span_p;
-      @(posedge clk) disable iff (!rst_n)
-        ins_valid_i[i] |-> (32'(lag_q[ins_cls_i[i]]) + 32'(ins_delay_i[i])) <= SpanLast;
-    endproperty
-    assert property (insert_in_span_p)
-    else $error("rcc_wheel_l0: insert %0d beyond the span, clamped", i);
-
-    property insert_class_p;
-      @(posedge clk) disable iff (!rst_n) ins_valid_i[i] |-> (32'(ins_cls_i[i]) < NumClasses);
-    endproperty
-    assert property (insert_class_p)
-    else $error("rcc_wheel_l0: insert into a class that is not built");
-  end
-
   for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
     // The cursor only skips slots whose time has come, so it never runs
     // ahead of the current time.
@@ -554,25 +633,11 @@ module rcc_wheel_l0
     assert property (skip_due_p)
     else $error("rcc_wheel_l0: class %0d cursor skipped a slot before its time", c);
 
-    // Lists due in the lifetime of an insert stay inside one revolution
-    for (genvar b = 0; b < L0Banks; b++) begin : g_span_bank
-      property queued_in_span_p;
-        @(posedge clk) disable iff (!rst_n)
-          (!queue_empty[b] && (queue_head[b].cls == ClassW'(c)))
-          |-> ((queue_head[b].slot_time - cursor_q[c]) < WheelW'(L0Slots))
-              || time_before(
-            queue_head[b].slot_time, cursor_q[c]
-        );
-      endproperty
-      assert property (queued_in_span_p)
-      else $error("rcc_wheel_l0: insert beyond the span of class %0d", c);
-    end
-
     for (genvar b = 0; b < L0Banks; b++) begin : g_port_bank
       logic [2:0] users;
       assign users = 3'(expire_issue[c] && (cursor_bank[c] == BankW'(b)))
           + 3'(w_valid[b] && (w_cls[b] == ClassW'(c)))
-          + 3'((want_empty[b] || grant_rmw[b]) && (queue_head[b].cls == ClassW'(c)));
+          + 3'(acc_perform[b] && (acc_head[b].cls == ClassW'(c)));
       property one_port_user_p;
         @(posedge clk) disable iff (!rst_n) users <= 3'd1;
       endproperty
@@ -582,12 +647,47 @@ module rcc_wheel_l0
   end
 
   for (genvar b = 0; b < L0Banks; b++) begin : g_bank_checks
-    property queue_bank_p;
-      @(posedge clk) disable iff (!rst_n)
-        !queue_empty[b] |-> (queue_head[b].slot_time[BankW-1:0] == BankW'(b));
+    // The slot an executor takes is never one that its cursor leaves or
+    // skips in the same cycle.
+    logic [WheelW-1:0] taken_time;
+    logic [WheelW-1:0] floor_time;
+    assign floor_time = cursor_q[head_cls[b]] + WheelW'(step_max[head_cls[b]]);
+    assign taken_time = head_late[b]
+        ? floor_time + WheelW'(BankW'(BankW'(b) - floor_time[BankW-1:0]))
+        : head_time[b];
+    property taken_ahead_p;
+      @(posedge clk) disable iff (!rst_n) acc_load[b] |-> !time_before(
+          taken_time, cursor_next[head_cls[b]]
+      );
     endproperty
-    assert property (queue_bank_p)
-    else $error("rcc_wheel_l0: insert queued in the wrong bank");
+    assert property (taken_ahead_p)
+    else $error("rcc_wheel_l0: bank %0d took a slot its cursor passes", b);
+
+    property never_early_p;
+      @(posedge clk) disable iff (!rst_n) acc_load[b] |-> !time_before(
+          taken_time, head_time[b]
+      );
+    endproperty
+    assert property (never_early_p)
+    else $error("rcc_wheel_l0: bank %0d moved an insert before its time", b);
+
+    for (genvar j = 0; j < AccDepth; j++) begin : g_access_checks
+      logic occupied;
+      assign occupied = occ_q[acc_q[b][j].cls][acc_q[b][j].slot]
+          || (set_valid_q[b] && (set_cls_q[b] == acc_q[b][j].cls)
+          && (set_slot_q[b] == acc_q[b][j].slot));
+      property access_on_occupied_p;
+        @(posedge clk) disable iff (!rst_n) (acc_count_q[b] > AccCountW'(j)) |-> occupied;
+      endproperty
+      assert property (access_on_occupied_p)
+      else $error("rcc_wheel_l0: slot expired under a waiting access");
+    end
+
+    property access_count_p;
+      @(posedge clk) disable iff (!rst_n) 32'(acc_count_q[b]) <= AccDepth;
+    endproperty
+    assert property (access_count_p)
+    else $error("rcc_wheel_l0: access queue of bank %0d beyond its depth", b);
 
     property rmw_on_occupied_p;
       @(posedge clk) disable iff (!rst_n) w_valid[b] |-> occ_q[w_cls[b]][w_slot[b]];
