@@ -1243,9 +1243,12 @@ Timing bounds
   levels). A listed entry is never moved, so after a SETUP the flow's first
   pass comes within one level-0 span if its old entry was in level 0, and
   within 2^21 cycles if it was in level 1 or the overflow list.
-- A flow listed for a time already due can become poppable up to 3 cycles
-  after that time, and the flows of one slot become poppable from 3 cycles
-  after the slot's time at one flow per 3 cycles.
+- A flow listed in level 0 for a time at least 3 cycles after its insert is
+  placed in the slot of that time while the insert queue of its bank is
+  empty. A nearer time, or one already due, is then placed at most 6 cycles
+  after the insert (see Pacer levels). The flows of one slot become
+  poppable from 3 cycles after the slot's time, or 4 when an insert's write
+  to that slot is still waiting then, at one flow per 3 cycles.
 - A pass made late by a crowded slot changes no rate. Over 1,000 packets a
   flow's rate stays within 0.5% of its programmed rate while up to 64 flows
   share a slot.
@@ -2083,7 +2086,19 @@ Pacer levels
 ------------
 
 Level 0 has 1,024 one-cycle slots per class, and new times are taken up to
-1,019 cycles ahead of the class's position. Level 1 has 2,048 slots of 512
+1,019 cycles ahead of the class's position. The slot of an insert is decided
+from registers two cycles after the pacer hands it over, or later while the
+insert queue of its bank holds earlier inserts, and it is written in a later
+cycle. A time that is then still ahead of the class's cursor by more than the
+cursor can move in that cycle goes into its own slot, which holds for every
+time at least 3 cycles ahead while the queue is empty. Any other time goes
+into the first slot of its bank (the slot number modulo 4) beyond that reach,
+at most 4 slots after the time while the queue is empty. Either moves by up
+to 3 more slots when the insert queue of its bank is full. The cursor waits
+at a slot whose write is still pending, so such a list is spliced one cycle
+late.
+
+Level 1 has 2,048 slots of 512
 cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
 goes to an overflow list that is walked once per level-1 revolution. No flow
 is released before its time. A restart wake of a flow whose old entry sits in
