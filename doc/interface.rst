@@ -2089,14 +2089,14 @@ Level 0 has 1,024 one-cycle slots per class, and new times are taken up to
 1,019 cycles ahead of the class's position. The slot of an insert is decided
 from registers two cycles after the pacer hands it over, or later while the
 insert queue of its bank holds earlier inserts, and it is written in a later
-cycle. A time that is then still ahead of the class's cursor by more than the
-cursor can move in that cycle goes into its own slot, which holds for every
-time at least 3 cycles ahead while the queue is empty. Any other time goes
-into the first slot of its bank (the slot number modulo 4) beyond that reach,
-at most 4 slots after the time while the queue is empty. Either moves by up
-to 3 more slots when the insert queue of its bank is full. The cursor waits
-at a slot whose write is still pending, so such a list is spliced one cycle
-late.
+cycle. A time that is then at least as far ahead of the class's cursor as
+the cursor can move in that cycle (up to 4 slots) goes into its own slot,
+which holds for every time at least 3 cycles ahead while the queue is empty.
+Any other time goes into the first slot of its bank (the slot number modulo
+4) at or beyond that reach, at most 4 slots after the time while the queue is
+empty. Either moves by up to 3 more slots when the insert queue of its bank
+is full. The cursor waits at a slot whose write is still pending, so such a
+list is spliced one cycle late.
 
 Level 1 has 2,048 slots of 512
 cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
