@@ -280,7 +280,10 @@ module rcc_wheel_l0
       end
       splice_stripe[c] = base + first;
 
-      merge_want[c] = expire_ready[c] && !stripe_room[c] && !link_hold_i;
+      // A join gives way to an access of its class waiting on the same RAM,
+      // and a splice into a stripe with room takes the RAM first.
+      merge_want[c] = expire_ready[c] && !stripe_room[c] && !link_hold_i
+          && !((acc_count_q[cursor_bank[c]] != '0) && (acc_q[cursor_bank[c]][0].cls == ClassW'(c)));
     end
 
     // Join grant, rotating from merge_priority_q
@@ -371,9 +374,9 @@ module rcc_wheel_l0
         floor_occ[c][b] = occ_q[c][floor_slot[c][b]] ||
             pending_set(set_valid_q, set_cls_q, set_slot_q, ClassW'(c), floor_slot[c][b]);
 
-        // The expiry may take this RAM. Its own wait is left out, so that
-        // the access it waits for can go.
-        claim[c][b] = occ_here[c] && !expire_conflict[c] && (cursor_bank[c] == BankW'(b));
+        // Only a splice that certainly issues holds the executor, so a list
+        // waiting for stripe room never stops the inserts of its bank.
+        claim[c][b] = expire_ready[c] && stripe_room[c] && (cursor_bank[c] == BankW'(b));
       end
     end
   end
