@@ -259,8 +259,9 @@ module rcc_tx_pacer_time
   assign l1_insert_grant_o = any_insert;
 
   // POP HOLD
-  // The total can grow by two per cycle, so a registered compare two below
-  // TotalHold holds pops in every cycle in which the total is at TotalHold.
+  // The total with this cycle's pushes bounds the next total, so pops are
+  // held in every cycle whose total may be at TotalHold. A compare two below
+  // TotalHold on the total alone held them in too many cycles at full load.
   logic [TotalW-1:0] total;
   logic hold_q;
 
@@ -273,7 +274,8 @@ module rcc_tx_pacer_time
     if (!rst_n) begin
       hold_q <= 1'b1;
     end else begin
-      hold_q <= (total >= TotalW'(TotalHold - 2));
+      hold_q <= ((total + TotalW'(op_valid_i[0]) + TotalW'(op_valid_i[1]))
+          >= TotalW'(TotalHold));
     end
   end
 
