@@ -494,3 +494,56 @@ the README's known issues.
        time ahead can still be held by up to that spacing after a long
        sleep, which the service bound of the testbench allows.
      - test_alias.test_wake_after_alias (narrow build).
+   * - RL18
+     - The level-0 executor picked its slot from the cursor's next position
+       in the same cycle, so one path ran from the cursor through the
+       occupancy lookup and the insert queue to the slot RAM enables. It
+       missed 450 MHz by 824 ps in the full build.
+     - high
+     - The slot is decided from registers a cycle ahead against the
+       cursor's farthest step, each bank keeps a two-entry access queue,
+       occupancy updates land a cycle late with forwarding, and insert
+       targets and queue heads are registered.
+     - ``make synth SYNTH_TOP=rcc_wheel_l0`` (met alone), test_tx_pacer,
+       test_tx_pacer_long, test_throughput.
+   * - RL19
+     - At full load the ready lists of every class are full, so every
+       level-0 expiry is a join, and one class joins per cycle. Level 0 runs
+       behind by most of its span, most reinserts go to level 1 through the
+       time RAM, and the pop hold set at a queue total of 19 cost the pacer
+       unit test 3.5% of its pops (0.9653 against 0.98).
+     - medium
+     - The hold is set from the next cycle's total (the total and this
+       cycle's pushes) against 21, the bound of Pacer levels. A second join
+       per cycle would need another link-store write port and is not built.
+     - test_tx_pacer.test_throughput.
+   * - PS1
+     - RTO checks issued on consecutive cycles and then ACKs at one per
+       cycle. Each failure reaches the path selector 6 cycles after its own
+       check's sample slot, and every later cycle carries a sample, so up to
+       6 failures wait, and the queue of 4 overflowed.
+     - high
+     - The failure queue holds 8, with the bound written beside its depth.
+     - test_path_sel.test_failures_behind_samples.
+   * - PS2
+     - A spray or flowlet flow leaves a path with a high EWMA. The path then
+       takes no sample, so its EWMA stays high and it may never be chosen
+       again, even after a PROBE_ACK brings it up.
+     - low
+     - None. This is the rule, and the specification says that a path keeps
+       its EWMA until it is sampled again.
+     - test_paths.test_spray_spread (depth follows load).
+   * - PS3
+     - The specification gave no timing for up-bit changes or the first
+       probe, so a test could not bound when a choice sees a failed or
+       recovered path.
+     - low
+     - Path choice gives the update timing of samples, failures, PROBE_ACKs
+       and the first probe.
+     - test_paths_fail, test_paths.
+   * - RG1
+     - GRANT_INTERVAL and AI_RATE had no legal range in the register tables,
+       so a test could not decide whether a write should be refused.
+     - low
+     - Any value is legal, as the tables now say.
+     - test_csr.test_setting_ranges, test_registers_range.
