@@ -1,3 +1,4 @@
+import bisect
 import copy
 import heapq
 import os
@@ -45,8 +46,9 @@ RTS = "rts"
 class Window:
     """Cycles in which the next check of a flow may act."""
 
-    def __init__(self, kind, low, high):
+    def __init__(self, kind, low, high, flow=None):
         self.kind = kind
+        self.flow = flow
         self.low = low
         self.high = high
         self.closes = None  # high with the room for checks ahead, once counted
@@ -125,6 +127,7 @@ class TimerModel:
         self.closing = []  # (window end, flow, window) heap; stale entries are skipped
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
+        self.longest_check = 0  # widest span of an applied check
         self.failures = []
 
     def error(self, text):
@@ -227,42 +230,61 @@ class TimerModel:
         # A check comes at the latest deadline asked since the last one
         if timer.arm_high is not None:
             high = max(high, timer.arm_high)
-        timer.window = Window(kind, low, high + CHECK_LATE)
+        timer.window = Window(kind, low, high + CHECK_LATE, state.flow)
         self.armed.add(state.flow)
         heapq.heappush(self.closing, (timer.window.high, state.flow, id(timer.window)))
 
-    def ahead(self, window):
-        """Checks that may be issued ahead of this one: the windows open by its end.
+    def ahead_times(self, window):
+        """Earliest cycles at which checks of other flows may be taken ahead of this one.
 
-        The streams' load is not counted, so every such check is given its
-        room, which is looser than the rule while the streams are quiet.
+        A check counts when it may still be taken once this window is open. The
+        streams' load is not known to the model, so every such check is given
+        its room, which is looser than the rule only while the streams are quiet.
         """
-        flows = set()
+        lows = {}
         for flow in self.armed:
             timer = self.model.flows[flow].timer
             other = timer.window if timer is not None else None
-            if other is not None and other is not window and other.low <= window.high:
-                flows.add(flow)
+            if other is not None and other is not window and flow != window.flow:
+                lows[flow] = min(lows.get(flow, other.low), other.low)
+        horizon = window.low - self.longest_check - CHECK_LATE
         for flow, _, check in reversed(self.history):
-            if check.low < window.low - 2 * CHECK_LATE:
+            if check.low < horizon:
                 break
-            if check.low <= window.high:
-                flows.add(flow)
-        return len(flows)
+            if check.high >= window.low and flow != window.flow:
+                lows[flow] = min(lows.get(flow, check.low), check.low)
+        return sorted(lows.values())
 
-    def closes(self, window):
-        if window.closes is None:
-            window.closes = window.high + CHECK_SPACING * self.ahead(window)
-        return window.closes
+    def closes(self, window, now):
+        """Latest cycle at which the check may act, with 256 cycles per check ahead.
+
+        The checks ahead are counted up to the end they give, until that end
+        stops growing. A kept end is counted again before it is used, because
+        a later arm can open a window before it.
+        """
+        if window.closes is not None and window.closes >= now:
+            return window.closes
+        times = self.ahead_times(window)
+        end = window.high
+        while True:
+            grown = window.high + CHECK_SPACING * bisect.bisect_right(times, end)
+            if grown == end:
+                break
+            end = grown
+        window.closes = end
+        return end
 
     def settle(self, state, now):
         """Apply every check that must have acted before now."""
         timer = self.flow_timer(state)
         for _ in range(64):
             window = timer.window
-            if window is None or window.high >= now or self.closes(window) >= now:
+            if window is None or window.high >= now:
                 return
-            self.apply(state, window.kind, window.low, self.closes(window), "due")
+            end = self.closes(window, now)
+            if end >= now:
+                return
+            self.apply(state, window.kind, window.low, end, "due")
             self.rearm(state)
 
     def count_rewind(self, state, low, high):
@@ -333,6 +355,7 @@ class TimerModel:
         timer.prog_check = check
         timer.checks = (timer.checks + [check])[-8:]
         self.history.append((state.flow, state.gen, check))
+        self.longest_check = max(self.longest_check, high - low)
         self.watch.add(state.flow)
         return check
 
@@ -529,7 +552,8 @@ class TimerModel:
                 self.settle(state, horizon)
                 # A window held open by checks ahead of it comes back at its new end
                 if state.timer.window is not None and id(state.timer.window) == window:
-                    heapq.heappush(self.closing, (self.closes(state.timer.window), flow, window))
+                    heapq.heappush(self.closing,
+                                   (self.closes(state.timer.window, horizon) + 1, flow, window))
         for flow in list(self.watch):
             state = model.flows.get(flow)
             if state is None or not state.valid:

@@ -193,10 +193,15 @@ async def test_disarm_race(dut):
     env.finish()
 
 
+INCAST_FLOWS = 512
+
+
 async def incast(dut, seed, loaded):
-    env, datapath, rx, host, loss = await timer_bench(dut, seed=seed, budget=120000,
+    # Under load the checks are taken one per 256 cycles, which the budget allows for
+    budget = 120000 + (CHECK_SPACING * INCAST_FLOWS if loaded else 0)
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=seed, budget=budget,
                                                      tx_stall=0.0, grant_stall=0.0)
-    flows = list(range(0x1000, 0x1000 + 512))
+    flows = list(range(0x1000, 0x1000 + INCAST_FLOWS))
     # One destination per flow, so that the failures spread over the path table
     for index, flow in enumerate(flows):
         await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index % 16,
