@@ -1,6 +1,6 @@
 from cocotb.triggers import ClockCycles
 
-from .desc import DecKind, FbType, Mode, pack_fb, pack_req, seq_add
+from .desc import DecKind, FbType, Mode, pack_fb, pack_req, seq_add, seq_max
 
 RATE = 32 << 24  # 32 bytes per cycle, a 4,096-byte packet every 128 cycles
 
@@ -35,16 +35,34 @@ class PathFlows:
         info["posted"] = seq_add(info["posted"], nbytes)
         self.env.send_req(pack_req(flow, info["gen"], info["posted"]))
 
+    def state_text(self, flow):
+        state = self.env.model.flow(flow)
+        fields = ("snd_una", "snd_nxt", "snd_max", "post_end", "grant_end", "rewind_off",
+                  "rewind_cnt", "rewind_pending", "last_dec")
+        text = ", ".join(f"{name} {getattr(state, name, None)!r}" for name in fields)
+        last = self.checker.tx.get(flow)
+        return f"{text}, posted {self.flows[flow]['posted']}, last data path {last}"
+
     def sent(self, flow):
-        return self.env.model.flow(flow).snd_nxt
+        """Where the flow's next pass would start, so the posted end once nothing is left.
+
+        A cumulative ACK past a NACKed packet can leave snd_nxt behind snd_una
+        for good, because no pass follows when no backlog is left.
+        """
+        state = self.env.model.flow(flow)
+        if state.rewind_pending:
+            return seq_max(state.rewind_off, state.snd_una)
+        return seq_max(state.snd_nxt, state.snd_una)
 
     async def drain(self, flows, limit=8000):
         start = self.env.cycle
         while any(self.sent(f) != self.flows[f]["posted"] for f in flows):
             if self.env.cycle - start > limit:
+                stuck = [f for f in flows if self.sent(f) != self.flows[f]["posted"]]
                 self.env.scoreboard.error(
-                    f"flows {[f for f in flows if self.sent(f) != self.flows[f]['posted']]}"
-                    f" did not send their posted bytes within {limit} cycles")
+                    f"flows {stuck} did not send their posted bytes within {limit} cycles")
+                for flow in stuck[:4]:
+                    self.env.log.info(f"flow {flow} in the model: {self.state_text(flow)}")
                 return
             await ClockCycles(self.env.dut.clk, 50)
         await ClockCycles(self.env.dut.clk, 100)

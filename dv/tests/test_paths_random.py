@@ -23,6 +23,7 @@ class RandomEcho:
         self.nack = nack
         self.bias = {(d, p): self.rng.choice((0, 10, 500, 30000, 65535))
                      for d in DESTS for p in range(NUM_PATHS)}
+        self.recent = {}  # flow -> last decisions and the feedback sent for them
         env.scoreboard.listeners.append(self.on_decision)
 
     def depth(self, dest, path):
@@ -43,8 +44,11 @@ class RandomEcho:
                        qdepth=self.depth(dec.dest, dec.path), dest=dec.dest, path=dec.path)
         delay = self.rng.randint(20, 200)
         self.env.after(delay, lambda: self.env.send_fb(word))
-        if self.rng.random() < self.duplicate:
+        twice = self.rng.random() < self.duplicate
+        if twice:
             self.env.after(delay + self.rng.randint(1, 30), lambda: self.env.send_fb(word))
+        entry = (ts, dec.seq, dec.len, kind.name, offset, ts + delay, twice)
+        self.recent[dec.flow] = (self.recent.get(dec.flow, []) + [entry])[-8:]
 
 
 async def random_run(dut, seed, shift, hysteresis, gap):
@@ -57,7 +61,7 @@ async def random_run(dut, seed, shift, hysteresis, gap):
     await env.regs.wr(HYSTERESIS, hysteresis)
     await env.regs.wr(Regs.FLOWLET_GAP, gap)
     await env.regs.set_class(2, policy=Policy.FLOWLET)
-    RandomEcho(env)
+    echo = RandomEcho(env)
     flows = []
     for index in range(48):
         flow = 100 + 7 * index
@@ -72,6 +76,13 @@ async def random_run(dut, seed, shift, hysteresis, gap):
         env.after(rng.randint(1, 300), lambda flow=flow, size=size: bench.post(flow, size))
     await ClockCycles(dut.clk, 400)
     await bench.drain(flows, limit=40000)
+    behind = [flow for flow in flows
+              if env.model.flow(flow).snd_nxt != bench.flows[flow]["posted"]]
+    figure("random_flows_done_by_ack", len(behind), f"flows {behind}")
+    for flow in flows:
+        if bench.sent(flow) != bench.flows[flow]["posted"]:
+            env.log.info(f"flow {flow} last decisions (ts, seq, len, answer, offset, at, "
+                         f"twice): {echo.recent.get(flow)}")
     await bench.check_read(rng.sample(flows, 8))
     figure("random_decisions_checked", len(checker.decisions), f"choices {checker.chosen}")
     figure("random_path_mismatches", checker.mismatches, "expected 0")
