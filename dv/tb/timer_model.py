@@ -124,6 +124,7 @@ class TimerModel:
         self.path_high = [0] * 16
         self.path_failures = {}  # (dest, path) -> most failures the RTO checks may have added
         self.armed = set()
+        self.quiet = {}  # flow -> earliest cycle of a check that finds it not waiting
         self.closing = []  # (window end, flow, window) heap; stale entries are skipped
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
@@ -223,9 +224,15 @@ class TimerModel:
         timer = self.flow_timer(state)
         kind = self.waiting(state)
         if kind is None:
+            # A timer armed before stays armed and brings one check that does nothing
+            if timer.window is not None or timer.arm_high is not None or \
+                    state.flow in self.quiet:
+                self.quiet[state.flow] = state.last_prog_lo + \
+                    self.effective_rto(state, state.rto_lo)
             timer.window = None
             self.armed.discard(state.flow)
             return
+        self.quiet.pop(state.flow, None)
         low, high = self.condition(state)
         # A check comes at the latest deadline asked since the last one
         if timer.arm_high is not None:
@@ -237,23 +244,28 @@ class TimerModel:
     def ahead_times(self, window):
         """Earliest cycles at which checks of other flows may be taken ahead of this one.
 
-        A check counts when it may still be taken once this window is open. The
+        Every check counts: the next window of each armed flow, each applied
+        check still open once this window opens, and the check that a timer
+        left armed by a refresh brings even when it finds nothing to do. The
         streams' load is not known to the model, so every such check is given
         its room, which is looser than the rule only while the streams are quiet.
         """
-        lows = {}
+        times = []
         for flow in self.armed:
             timer = self.model.flows[flow].timer
             other = timer.window if timer is not None else None
             if other is not None and other is not window and flow != window.flow:
-                lows[flow] = min(lows.get(flow, other.low), other.low)
+                times.append(other.low)
         horizon = window.low - self.longest_check - CHECK_LATE
         for flow, _, check in reversed(self.history):
             if check.low < horizon:
                 break
             if check.high >= window.low and flow != window.flow:
-                lows[flow] = min(lows.get(flow, check.low), check.low)
-        return sorted(lows.values())
+                times.append(check.low)
+        for flow, low in self.quiet.items():
+            if flow != window.flow and low >= window.low - CHECK_LATE:
+                times.append(low)
+        return sorted(times)
 
     def closes(self, window, now):
         """Latest cycle at which the check may act, with 256 cycles per check ahead.

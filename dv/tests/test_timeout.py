@@ -194,11 +194,14 @@ async def test_disarm_race(dut):
 
 
 INCAST_FLOWS = 512
+# A flow's first check, and the check that its refreshed timer brings after the
+# resend is acknowledged, which disarms it but still takes an issue slot
+CHECKS_PER_FLOW = 2
 
 
 async def incast(dut, seed, loaded):
     # Under load the checks are taken one per 256 cycles, which the budget allows for
-    budget = 120000 + (CHECK_SPACING * INCAST_FLOWS if loaded else 0)
+    budget = 120000 + (CHECK_SPACING * CHECKS_PER_FLOW * INCAST_FLOWS if loaded else 0)
     env, datapath, rx, host, loss = await timer_bench(dut, seed=seed, budget=budget,
                                                      tx_stall=0.0, grant_stall=0.0)
     flows = list(range(0x1000, 0x1000 + INCAST_FLOWS))
@@ -229,7 +232,7 @@ async def incast(dut, seed, loaded):
     # The load runs while the checks come due. Each check may wait for the
     # checks issued ahead of it.
     load["on"] = loaded
-    limit = RTO_MIN + RESEND_LATE + CHECK_SPACING * len(flows) + 8000
+    limit = RTO_MIN + RESEND_LATE + CHECK_SPACING * CHECKS_PER_FLOW * len(flows) + 8000
     if not await wait_for(env, lambda: all(loss.resends[f] for f in flows), limit, step=64):
         missing = [f for f in flows if not loss.resends[f]]
         timers = [env.model.flow(f).timer for f in missing[:4]]
@@ -244,7 +247,7 @@ async def incast(dut, seed, loaded):
     times = sorted(ts for f in flows for ts, _ in loss.resends[f])
     if times:
         figure("incast_resend_spread", times[-1] - times[0])
-    bound = CHECK_LATE + (CHECK_SPACING * (len(flows) - 1) if loaded else 0)
+    bound = CHECK_LATE + (CHECK_SPACING * (CHECKS_PER_FLOW * len(flows) - 1) if loaded else 0)
     figure("incast_latest_check", lateness(env, flows), bound)
     if loaded:
         figure("incast_background_beats", load["beats"])
