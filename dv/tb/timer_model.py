@@ -66,6 +66,7 @@ class Check:
         self.high = high
         self.how = how
         self.seen = False
+        self.latest = high  # latest end of the checks applied up to this one
 
     def __repr__(self):
         return f"{self.kind} check in [{self.low}, {self.high}] ({self.how})"
@@ -128,7 +129,7 @@ class TimerModel:
         self.closing = []  # (window end, flow, window) heap; stale entries are skipped
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
-        self.longest_check = 0  # widest span of an applied check
+        self.latest_end = 0  # latest end of an applied check, so far in the history
         self.failures = []
 
     def error(self, text):
@@ -256,9 +257,10 @@ class TimerModel:
             other = timer.window if timer is not None else None
             if other is not None and other is not window and flow != window.flow:
                 times.append(other.low)
-        horizon = window.low - self.longest_check - CHECK_LATE
+        # A check whose reach came long ago can be applied late, so the walk
+        # stops on the running latest end rather than on the reach
         for flow, _, check in reversed(self.history):
-            if check.low < horizon:
+            if check.latest < window.low:
                 break
             if check.high >= window.low and flow != window.flow:
                 times.append(check.low)
@@ -366,8 +368,9 @@ class TimerModel:
         timer.arm_high = None
         timer.prog_check = check
         timer.checks = (timer.checks + [check])[-8:]
+        self.latest_end = max(self.latest_end, high)
+        check.latest = self.latest_end
         self.history.append((state.flow, state.gen, check))
-        self.longest_check = max(self.longest_check, high - low)
         self.watch.add(state.flow)
         return check
 
