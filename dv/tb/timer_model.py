@@ -31,6 +31,10 @@ COUNTER_PATH_TIMEOUTS = 0x1210  # + 0x20 per path index
 CLASS_STRIDE = 0x80
 PATH_STRIDE = 0x20
 
+# Checks of a flow that does not wait but has unsent bytes come again every E;
+# this many of them are counted ahead of a check
+QUIET_REPEATS = 64
+
 # A pass that a wake starts arms the timer this long after the wake, at most
 WAKE_SLACK = 1024
 
@@ -225,11 +229,14 @@ class TimerModel:
         timer = self.flow_timer(state)
         kind = self.waiting(state)
         if kind is None:
-            # A timer armed before stays armed and brings one check that does nothing
+            # A timer armed before stays armed and brings a check that does not act.
+            # While post_end differs from snd_una that check re-arms t + E, so such
+            # checks come again every E or more.
             if timer.window is not None or timer.arm_high is not None or \
                     state.flow in self.quiet:
-                self.quiet[state.flow] = state.last_prog_lo + \
-                    self.effective_rto(state, state.rto_lo)
+                rto = self.effective_rto(state, state.rto_lo)
+                period = rto if state.valid and state.post_end != state.snd_una else None
+                self.quiet[state.flow] = (state.last_prog_lo + rto, period)
             timer.window = None
             self.armed.discard(state.flow)
             return
@@ -264,9 +271,17 @@ class TimerModel:
                 break
             if check.high >= window.low and flow != window.flow:
                 times.append(check.low)
-        for flow, low in self.quiet.items():
-            if flow != window.flow and low >= window.low - CHECK_LATE:
-                times.append(low)
+        start = window.low - CHECK_LATE
+        for flow, (low, period) in self.quiet.items():
+            if flow == window.flow:
+                continue
+            if period is None:
+                if low >= start:
+                    times.append(low)
+                continue
+            if low < start:
+                low += (start - low + period - 1) // period * period
+            times.extend(low + index * period for index in range(QUIET_REPEATS))
         return sorted(times)
 
     def closes(self, window, now):
