@@ -1,3 +1,4 @@
+import bisect
 import copy
 import heapq
 import os
@@ -30,6 +31,10 @@ COUNTER_PATH_TIMEOUTS = 0x1210  # + 0x20 per path index
 CLASS_STRIDE = 0x80
 PATH_STRIDE = 0x20
 
+# Checks of a flow that does not wait but has unsent bytes come again every E;
+# this many of them are counted ahead of a check
+QUIET_REPEATS = 64
+
 # A pass that a wake starts arms the timer this long after the wake, at most
 WAKE_SLACK = 1024
 
@@ -45,8 +50,9 @@ RTS = "rts"
 class Window:
     """Cycles in which the next check of a flow may act."""
 
-    def __init__(self, kind, low, high):
+    def __init__(self, kind, low, high, flow=None):
         self.kind = kind
+        self.flow = flow
         self.low = low
         self.high = high
         self.closes = None  # high with the room for checks ahead, once counted
@@ -64,6 +70,7 @@ class Check:
         self.high = high
         self.how = how
         self.seen = False
+        self.latest = high  # latest end of the checks applied up to this one
 
     def __repr__(self):
         return f"{self.kind} check in [{self.low}, {self.high}] ({self.how})"
@@ -122,9 +129,11 @@ class TimerModel:
         self.path_high = [0] * 16
         self.path_failures = {}  # (dest, path) -> most failures the RTO checks may have added
         self.armed = set()
+        self.quiet = {}  # flow -> earliest cycle of a check that finds it not waiting
         self.closing = []  # (window end, flow, window) heap; stale entries are skipped
         self.watch = set()
         self.history = []  # (flow, gen, check) of every applied check
+        self.latest_end = 0  # latest end of an applied check, so far in the history
         self.failures = []
 
     def error(self, text):
@@ -220,49 +229,91 @@ class TimerModel:
         timer = self.flow_timer(state)
         kind = self.waiting(state)
         if kind is None:
+            # A timer armed before stays armed and brings a check that does not act.
+            # While post_end differs from snd_una that check re-arms t + E, so such
+            # checks come again every E or more.
+            if timer.window is not None or timer.arm_high is not None or \
+                    state.flow in self.quiet:
+                rto = self.effective_rto(state, state.rto_lo)
+                period = rto if state.valid and state.post_end != state.snd_una else None
+                self.quiet[state.flow] = (state.last_prog_lo + rto, period)
             timer.window = None
             self.armed.discard(state.flow)
             return
+        self.quiet.pop(state.flow, None)
         low, high = self.condition(state)
         # A check comes at the latest deadline asked since the last one
         if timer.arm_high is not None:
             high = max(high, timer.arm_high)
-        timer.window = Window(kind, low, high + CHECK_LATE)
+        timer.window = Window(kind, low, high + CHECK_LATE, state.flow)
         self.armed.add(state.flow)
         heapq.heappush(self.closing, (timer.window.high, state.flow, id(timer.window)))
 
-    def ahead(self, window):
-        """Checks that may be issued ahead of this one: the windows open by its end.
+    def ahead_times(self, window):
+        """Earliest cycles at which checks of other flows may be taken ahead of this one.
 
-        The streams' load is not counted, so every such check is given its
-        room, which is looser than the rule while the streams are quiet.
+        Every check counts: the next window of each armed flow, each applied
+        check still open once this window opens, and the check that a timer
+        left armed by a refresh brings even when it finds nothing to do. The
+        streams' load is not known to the model, so every such check is given
+        its room, which is looser than the rule only while the streams are quiet.
         """
-        flows = set()
+        times = []
         for flow in self.armed:
             timer = self.model.flows[flow].timer
             other = timer.window if timer is not None else None
-            if other is not None and other is not window and other.low <= window.high:
-                flows.add(flow)
+            if other is not None and other is not window and flow != window.flow:
+                times.append(other.low)
+        # A check whose reach came long ago can be applied late, so the walk
+        # stops on the running latest end rather than on the reach
         for flow, _, check in reversed(self.history):
-            if check.low < window.low - 2 * CHECK_LATE:
+            if check.latest < window.low:
                 break
-            if check.low <= window.high:
-                flows.add(flow)
-        return len(flows)
+            if check.high >= window.low and flow != window.flow:
+                times.append(check.low)
+        start = window.low - CHECK_LATE
+        for flow, (low, period) in self.quiet.items():
+            if flow == window.flow:
+                continue
+            if period is None:
+                if low >= start:
+                    times.append(low)
+                continue
+            if low < start:
+                low += (start - low + period - 1) // period * period
+            times.extend(low + index * period for index in range(QUIET_REPEATS))
+        return sorted(times)
 
-    def closes(self, window):
-        if window.closes is None:
-            window.closes = window.high + CHECK_SPACING * self.ahead(window)
-        return window.closes
+    def closes(self, window, now):
+        """Latest cycle at which the check may act, with 256 cycles per check ahead.
+
+        The checks ahead are counted up to the end they give, until that end
+        stops growing. A kept end is counted again before it is used, because
+        a later arm can open a window before it.
+        """
+        if window.closes is not None and window.closes >= now:
+            return window.closes
+        times = self.ahead_times(window)
+        end = window.high
+        while True:
+            grown = window.high + CHECK_SPACING * bisect.bisect_right(times, end)
+            if grown == end:
+                break
+            end = grown
+        window.closes = end
+        return end
 
     def settle(self, state, now):
         """Apply every check that must have acted before now."""
         timer = self.flow_timer(state)
         for _ in range(64):
             window = timer.window
-            if window is None or window.high >= now or self.closes(window) >= now:
+            if window is None or window.high >= now:
                 return
-            self.apply(state, window.kind, window.low, self.closes(window), "due")
+            end = self.closes(window, now)
+            if end >= now:
+                return
+            self.apply(state, window.kind, window.low, end, "due")
             self.rearm(state)
 
     def count_rewind(self, state, low, high):
@@ -332,6 +383,8 @@ class TimerModel:
         timer.arm_high = None
         timer.prog_check = check
         timer.checks = (timer.checks + [check])[-8:]
+        self.latest_end = max(self.latest_end, high)
+        check.latest = self.latest_end
         self.history.append((state.flow, state.gen, check))
         self.watch.add(state.flow)
         return check
@@ -529,7 +582,8 @@ class TimerModel:
                 self.settle(state, horizon)
                 # A window held open by checks ahead of it comes back at its new end
                 if state.timer.window is not None and id(state.timer.window) == window:
-                    heapq.heappush(self.closing, (self.closes(state.timer.window), flow, window))
+                    heapq.heappush(self.closing,
+                                   (self.closes(state.timer.window, horizon) + 1, flow, window))
         for flow in list(self.watch):
             state = model.flows.get(flow)
             if state is None or not state.valid:
