@@ -42,8 +42,9 @@ Findings
      - ``make model``, pipeline.m, invariant no lost timer. Timer unit tests
        test_timer.test_disarm_race and
        test_timer_narrow.test_disarm_race_narrow, and the disarm rule of the
-       feedback pipeline in test_ctx_store.test_rto_checks. Planned:
-       top-level test.
+       feedback pipeline in test_ctx_store.test_rto_checks. Top level:
+       test_timeout.test_disarm_race, where 48 staggered flows meet the race
+       by chance (it is not forced).
    * - DR2
      - A sender-mode flow sends 400 KB and an RTO rewinds it to 0. The late
        cumulative ACK for 400 KB lies beyond the rewound snd_nxt and is
@@ -52,8 +53,9 @@ Findings
      - TX keeps snd_max, which is never rewound. ACK and NACK ranges are
        checked against snd_max, and every pop raises snd_nxt to snd_una.
      - ``make model``, credit.m, liveness backlog drains.
-       test_pull.test_nack_rewind (ranges against snd_max). Planned: top-level
-       RTO test once the timer is connected.
+       test_pull.test_nack_rewind (ranges against snd_max).
+       test_timeout.test_rto_lost_packets_pull, test_rto_lost_packets_sender
+       and test_rto_backoff (a late cumulative ACK after a rewind).
    * - DR3
      - A listed flow is torn down and set up again. TX still holds the old
        generation's snd_nxt, the POST idle test reads it, no unscheduled
@@ -116,7 +118,9 @@ Findings
        issue slot that external feedback leaves free.
      - ``make model``, pipeline.m, invariant one check per expiry. Timer unit
        tests test_timer.test_incast and test_timer_narrow.test_incast_narrow.
-       Planned: top-level rewind count.
+       test_timeout.test_incast_timeouts (512 flows, one rewind each). Under
+       full stream load (test_incast_timeouts_loaded) the test fails on its
+       model's count of the checks ahead (known issue).
    * - DR9
      - A pull-mode flow with data in flight receives a POST. No unscheduled
        window opens because the flow is busy, the receiver grants only the
@@ -151,7 +155,8 @@ Findings
        requests, and the pipelines wait on it, so no request is dropped.
      - Timer unit tests test_timer.test_full_rate_one_bank,
        test_timer_narrow.test_full_rate_one_bank_narrow and
-       test_timer.test_full_rate_repeats. Planned: top-level test.
+       test_timer.test_full_rate_repeats, and at the top
+       test_timeout.test_refresh_storm_one_bank.
    * - SR1
      - The last grant or the RTS of a pull flow is lost. The flow sleeps
        with backlog and no credit, nothing is in flight, its timer has been
@@ -163,8 +168,8 @@ Findings
        again. On a grant timeout the receiver returns granted_end to
        received_end.
      - ``make model``, credit.m, liveness backlog drains.
-       test_ctx_store.test_rto_checks (the check's side). Planned: top-level
-       test of a lost grant.
+       test_ctx_store.test_rto_checks (the check's side).
+       test_timeout.test_rts_resend (a lost RTS and a lost final grant).
    * - SR2
      - In sender mode grant_end stays put while snd_una advances. After
        2^31 bytes serial arithmetic reads the stale grant_end as almost 2 GB
@@ -422,7 +427,7 @@ the README's known issues.
        flow, or takes a spare entry, or is skipped. A skipped refresh leaves
        an older deadline, and the check it fires re-arms to the right time.
      - test_fb_timer.test_answers_kept_refreshes_give_way,
-       test_ctx_store.test_rto_checks. Planned: top-level test.
+       test_ctx_store.test_rto_checks, test_timeout.test_refresh_storm_one_bank.
    * - TM2
      - A check fired at a deadline that a skipped refresh left behind finds
        the time not reached and re-arms to t + RTO, so the rewind comes up

@@ -748,7 +748,7 @@ module rcc_ctx_store
     fail_path_o <= write_result.timer.fail_path;
   end
 
-  // Global registers other than MTU are read by units that are not built.
+  // Only MTU of the global registers is used here
   logic unused_inputs;
 
   assign unused_inputs = ^{glb_cfg_i, recip_valid,

@@ -114,20 +114,17 @@ The ten worst endpoints all lie in the level-0 wheel and start at its cursor: th
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
-- Timing is not met. `make synth` misses 450 MHz by 824.4 ps on ideal clocks (357 ps by the layout estimate). The worst paths are in the transmit pacer: the level-0 wheel's insert executor from its cursor (-824 ps), the level-1 insert queue and walkers (-678 to -536 ps) and the ready-list pop (-520 ps). The arbiter still picks from readiness formed in the same cycle. Outside the pacer the worst misses are in the transmit pipeline (-389 ps), the grant pacer's DRR deficit (-360 ps), the grant scheduler's slot update (-312 ps) and the context store's TX write-buffer count from the transmit read (-291 ps). While the worst path misses by far, synthesis leaves the other paths slow, so these lesser figures are not reliable. Synthesized alone (`make synth SYNTH_TOP=<module>`), the registers and the timer meet the clock on ideal clocks. The transmit pipeline (-21 ps) and the grant scheduler (-118.2 ps) miss on ideal clocks and meet by the layout estimate, as does the path selector in its last run, which predates its last two changes. The layout build (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) misses by 703.4 ps on ideal clocks (283 ps by the layout estimate), with 1,353,698 cells and 289,319 registers. `make pnr` and the equivalence and gate-level checks do not exist yet.
-- The full build grew to 1,428,838 cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
-- Flows can be stranded in level 1 at full load (test_throughput.test_throughput, design review RL13). Right after the throughput run's posts every class's level-0 room is used up, and about 2,000 flows due within a few cycles go to level 1. The level-1 cascade's output group 0 can use only level-0 insert port 0, which a pass's reinsert takes in every cycle at one decision per cycle, so the cascade stops and those flows get no decision again: 1,936 flows exceed the service bound (87,347 against 87,149 cycles). Letting the cascade take either free port cures it (worst wait 53,686 against 72,910 in a trial), but then the pacer unit test's 16,384 restart wakes overflow a time RAM queue (RL7), so both must be fixed together. This is a hang under load, which a release must not have.
-- A context bank takes at most one event of a distinct flow every two cycles (a read, then a buffered write on its single port). GRANTs of 48 distinct flows of one bank on consecutive cycles reach FB 17 cycles after transfer, and the context store's latency assertion fires (test_bank_runs.test_bank_run_long).
-- 64 paced flows of one context bank, with their ACKs in the same bank, miss the latency bound and fire the same assertion (test_pacing_bank.test_crowded_slot_one_bank). Before the latency fix they fell 8.6% below their rate, with releases up to 33,335 cycles late. The same flows spread over the banks pass.
-- A sender whose grants end part-way into a packet stops getting grants and never sends the rest, so its flow hangs (test_loopback.test_grant_loopback_partial_grant, seeds 617, 625 and 626 of 611 to 626). A demotion fits the port traces but is not proven. This is a hang, which a release must not have.
-- 16,384 restart wakes at one per cycle during setup, while popped flows return to level 1, fill the pacer's time RAM queues and hold pops, so far releases come up to 13,150 cycles late (test_tx_pacer_long.test_setup_burst). Wakes cannot be refused, so a long overload with every level-0 cursor behind could overflow a time RAM queue. A probe showed that with a changed level-0 executor, and the committed design did not.
-- An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come.
-- Writing the time base while flows are listed in the pacer moves them by the size of the jump. A backward write restarts the level-1 cascade at the current slot. A forward write of more than 1,024 level-1 slots is read as a backward one, and flows in the skipped slots can be released up to one wheel turn late.
-- The timer unit is built and tested alone but not connected. No RTO check is raised, so a lost packet is never retransmitted, a lost final grant or RTS leaves the flow waiting, and the RTO and RTS-resent counters read 0. Its request ports now have readies, and requests aimed at one timer bank are taken at 7 in 16 cycles, so once it is connected the pipelines must wait on them. Mutant row 36 (the arm request of an uncredited sleep) reaches only the timer and is judged again once it is connected.
-- The path selector gets no depth samples or failures yet, so its EWMAs stay 0, spray and flowlet keep the current path, no path fails and no probe is sent. Path balance is measured only on the path selector alone, and the all-paths-failed case only in its unit test. The per-path counters read 0.
-- Grant-slot timers sit in the grant scheduler, not in the timer unit as planned. After a write-off the sender needs a repeated RTS, which only the unconnected timer would send.
-- `make coverage` fails its gate. Its last run, on an earlier tree before the pipeline reworks, gave 93.5% of lines and 90.9% of branches in total with seven files below 90% (the LFSR, the RAM wrapper, the rate unit, the dual-push FIFO, the level-0 wheel, the register block and the feedback rules). No exclusion has been judged yet, and no test plan lists cover points. It was not re-run on this tree.
+- Timing is not met. The last full-build synthesis (`make synth`), run on the re-pipelined level-0 wheel before it was merged with the other changes of this tree, missed 450 MHz by 584.7 ps on ideal clocks (233 ps by the layout estimate), with 1,410,869 cells and 309,209 registers. It was not re-run on this tree. The worst paths are in the transmit pacer: the level-1 insert queue entries from the time RAM queue read pointers (-584.7 ps), the level-1 walkers (-495.8 to -365 ps) and the ready-list pop (-412 ps). The arbiter still picks from readiness formed in the same cycle. Synthesized alone, the level-0 wheel meets the clock (+80.2 ps ideal, `make synth SYNTH_TOP=rcc_wheel_l0`), as do the registers, the timer (+98.3 ps, with the grant-slot timers) and the feedback rules (+18.3 ps). The transmit pipeline (-24.5 ps), the path selector (-7.3 ps) and the grant scheduler (-182.6 ps) miss on ideal clocks and meet by the layout estimate. The whole pacer alone misses by 871.6 ps. `make pnr` and the equivalence and gate-level checks do not exist yet.
+- The full build is about 1.41 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
+- RTO checks can act later than the specification allows. In test_paths_fail.test_all_paths_fail the first checks of 16 flows whose ACKs are held show in bursts about 17,000 cycles after their time is reached, beyond 8,192 cycles plus 256 per check ahead, and test_paths_fail.test_ack_clears_count shows the same for two flows by 200 to 450 cycles. The cause has not been found from the ports, so a fault in the timer unit's scan is not ruled out. The checks do act, so no flow is left without its retransmission.
+- Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,929 cycles. test_timeout.test_incast_timeouts_loaded fails on its model, which counts fewer checks ahead than the rule allows.
+- A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO, which is what loads the check share in the throughput run.
+- The check's credit test takes a flow as credited only when a whole packet (min(MTU, backlog)) fits below grant_end, while a pass may send a packet cut at grant_end. A check on a flow with less than a packet of credit then resends the RTS, which repeats the demand and is harmless.
+- test_mode_race.test_modify_inside_burst fails with RTO checks acting in it. Its order replays do not carry the timer model, so a READ that shows 15 rewinds cannot be judged. The cover point of a MODIFY inside a burst rests on this test and is reported as a known miss by `make coverage`.
+- An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come. While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
+- At full load every level-0 expiry is a join, and one class joins per cycle, so level 0 runs behind and most reinserts go through level 1. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
-- The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s.
-- Mutant rows 18 (cross-class promotion order, which the specification does not fix) and 36 (an arm request that only the unconnected timer sees) are waived. The table keeps 30 rows: rows whose lines were removed by the splits left it, and a later draw added rows from the timer bank, the ingress window and the eligibility stage.
-- rcc_ctx_store.sv and rcc_grant_demand.sv are at the 600-line split point.
+- The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Neither model was re-run after the timer was connected.
+- No counter test takes a counter past 2^32, so the latched high word is seen holding 0 only.
+- Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
+- rcc_ctx_store.sv is at the 600-line split point.
