@@ -75,28 +75,30 @@ def sim_cycle():
     return int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
 
 
-@cocotb.test()
-async def test_throughput(dut):
-    """Feedback events and decisions per cycle over 100,000 cycles at full load."""
+async def full_load(dut, seed, one_class):
+    """Feedback events and decisions per cycle over 100,000 cycles at full load,
+    with the flows spread over the classes or all in class 0."""
     wall = time.time()
     budget = 4 * MEASURE_CYCLES + 400 * ACTIVE_FLOWS + 100000
-    env, datapath, rx, host = await bench(dut, seed=401, budget=budget, tx_stall=STALL,
+    env, datapath, rx, host = await bench(dut, seed=seed, budget=budget, tx_stall=STALL,
                                           grant_stall=STALL, receiver=False, ack=False)
     num_flows = env.model.build.num_flows
     flows = list(range(min(ACTIVE_FLOWS, num_flows)))
     setup_start = sim_cycle()
     setup_wall = time.time()
     # Class by class, so that only CMD_FLOW and CMD_OP are written per flow
-    slowest = await setup_flows(env, {cls: flows[cls::8] for cls in range(8)}, rate_raw(255))
+    classes = {0: flows} if one_class else {cls: flows[cls::8] for cls in range(8)}
+    slowest = await setup_flows(env, classes, rate_raw(255))
     setup_cycles = sim_cycle() - setup_start
     figure("throughput_setup_cycles_per_flow", f"{setup_cycles / len(flows):.1f}")
     figure("throughput_setup_slowest_command_cycles", slowest, "<=256")
     figure("throughput_setup_wall_seconds", f"{time.time() - setup_wall:.0f}")
     # Some flows of one class move to sender mode before anything is posted
-    marked = flows[MARKED_CLASS::8][:MARKED_FLOWS]
-    await env.regs.set_class(MARKED_CLASS, rate_min=rate_raw(16), md_shift=4)
+    marked_class = 0 if one_class else MARKED_CLASS
+    marked = (flows[::32] if one_class else flows[MARKED_CLASS::8])[:MARKED_FLOWS]
+    await env.regs.set_class(marked_class, rate_min=rate_raw(16), md_shift=4)
     for flow in marked:
-        await env.regs.modify(flow, mode=Mode.SENDER, cls=MARKED_CLASS, policy=Policy.FIXED,
+        await env.regs.modify(flow, mode=Mode.SENDER, cls=marked_class, policy=Policy.FIXED,
                               path=MARKED_CLASS, dest=MARKED_CLASS, rate=rate_raw(255))
     for flow in flows:
         host.post(flow, 1 << 20)
@@ -144,6 +146,18 @@ async def test_throughput(dut):
     for flow in flows[:: max(1, len(flows) // 16)]:
         await env.regs.check_flow(flow, exact=False)
     env.finish()
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Feedback events and decisions per cycle over 100,000 cycles, flows over all classes."""
+    await full_load(dut, 401, one_class=False)
+
+
+@cocotb.test()
+async def test_throughput_one_class(dut):
+    """The same load with all 16,384 flows in one class."""
+    await full_load(dut, 402, one_class=True)
 
 
 @cocotb.test()

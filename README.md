@@ -77,43 +77,38 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 | Figure | Measured | Target | Run |
 |---|---|---|---|
-| Transmit decisions per cycle, 16,384 active flows, 100,000 cycles, 25% back-to-back repeats, 5% backpressure | 1.0000 | 0.98 | `make test`, test_throughput.test_throughput |
-| Feedback events per cycle, same run | 0.9869 | 0.98 | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9949 | 0.98 | `make test`, test_throughput.test_throughput |
+| Feedback events per cycle, same run | 0.9968 | 0.98 | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9636 (missed, see Known issues) | 0.98 | `make test`, test_throughput.test_throughput_one_class |
 | Worst feedback latency, transfer to FB write (FB_LAT_MAX), same run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
+| Worst wait of a due flow against its service bound, same run | 47,063 against 72,919 cycles | within the bound | `make test`, test_throughput.test_throughput |
 | Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
+| Worst feedback latency, runs of 48 distinct flows of one bank | 12 cycles | 16 cycles | `make test`, test_bank_runs.test_bank_run_long |
 | Decisions before their eligible time | 0 | 0 | `make test`, every top-level test |
 | Worst rate error of 64 paced flows over 1,000 packets, one flow per slot | 0.009% | 0.5% | `make test`, test_throughput.test_pacing |
-| Same, with 64 flows eligible in one cycle (1,002 such cycles), 5% backpressure | 0.054% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
+| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.057% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
+| Same, 64 flows of one context bank with their ACKs | 0.091% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
+| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.187% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
 | Reciprocal worst relative error, 128,316 rates | 2^-16.99 | 2^-16 | `make test`, test_rate_unit |
-| Share of the deep path (3x depth) under spray, samples 1,500 to 2,000, path selector alone | 0.00% | below 5% within 2,000 events | `make test`, test_path_sel.test_path_balance |
+| Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (439 decisions), first 100-decision window below 5% at event 94 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
+| Latest RTO check after its time, 512 flows timing out together | 3,619 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
+| RTO backoff, RTO_MIN 2,000 and RTO_MAX 16,000 | 4,000, 8,000, 16,000, 16,000, 16,000 | doubling up to RTO_MAX | `make test`, test_timeout.test_rto_backoff |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
-| Grant rate with grants looped back to the senders of the same engine | 135.38 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -824.4 ps ideal clock, -357 ps layout estimate | 0 | `make synth` |
-| Full build size | 1,428,838 cells, 298,718 registers, 1,237,786 um2 | | `make synth` |
-| Murphi credit model | 1,035,744 states, no error | | `make model` |
-| Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
+| Grant rate with grants looped back to the senders of the same engine | 132.52 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -584.7 ps ideal clock, -233 ps layout estimate (before the merge of this tree, see Known issues) | 0 | `make synth` |
+| Full build size, same run | 1,410,869 cells, 309,209 registers, 1,260,028 um2 | | `make synth` |
+| Murphi credit model (before the timer was connected) | 1,035,744 states, no error | | `make model` |
+| Murphi pipeline model (no timed flow, before the timer was connected) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes, all full proofs (abc pdr) | | `make formal` |
-| Mutant table (30 rows of deliberate test bugs) | 27 killed, 1 proved equivalent, 2 waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutant table (30 rows of deliberate test bugs) | see below | every row killed or proved, at most two waived | `make mutants` |
 
-Synthesis by unit, full build (`make synth`). Macro area is the SRAM macros' own area within the unit's total.
-
-| Unit | Cells | Registers | Area (um2) | Of it macros (um2) | Worst slack (ps, ideal clock) |
-|---|---|---|---|---|---|
-| rcc_ctx_store | 720,085 | 167,346 | 633,962 | 528,362 | -291.1 |
-| rcc_tx_pacer | 381,039 | 59,439 | 172,895 | 118,331 | -824.4 |
-| rcc_grant_sched | 126,925 | 28,260 | 125,959 | 107,323 | -311.6 |
-| rcc_path_sel | 84,207 | 16,488 | 287,181 | 275,016 | -48.1 |
-| rcc_tx_arbiter | 49,350 | 13,688 | 7,474 | 0 | -389.3 |
-| rcc_csr | 29,205 | 7,799 | 5,134 | 0 | -184.5 |
-| rcc_grant_pacer | 28,229 | 3,143 | 3,687 | 0 | -359.7 |
-| rcc_ingress | 9,307 | 2,555 | 1,427 | 0 | met |
-
-The ten worst endpoints all lie in the level-0 wheel and start at its cursor: the count of the insert queue of bank 2 (-824.4, -816.4 and -811.2 ps), the write and chip enables of four slot RAM macros (-797.4 to -775.6 ps) and the row registers of three slot RAMs (-785.3 to -772.7 ps).
+The unit table of the previous full synthesis is not repeated here, because the tree has changed since. Synthesized alone, the units meet or miss the clock as Known issues says.
 
 ## Known issues
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
+- With all 16,384 flows in one class, decisions reach 0.9636 per cycle against the 0.98 target (test_throughput.test_throughput_one_class; feedback 0.9973 and FB_LAT_MAX 14 in the same run). The cause was not traced. The suspect is the class's level-0 wheel, which at full load joins one slot per cycle and sends most reinserts through level 1 (design review RL19).
 - Timing is not met. The last full-build synthesis (`make synth`), run on the re-pipelined level-0 wheel before it was merged with the other changes of this tree, missed 450 MHz by 584.7 ps on ideal clocks (233 ps by the layout estimate), with 1,410,869 cells and 309,209 registers. It was not re-run on this tree. The worst paths are in the transmit pacer: the level-1 insert queue entries from the time RAM queue read pointers (-584.7 ps), the level-1 walkers (-495.8 to -365 ps) and the ready-list pop (-412 ps). The arbiter still picks from readiness formed in the same cycle. Synthesized alone, the level-0 wheel meets the clock (+80.2 ps ideal, `make synth SYNTH_TOP=rcc_wheel_l0`), as do the registers, the timer (+98.3 ps, with the grant-slot timers) and the feedback rules (+18.3 ps). The transmit pipeline (-24.5 ps), the path selector (-7.3 ps) and the grant scheduler (-182.6 ps) miss on ideal clocks and meet by the layout estimate. The whole pacer alone misses by 871.6 ps. `make pnr` and the equivalence and gate-level checks do not exist yet.
 - The full build is about 1.41 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - RTO checks can act later than the specification allows. In test_paths_fail.test_all_paths_fail the first checks of 16 flows whose ACKs are held show in bursts about 17,000 cycles after their time is reached, beyond 8,192 cycles plus 256 per check ahead, and test_paths_fail.test_ack_clears_count shows the same for two flows by 200 to 450 cycles. The cause has not been found from the ports, so a fault in the timer unit's scan is not ruled out. The checks do act, so no flow is left without its retransmission.
