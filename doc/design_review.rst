@@ -521,7 +521,9 @@ the README's known issues.
      - The hold is set from the next cycle's total (the total and this
        cycle's pushes) against 21, the bound of Pacer levels. A second join
        per cycle would need another link-store write port and is not built.
-     - test_tx_pacer.test_throughput.
+       With all 16,384 flows in one class the top-level run still reaches
+       only 0.9636 decisions per cycle (known issue).
+     - test_tx_pacer.test_throughput, test_throughput.test_throughput_one_class.
    * - PS1
      - RTO checks issued on consecutive cycles and then ACKs at one per
        cycle. Each failure reaches the path selector 6 cycles after its own
