@@ -588,3 +588,36 @@ async def test_teardown_in_flight(dut):
     bench.send(RX_RTS, flow, gen=6, offset=3 * MTU)
     await bench.run_until(lambda: bench.model.flows[flow].granted == 3 * MTU, 2000, "new setup grants")
     assert bench.grants_of(flow)[1][2] == MTU
+
+
+@cocotb.test()
+async def test_setup_in_other_class_while_listed(dut):
+    """A waiting sender torn down and set up in another class is listed there when its old node is promoted."""
+    bench = Bench(dut)
+    await bench.start(interval=8 * GRANT_INTERVAL)
+    old_cls = 2
+    new_cls = 6
+    big = list(range(100, 100 + SLOTS_PER_CLASS))
+    mover = 120
+    await setup_flows(bench, big + [mover], cls=old_cls, gen=0)
+    for flow in big:
+        bench.sender_delay[flow] = 300
+        bench.send(RX_RTS, flow, gen=3, offset=16 * 1024)
+    await bench.run_until(lambda: all(bench.grants_of(f) for f in big), 5000, "the eight active")
+
+    # A longer sender waits in its bucket behind the eight active ones
+    bench.send(RX_RTS, mover, gen=4, offset=256 * 1024)
+    await bench.run(200)
+    assert not bench.grants_of(mover), "the longer sender was granted while eight were active"
+
+    # Torn down and set up in another class while its node stays listed in the old one
+    bench.send(RX_TEARDOWN, mover)
+    await bench.run_until(lambda: not bench.cmd_results and not bench.events, 200, "teardown")
+    await setup_flows(bench, [mover], cls=new_cls, gen=0)
+    bench.sender_delay[mover] = 300
+    bench.send(RX_RTS, mover, gen=5, offset=8 * 1024)
+    await bench.run_until(lambda: bench.model.flows[mover].granted == 8 * 1024, 60000,
+                          "the moved sender's demand granted")
+    assert all(bench.model.flows[f].granted == 16 * 1024 for f in big)
+    assert bench.model.peak_unreceived[old_cls] <= SLOTS_PER_CLASS
+    assert bench.model.peak_unreceived[new_cls] <= SLOTS_PER_CLASS
