@@ -65,6 +65,8 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
+On a clean clone with 8 cores, lint, elab, the tests, the proofs and the coverage run took 44 minutes, of which the tests took 17 and the coverage run 27, and the mutant rows add about 15 more. That is above the half hour that CI aims at.
+
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
@@ -100,7 +102,8 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi credit model (before the timer was connected) | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow, before the timer was connected) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes, all full proofs (abc pdr) | | `make formal` |
-| Mutant table (30 rows of deliberate test bugs) | see below | every row killed or proved, at most two waived | `make mutants` |
+| Line and branch coverage of rtl/ | 99.5% of lines and 98.4% of branches, every file at 90% or more (lowest rcc_grant_merge.sv, 90.3% of branches), 16 of 16 cover points; the CI run of this tree with the grant unit module run again after its last case was added | 90%, every cover point | `make coverage` |
+| Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent, 1 waived (row 18); row 22 is killed by the ingress unit test, run alone after the full run found that test_pull no longer kills it | every row killed or proved, at most two waived | `make mutants` |
 
 The unit table of the previous full synthesis is not repeated here, because the tree has changed since. Synthesized alone, the units meet or miss the clock as Known issues says.
 
