@@ -127,6 +127,8 @@ module rcc_ctx_store
     rcc_ev_kind_e             kind;
     logic                     ecn;
     logic                     cnp;
+    logic [PathW-1:0]         path;    // for the depth sample
+    logic [DepthW-1:0]        qdepth;
     logic [StampW-1:0]        stamp;   // event time
     logic                     report;  // external event, latency reported
     logic [FbLatW-1:0]        lat;     // latency at the write stage, from stage 2
@@ -203,6 +205,8 @@ module rcc_ctx_store
     issue_rec.kind   = issue_evt_i.kind;
     issue_rec.ecn    = issue_evt_i.ecn;
     issue_rec.cnp    = issue_evt_i.cnp;
+    issue_rec.path   = issue_evt_i.path;
+    issue_rec.qdepth = issue_evt_i.qdepth;
     issue_rec.stamp  = issue_evt_i.t_in[StampW-1:0] & StampMask;
     issue_rec.report = issue_evt_i.kind inside {EvAck, EvNack, EvGrant, EvCnp, EvPost};
     issue_rec.lat    = '0;
@@ -685,15 +689,13 @@ module rcc_ctx_store
 
   // DEPTH SAMPLES AND EVENT STATISTICS
   rcc_fb_report #(
-      .Stages   (StageRate),
       .ev_stat_t(ev_stat_t)
   ) u_report (
       .clk            (clk),
       .rst_n          (rst_n),
-      .issue_valid_i  (issue_fire),
-      .issue_path_i   (issue_evt_i.path),
-      .issue_qdepth_i (issue_evt_i.qdepth),
       .stage_valid_i  (ev_valid_q[StageRate]),
+      .stage_path_i   (ev_q[StageRate].path),
+      .stage_qdepth_i (ev_q[StageRate].qdepth),
       .stage_kind_i   (ev_q[StageRate].kind),
       .stage_ecn_i    (ev_q[StageRate].ecn),
       .stage_cnp_i    (ev_q[StageRate].cnp),

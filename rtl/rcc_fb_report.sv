@@ -2,19 +2,15 @@
 module rcc_fb_report
   import rcc_pkg::*;
 #(
-    parameter int unsigned Stages = 4,  // issue to the stage that knows the drop
     parameter type ev_stat_t = rcc_ev_stat_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Event fields at issue
-    input logic              issue_valid_i,
-    input logic [ PathW-1:0] issue_path_i,
-    input logic [DepthW-1:0] issue_qdepth_i,
-
-    // The same event Stages cycles later, with its outcome
+    // An event at the stage that knows its drop, with its outcome
     input logic                       stage_valid_i,
+    input logic         [  PathW-1:0] stage_path_i,
+    input logic         [ DepthW-1:0] stage_qdepth_i,
     input rcc_ev_kind_e               stage_kind_i,
     input logic                       stage_ecn_i,
     input logic                       stage_cnp_i,
@@ -32,44 +28,6 @@ module rcc_fb_report
     // Counters
     output ev_stat_t ev_stat_o
 );
-
-  if (Stages < 1) begin : g_stages_check
-    $error("rcc_fb_report: Stages must be at least 1");
-  end
-
-  // FIELD DELAY LINE
-  // Events move one stage every cycle, so the fields follow in a plain shift
-  // register and need no match on the flow.
-  typedef struct packed {
-    logic [PathW-1:0]  path;
-    logic [DepthW-1:0] qdepth;
-  } field_t;
-
-  logic   [Stages:1] valid_q;
-  field_t [Stages:1] field_q;
-  field_t            issue_field;
-
-  assign issue_field.path   = issue_path_i;
-  assign issue_field.qdepth = issue_qdepth_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[Stages-1:1], issue_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_valid_i) begin
-      field_q[1] <= issue_field;
-    end
-    for (int unsigned stage = 2; stage <= Stages; stage++) begin
-      if (valid_q[stage-1]) begin
-        field_q[stage] <= field_q[stage-1];
-      end
-    end
-  end
 
   // OUTCOME
   logic                      taken;
@@ -95,8 +53,8 @@ module rcc_fb_report
 
   always_ff @(posedge clk) begin
     sample_dest_o   <= stage_dest_i;
-    sample_path_o   <= field_q[Stages].path;
-    sample_qdepth_o <= field_q[Stages].qdepth;
+    sample_path_o   <= stage_path_i;
+    sample_qdepth_o <= stage_qdepth_i;
     sample_ack_o    <= stage_kind_i == EvAck;
     stat_cls_q      <= stage_cls_i;
     stat_kind_q     <= stage_kind_i;
@@ -113,10 +71,6 @@ module rcc_fb_report
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_i == valid_q[Stages])
-  else $error("rcc_fb_report: event fields out of step with the pipeline");
-
   a_sample_is_event :
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid_o |-> stat_valid_q)
   else $error("rcc_fb_report: sample without a taken event");
