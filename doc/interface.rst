@@ -99,14 +99,13 @@ it.
      - yes
    * - Path selector: spray and flowlet choices, probe decisions, unreachable
        retry
-     - yes, but no depth sample reaches it, so every EWMA stays 0. Paths
-       fail by RTO checks and are probed
+     - yes
    * - Sender and hybrid mode arithmetic (rate and window changes)
      - yes
    * - Delay estimator
      - yes
    * - Timer unit and RTO checks
-     - yes, but the RTO and RTS-resent counters are not wired and read 0
+     - yes
    * - Level-1 wheel and overflow list
      - yes
    * - Forwarding between events of one flow
