@@ -22,6 +22,7 @@ rtl/rcc_fb_rate.sv
 rtl/rcc_fb_modify.sv
 rtl/rcc_fb_report.sv
 rtl/rcc_fb_timer.sv
+rtl/rcc_fb_event.sv
 rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0_insert.sv
 rtl/rcc_wheel_l0.sv

@@ -80,10 +80,6 @@ module rcc_ctx_store
     output logic [FbLatW-1:0] fb_lat_o
 );
 
-  // SIZES
-  localparam logic [StampW-1:0] StampMask =
-      (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
-
   // PIPELINE STAGES
   // Stage 0 is the issue cycle, which sends the RAM read. Read data, merged
   // with the write buffers, is on hand in StageData, where the result of
@@ -183,149 +179,20 @@ module rcc_ctx_store
 
   assign write_valid = result_valid_q[StageWrite];
 
+  // EVENT RECORDS
   // Cycles until the youngest younger event of the written flow writes
   localparam int unsigned PinW = $clog2(StageWrite + 1);
 
-  logic    [   PinW-1:0] write_pin;
-
-  // FEEDBACK PIPELINE: ISSUE AND READ
   logic    [StageRate:1] ev_valid_q;
   ev_rec_t [StageRate:1] ev_q;
-  ev_rec_t               issue_rec;
-
-  always_comb begin
-    issue_rec.args   = issue_evt_i.args;
-    issue_rec.offset = issue_evt_i.offset;
-    // A check carries the deadline it fired at in the offset field
-    if (issue_evt_i.kind == EvRtoCheck) begin
-      issue_rec.offset = issue_evt_i.ts_echo[OffsetW-1:0];
-    end
-    issue_rec.flow   = issue_evt_i.flow;
-    issue_rec.gen    = issue_evt_i.gen;
-    issue_rec.kind   = issue_evt_i.kind;
-    issue_rec.ecn    = issue_evt_i.ecn;
-    issue_rec.cnp    = issue_evt_i.cnp;
-    issue_rec.path   = issue_evt_i.path;
-    issue_rec.qdepth = issue_evt_i.qdepth;
-    issue_rec.stamp  = issue_evt_i.t_in[StampW-1:0] & StampMask;
-    issue_rec.report = issue_evt_i.kind inside {EvAck, EvNack, EvGrant, EvCnp, EvPost};
-    issue_rec.lat    = '0;
-  end
-
-  // FEEDBACK LATENCY
-  // The wait from transfer to issue is formed a cycle after issue from
-  // registered copies of both times, because the time base reaches this
-  // unit late. It is split at bit 32 so that the two halves are formed side
-  // by side, and joined a cycle later with the fixed depth of the pipeline
-  // added.
-  localparam int unsigned LatTopW = TimeW - OffsetW;
-  localparam logic [FbLatW:0] LatRest = (FbLatW + 1)'(StageWrite);
-
-  logic [  TimeW-1:0] t_in_q;
-  logic [  TimeW-1:0] issue_time_q;
-  logic [  OffsetW:0] age_low;
-  logic [LatTopW-1:0] age_high;
-  logic [ FbLatW-1:0] age_low_q;
-  logic               age_borrow_q;
-  logic               age_low_big_q;
-  logic               age_high_zero_q;
-  logic               age_high_one_q;
-  logic               age_big;
-  logic [   FbLatW:0] age_sum;
-  logic [ FbLatW-1:0] lat_at_write;
-
-  always_ff @(posedge clk) begin
-    if (issue_fire) begin
-      t_in_q       <= issue_evt_i.t_in;
-      issue_time_q <= now_i;
-    end
-  end
-
-  assign age_low  = {1'b0, issue_time_q[OffsetW-1:0]} - {1'b0, t_in_q[OffsetW-1:0]};
-  assign age_high = issue_time_q[TimeW-1:OffsetW] - t_in_q[TimeW-1:OffsetW];
-
-  always_ff @(posedge clk) begin
-    if (ev_valid_q[1]) begin
-      age_low_q       <= age_low[FbLatW-1:0];
-      age_borrow_q    <= age_low[OffsetW];
-      age_low_big_q   <= age_low[OffsetW-1:FbLatW] != '0;
-      age_high_zero_q <= age_high == '0;
-      age_high_one_q  <= age_high == LatTopW'(1);
-    end
-  end
-
-  assign age_big = age_low_big_q || !(age_borrow_q ? age_high_one_q : age_high_zero_q);
-  assign age_sum = {1'b0, age_low_q} + LatRest;
-  assign lat_at_write = (age_big || age_sum[FbLatW]) ? '1 : age_sum[FbLatW-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_valid_q <= '0;
-    end else begin
-      ev_valid_q <= {ev_valid_q[StageRate-1:1], issue_fire};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_fire) begin
-      ev_q[1] <= issue_rec;
-    end
-    for (int unsigned stage = 2; stage <= StageRate; stage++) begin
-      if (ev_valid_q[stage-1]) begin
-        ev_q[stage] <= ev_q[stage-1];
-      end
-    end
-    if (ev_valid_q[2]) begin
-      ev_q[3].lat <= lat_at_write;
-    end
-  end
-
-  // WRITE-BUFFER ROOM
-  // A flow holds room for one FB write in its bank from its first event in
-  // flight until its buffered write drains, and every later write of the
-  // flow replaces the buffered one in place. A buffered write stays pinned
-  // until the youngest event of its flow in flight has written, so it is
-  // there to be replaced. One flow can then be hit every cycle while
-  // holding room for one write.
-  logic [FlowIdW-1:0] follow_flow;
-  logic               follow_older;
-
-  assign follow_flow = ev_q[1].flow;
-
-  always_comb begin
-    follow_older = 1'b0;
-    for (int unsigned stage = 2; stage <= StageRate; stage++) begin
-      if (ev_valid_q[stage] && (ev_q[stage].flow == follow_flow)) begin
-        follow_older = 1'b1;
-      end
-    end
-    for (int unsigned stage = StageRecip; stage <= StageWrite; stage++) begin
-      if (result_valid_q[stage] && (result_q[stage].flow == follow_flow)) begin
-        follow_older = 1'b1;
-      end
-    end
-  end
-
-  // The youngest younger event of the write's flow, oldest stage first so
-  // that a later match overrides
-  always_comb begin
-    write_pin = '0;
-    for (int stage = StageWrite - 1; stage > int'(StageRate); stage--) begin
-      if (result_valid_q[stage] && (result_q[stage].flow == write_result.flow)) begin
-        write_pin = PinW'(StageWrite - stage);
-      end
-    end
-    for (int stage = StageRate; stage >= 1; stage--) begin
-      if (ev_valid_q[stage] && (ev_q[stage].flow == write_result.flow)) begin
-        write_pin = PinW'(StageWrite - stage);
-      end
-    end
-  end
+  logic    [FlowIdW-1:0] follow_flow;
+  logic                  follow_older;
+  logic    [   PinW-1:0] write_pin;
 
   // CONTEXT BANKS
-  logic    fb_rd_data_valid;
-  fb_ctx_t fb_rd_fb;
-  tx_ctx_t fb_rd_tx;
+  logic                  fb_rd_data_valid;
+  fb_ctx_t               fb_rd_fb;
+  tx_ctx_t               fb_rd_tx;
 
   rcc_ctx_banks #(
       .Cfg       (Cfg),
@@ -364,45 +231,53 @@ module rcc_ctx_store
       .tx_wbuf_free_o    (tx_wbuf_free_o)
   );
 
-  // FORWARDING
-  // The newest older event of the flow wins: the one in the check stage,
-  // then the one in the rate stage, then the results on their way to the
-  // write, oldest stage first in the loop so that a later match overrides.
-  // A match in the check or rate stage leaves rate, window and last_dec to
-  // the rate stage, which takes them when the event gets there. The window
-  // end is summed here only for a word read from the tables.
+  // EVENT RECORDS AND FORWARDING
   result_t               result;
   fb_ctx_t               early_fb;
   logic    [OffsetW-1:0] early_una_bdp;
   fb_ctx_t               base_fb;
-  logic                  fwd_chain2;
   fb_ctx_t               fwd_fb;
   logic    [OffsetW-1:0] fwd_una_bdp;
   logic                  fwd_chain;
-  logic    [FlowIdW-1:0] data_flow;
+  logic                  fwd_chain2;
 
-  assign data_flow = ev_q[StageData].flow;
-
-  always_comb begin
-    fwd_fb      = fb_rd_fb;
-    fwd_una_bdp = fb_rd_fb.snd_una + cls_cfg_i[fb_rd_fb.cls].bdp;
-    for (int stage = StageWrite; stage >= int'(StageRecip); stage--) begin
-      if (result_valid_q[stage] && (result_q[stage].flow == data_flow)) begin
-        fwd_fb      = (stage == int'(StageWrite)) ? write_fb : result_q[stage].fb;
-        fwd_una_bdp = result_q[stage].una_bdp;
-      end
-    end
-    fwd_chain2 = ev_valid_q[StageRate] && (ev_q[StageRate].flow == data_flow);
-    if (fwd_chain2) begin
-      fwd_fb      = base_fb;
-      fwd_una_bdp = result.una_bdp;
-    end
-    fwd_chain = ev_valid_q[StageApply] && (ev_q[StageApply].flow == data_flow);
-    if (fwd_chain) begin
-      fwd_fb      = early_fb;
-      fwd_una_bdp = early_una_bdp;
-    end
-  end
+  rcc_fb_event #(
+      .Cfg       (Cfg),
+      .evt_t     (evt_t),
+      .fb_ctx_t  (fb_ctx_t),
+      .ev_rec_t  (ev_rec_t),
+      .result_t  (result_t),
+      .StageData (StageData),
+      .StageApply(StageApply),
+      .StageRate (StageRate),
+      .StageRecip(StageRecip),
+      .StageWrite(StageWrite),
+      .PinW      (PinW)
+  ) u_event (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cls_cfg_i      (cls_cfg_i),
+      .now_i          (now_i),
+      .issue_fire_i   (issue_fire),
+      .issue_evt_i    (issue_evt_i),
+      .ev_valid_o     (ev_valid_q),
+      .ev_o           (ev_q),
+      .apply_fb_i     (early_fb),
+      .apply_una_bdp_i(early_una_bdp),
+      .rate_fb_i      (base_fb),
+      .rate_una_bdp_i (result.una_bdp),
+      .result_valid_i (result_valid_q),
+      .result_i       (result_q),
+      .write_fb_i     (write_fb),
+      .follow_flow_o  (follow_flow),
+      .follow_older_o (follow_older),
+      .write_pin_o    (write_pin),
+      .rd_fb_i        (fb_rd_fb),
+      .fwd_fb_o       (fwd_fb),
+      .fwd_una_bdp_o  (fwd_una_bdp),
+      .fwd_chain_o    (fwd_chain),
+      .fwd_chain2_o   (fwd_chain2)
+  );
 
   // Words at the apply stage
   fb_ctx_t               apply_fb_q;
@@ -809,16 +684,6 @@ module rcc_ctx_store
             want_age
         )
     );
-
-  // Events of one flow on consecutive cycles, and one right behind a MODIFY
-  c_same_flow_next_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      issue_fire && ev_valid_q[1] && (issue_evt_i.flow == ev_q[1].flow));
-
-  c_event_behind_modify :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      issue_fire && ev_valid_q[1] && (issue_evt_i.flow == ev_q[1].flow) &&
-      (ev_q[1].kind == EvModify) && issue_rec.report);
 
   a_recip_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
