@@ -2267,10 +2267,12 @@ TX.idle_since) >= E. When TX.gen differs from FB.gen, TX reads as
 initialised (nothing in flight) and only last_prog is tested.
 
 With nothing in flight a pass would raise snd_nxt to snd_una, so the credit
-of the backlog is tested from snd_una: backlog = post_end - snd_una when
-post_end is beyond snd_una, else 0, len = min(MTU, backlog), and a backlog
-is credited when snd_una + len is not beyond grant_end and, in hybrid mode,
-len is not above the window.
+of the backlog is tested from snd_una as the pass would test it: backlog =
+post_end - snd_una when post_end is beyond snd_una, else 0, and len =
+min(MTU, backlog). When snd_una + len is beyond grant_end and grant_end is
+beyond snd_una, the packet is cut at grant_end (len = grant_end - snd_una).
+The backlog is credited when snd_una + len is not beyond grant_end and, in
+hybrid mode, len is not above the window.
 
 A check of a flow that waits, with the time reached, acts:
 

@@ -182,6 +182,9 @@ module rcc_fb_rules
   logic               backlog_full;
   logic               grant_fits;
   logic               window_fits;
+  logic               grant_open;
+  logic [OffsetW-1:0] cut_window_over;
+  logic               credited;
   logic               in_flight;
   logic               starved;
   logic               waiting;
@@ -235,9 +238,14 @@ module rcc_fb_rules
       !off_post_gt_grant;
   assign window_fits  = backlog_full ? (fb_i.window >= mtu) : !window_over[OffsetW-1];
 
+  // A packet that grant_end cuts is credited as the pass would send it
+  assign grant_open = later(fb_i.grant_end, fb_i.snd_una);
+  assign cut_window_over = fb_i.window - fb_i.grant_end + fb_i.snd_una;
+  assign credited = grant_fits ? ((mode_now != ModeHybrid) || window_fits) :
+      (grant_open && ((mode_now != ModeHybrid) || !cut_window_over[OffsetW-1]));
+
   assign in_flight = !tx_stale && later(tx_i.snd_max, fb_i.snd_una);
-  assign starved = credit_mode(mode_now) && later(fb_i.post_end, fb_i.snd_una) &&
-      !(grant_fits && ((mode_now != ModeHybrid) || window_fits));
+  assign starved = credit_mode(mode_now) && later(fb_i.post_end, fb_i.snd_una) && !credited;
   assign waiting = fb_i.valid && (in_flight || starved);
   assign reached = prog_reached && (tx_stale || idle_reached);
   assign rto_check = kind_i == EvRtoCheck;
