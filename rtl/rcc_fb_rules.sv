@@ -114,7 +114,6 @@ module rcc_fb_rules
   logic                    off_gt_post;
   logic                    nxt_gt_una;
   logic                    una_eq_post;
-  logic                    off_post_gt_grant;
   logic                    bdp_gt_grant;
   logic      [  ModeW-1:0] mode_now;
   logic      [  ModeW-1:0] mode_new;
@@ -134,7 +133,6 @@ module rcc_fb_rules
   assign off_gt_post    = later(offset_i, fb_i.post_end);
   assign nxt_gt_una     = !tx_stale && later(tx_i.snd_nxt, fb_i.snd_una);
   assign una_eq_post    = fb_i.snd_una == fb_i.post_end;
-  assign off_post_gt_grant = later(fb_i.post_end, fb_i.grant_end);
   assign bdp_gt_grant   = later(una_bdp_i, fb_i.grant_end);
   assign mode_now       = effective_mode(fb_i.mode, cls_cfg_i[fb_i.cls].mode);
   assign mode_new       = effective_mode(args_i.mode, cls_cfg_i[fb_i.cls].mode);
@@ -177,11 +175,7 @@ module rcc_fb_rules
   logic               idle_reached;
   logic               idle_later;
   logic [OffsetW-1:0] mtu;
-  logic [OffsetW-1:0] backlog_over;
   logic [OffsetW-1:0] window_over;
-  logic               backlog_full;
-  logic               grant_fits;
-  logic               window_fits;
   logic               grant_open;
   logic [OffsetW-1:0] cut_window_over;
   logic               credited;
@@ -230,19 +224,17 @@ module rcc_fb_rules
   assign idle_reached = covers(idle_elapsed_i, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
   assign idle_later   = !tx_stale && (idle_elapsed_i < prog_elapsed);
 
-  assign mtu          = OffsetW'(mtu_i);
-  assign backlog_over = fb_i.post_end - fb_i.snd_una - mtu;
-  assign window_over  = fb_i.window - fb_i.post_end + fb_i.snd_una;
-  assign backlog_full = !backlog_over[OffsetW-1];
-  assign grant_fits   = backlog_full ? !later(fb_i.snd_una + mtu, fb_i.grant_end) :
-      !off_post_gt_grant;
-  assign window_fits  = backlog_full ? (fb_i.window >= mtu) : !window_over[OffsetW-1];
+  assign mtu = OffsetW'(mtu_i);
+  assign window_over = fb_i.window - fb_i.post_end + fb_i.snd_una;
 
-  // A packet that grant_end cuts is credited as the pass would send it
+  // The pass cuts a packet at grant_end, so any grant beyond snd_una credits
+  // the backlog. In hybrid mode the packet is the least of MTU, backlog and
+  // grant room, and it fits the window when any one of the three does, so
+  // the three compares run side by side.
   assign grant_open = later(fb_i.grant_end, fb_i.snd_una);
   assign cut_window_over = fb_i.window - fb_i.grant_end + fb_i.snd_una;
-  assign credited = grant_fits ? ((mode_now != ModeHybrid) || window_fits) :
-      (grant_open && ((mode_now != ModeHybrid) || !cut_window_over[OffsetW-1]));
+  assign credited = grant_open && ((mode_now != ModeHybrid) || (fb_i.window >= mtu) ||
+                                   !window_over[OffsetW-1] || !cut_window_over[OffsetW-1]);
 
   assign in_flight = !tx_stale && later(tx_i.snd_max, fb_i.snd_una);
   assign starved = credit_mode(mode_now) && later(fb_i.post_end, fb_i.snd_una) && !credited;

@@ -147,6 +147,10 @@ async def test_check_cut_credit(dut):
     # hybrid: the cut packet must also fit the window
     await bench.run(cut_case(HYBRID, 1904, 16384, window=1903), "cut beyond the window")
     await bench.run(cut_case(HYBRID, 1904, 16384, window=1904), "cut inside the window")
+    # hybrid without a cut: the backlog below an MTU must fit the window
+    await bench.run(cut_case(HYBRID, 8192, 3000, window=2999), "backlog beyond the window")
+    await bench.run(cut_case(HYBRID, 8192, 3000, window=3000), "backlog inside the window")
+    await bench.run(cut_case(HYBRID, 8192, 16384, window=4095), "MTU beyond the window")
     bench.finish()
 
 
