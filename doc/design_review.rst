@@ -486,6 +486,34 @@ the README's known issues.
        255 cycles have passed since the last one was taken (0.9845 in the
        same run). A burst of checks then drains more slowly under full load.
      - test_throughput.test_throughput, fb_events_per_cycle.
+   * - TM8
+     - A pull flow has nothing in flight, backlog, and grant_end less than
+       an MTU beyond snd_una, and is held from its next packet (by pacing
+       or its class) for an effective RTO. Its check tested a full packet
+       from snd_una against grant_end, took the flow as waiting for credit
+       and resent its RTS, although the pass cuts the packet at grant_end
+       and sends it without new credit.
+     - low
+     - The check cuts the packet at grant_end as the pass does, so any
+       grant beyond snd_una credits the backlog. In hybrid mode the least
+       of MTU, backlog and grant room must fit the window, which is three
+       compares side by side (``make synth SYNTH_TOP=rcc_fb_rules`` +14.3 ps
+       against +11.5 ps before).
+     - test_timer_check.test_check_cut_credit and
+       test_timer_check.test_check_random. No top-level test yet.
+   * - TM9
+     - A flow that is credited but not served for an effective RTO (its
+       class is starved, or its interval is longer) has nothing in flight
+       and unsent bytes. Every check finds it not waiting and re-arms t + E,
+       so it costs one check per effective RTO for as long as it waits, and
+       many such flows take the check share under load.
+     - low
+     - None. The re-arm is the rule and is needed. A pass that read FB
+       before an ACK landed can send without arming, and when the check
+       read TX before that send, only the re-arm keeps the timer of the
+       new packet.
+     - test_throughput.test_throughput (feedback events per cycle with
+       these checks acting).
    * - RL17
      - A pull flow is set up and never sent, and one MTU is posted to it
        2^20 - 1,600 cycles later in the narrow build. Its first pass found
