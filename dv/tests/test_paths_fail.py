@@ -9,6 +9,7 @@ from tb.env import Env, figure
 from tb.path_bench import DepthEcho, PathFlows
 from tb.path_model import NUM_PATHS, UP_LATE, PathChecker
 from tb.regs import Regs
+from tb.timeouts import lateness
 
 RCC_BUILD = "layout"
 
@@ -35,14 +36,6 @@ class Outcome:
 
     def on_probe(self, dec, ts):
         self.probes.append((ts, dec.dest, dec.path))
-
-
-def allow_rewind(env, flow):
-    """An RTO rewind shows at the port only as a resend from snd_una."""
-    state = env.model.flow(flow)
-    state.rewind_pending = True
-    state.una_at_nack = state.snd_una
-    state.last_nack_time = FAR
 
 
 async def start(dut, seed, budget):
@@ -90,7 +83,6 @@ async def test_timeout_failure_and_probe(dut):
     echo.held.add(held)
     await bench.setup(held, Policy.FIXED, 0, dest, path)
     await bench.setup(spray, Policy.SPRAY, 0, dest, path, rate=8 << 24)
-    allow_rewind(env, held)
     bench.post(held, 4096)
     await ClockCycles(dut.clk, 50)
     first_send = env.now()
@@ -195,7 +187,6 @@ async def test_all_paths_fail(dut):
     await bench.setup(bystander, Policy.SPRAY, 0, dest + 1, 0, rate=8 << 24)
     unreach_before = await read_counter(env.regs, UNREACHABLE)
     for flow in fixed:
-        allow_rewind(env, flow)
         bench.post(flow, 4096)
     for flow in spray:
         bench.post(flow, 48 * 4096)
@@ -298,6 +289,7 @@ async def test_all_paths_fail(dut):
         if failures != 1 or not resends <= timeouts <= resends + 1:
             env.scoreboard.error(f"path {path}: failures {failures} (expected 1), timeouts "
                                  f"{timeouts} (expected {resends}, one per resend)")
+    figure("rto_latest_check", lateness(env, fixed), "8,192 plus 256 per check ahead")
     figure("path_mismatches", checker.mismatches, "expected 0")
     for flow in fixed:
         echo.held.discard(flow)
@@ -316,7 +308,6 @@ async def test_reset_clears_failures(dut):
     held = 720
     echo.held.add(held)
     await bench.setup(held, Policy.FIXED, 0, dest, path)
-    allow_rewind(env, held)
     bench.post(held, 4096)
     await ClockCycles(dut.clk, 50)
     checker.mark_down(dest, path, env.now(), FAR)
@@ -376,7 +367,6 @@ async def test_ack_clears_count(dut):
         echo.held.add(held)
         await bench.setup(held, Policy.FIXED, 0, dest, path)
         await bench.setup(helper, Policy.FIXED, 0, dest, path)
-        allow_rewind(env, held)
         checker.mark_down(dest, path, env.now(), FAR)
     echo.held.add(cases["nack"][3])
     for _, _, held, _ in cases.values():
@@ -434,7 +424,6 @@ async def test_probe_walk(dut):
         held[(dest, path)] = flow
         echo.held.add(flow)
         await bench.setup(flow, Policy.FIXED, 0, dest, path)
-        allow_rewind(env, flow)
         checker.mark_down(dest, path, env.now(), FAR)
     for flow in held.values():
         bench.post(flow, 4096)
