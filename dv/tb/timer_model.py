@@ -303,6 +303,14 @@ class TimerModel:
         window.closes = end
         return end
 
+    def acted_by(self, window, now):
+        """Latest cycle of a check that a pass or a READ at now shows.
+
+        Checks ahead can hold the check past the window's own end, so the
+        cycle is bounded by now and by the end with their room, not by high.
+        """
+        return max(window.low, min(now, self.closes(window, now)))
+
     def settle(self, state, now):
         """Apply every check that must have acted before now."""
         timer = self.flow_timer(state)
@@ -508,7 +516,7 @@ class TimerModel:
                 nack = state.rewind_pending and seq_ge(dec.seq, state.una_at_nack) and \
                     state.last_nack_time != timer.check_rewind_time
                 if window is not None and window.kind == DATA and window.low <= ts and not nack:
-                    check = self.apply(state, DATA, window.low, window.high, "seen")
+                    check = self.apply(state, DATA, window.low, self.acted_by(window, ts), "seen")
                     self._narrow(state, check, ts)
                     self.rearm(state)
                 elif window is not None and window.kind == DATA and window.low <= ts:
@@ -544,7 +552,7 @@ class TimerModel:
             return False
         window = timer.window
         if window is not None and window.kind == RTS and window.low <= ts:
-            check = self.apply(state, RTS, window.low, window.high, "seen")
+            check = self.apply(state, RTS, window.low, self.acted_by(window, ts), "seen")
             self._narrow(state, check, ts)
             timer.resend_due = None
             return True
@@ -666,7 +674,7 @@ class TimerModel:
             taken = min(extra, timer.maybe_rewinds)
             self.count_rewind(state, taken, taken - timer.maybe_rewinds)
             if extra > taken:
-                self.apply(state, DATA, window.low, min(window.high, now), "read")
+                self.apply(state, DATA, window.low, self.acted_by(window, now), "read")
                 self.rearm(state)
             else:
                 offsets = timer.maybe_offsets | {state.rewind_off}
@@ -693,7 +701,7 @@ class TimerModel:
                 self.resent_low += taken
                 self.resent_high -= timer.maybe_resends - taken
                 if extra > taken:
-                    self.apply(state, RTS, window.low, min(window.high, now), "read")
+                    self.apply(state, RTS, window.low, self.acted_by(window, now), "read")
                     self.rearm(state)
                 timer.rts_cnt = rts_cnt
             timer.maybe_resends = 0
