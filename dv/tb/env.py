@@ -59,7 +59,8 @@ class Env:
         self.in_reset = True
         self.model = Model(build_config())
         self.scoreboard = Scoreboard(self)
-        self.model.timer.report = self.scoreboard.error
+        # Looked up at each report, so that a test holding READ errors holds these too
+        self.model.timer.report = lambda text: self.scoreboard.error(text)
         self.model.timer.service_wait = self.scoreboard.service_bound
 
         self.fb_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_fb"), dut.clk,

@@ -106,6 +106,8 @@ class TimerModel:
         self.report = None
         self.service_wait = None  # longest wait of a woken flow, from the scoreboard
         self.fail_threshold = 3
+        # A replay that places each check itself in the order of events
+        self.placed = False
         self.reset()
 
     def __deepcopy__(self, memo):
@@ -460,7 +462,7 @@ class TimerModel:
         before = timer.snapshot
         timer.snapshot = None
         window = timer.window
-        if before is not None and window is not None and window.low <= now:
+        if not self.placed and before is not None and window is not None and window.low <= now:
             after = self._snapshot(state)
             if after[:6] != before[:6]:
                 self._maybe(state, window, before, after, now)
