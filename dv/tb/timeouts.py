@@ -79,11 +79,11 @@ def checks_of(env, flow):
 
 
 def lateness(env, flows):
-    """Latest action of a seen check after its earliest legal cycle."""
+    """Latest cycle by which a seen check acted, after its time was reached."""
     worst = 0
     for flow, gen, check in env.model.timer.history:
         if flow in flows and check.seen:
-            worst = max(worst, check.high - check.low)
+            worst = max(worst, check.high - check.reach)
     return worst
 
 

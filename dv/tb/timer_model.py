@@ -71,6 +71,7 @@ class Check:
         self.how = how
         self.seen = False
         self.latest = high  # latest end of the checks applied up to this one
+        self.reach = low  # earliest cycle of its window, before any narrowing
 
     def __repr__(self):
         return f"{self.kind} check in [{self.low}, {self.high}] ({self.how})"
