@@ -517,3 +517,60 @@ async def test_refresh_storm_one_bank(dut):
     expect_checks(env, flows, rewinds=1, resends=0)
     figure("storm_latest_check", lateness(env, flows), CHECK_LATE)
     env.finish()
+
+
+@cocotb.test()
+async def test_rto_teardown(dut):
+    """Flows torn down with data in flight never time out, and set up again they time out once.
+
+    A check of a torn-down flow finds it invalid and disarms it. Flows set up
+    again before their old deadline either send at once, which moves the
+    deadline, or stay idle until the old check has found the new generation
+    with nothing sent (TX of the old generation) and disarmed it.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=914, budget=90000)
+    flows = [0x0B00 + 13 * k for k in range(8)]
+    left, moved, idle = flows[:4], flows[4:6], flows[6:]
+
+    async def setup(group):
+        for flow in group:
+            index = flows.index(flow)
+            await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index,
+                                 rate=rate_raw(100))
+
+    def send(group):
+        for flow in group:
+            loss.lose(flow, "ack")
+            host.post(flow, MTU)
+
+    await setup(flows)
+    send(flows)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == MTU for f in flows),
+                          2000):
+        env.scoreboard.error("packets not sent")
+    await ClockCycles(dut.clk, RTO_MIN // 4)
+    for flow in flows:
+        await env.regs.teardown(flow)
+
+    # The ACKs of the old generation arrive after the new SETUP and are dropped as Gen
+    await setup(moved + idle)
+    for flow in moved + idle:
+        datapath.release(flow)
+    send(moved)
+    await ClockCycles(dut.clk, RTO_MIN + RESEND_LATE + 2000)
+    stale = [flow for flow in left + idle if loss.resends[flow]]
+    if stale:
+        env.scoreboard.error(f"flows {stale} resent data of a torn-down generation")
+    await env.model.timer.check_counters(env)
+
+    await setup(left)
+    for flow in left:
+        datapath.release(flow)
+    send(left + idle)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
+                          RTO_MIN + RESEND_LATE + 4000):
+        missing = [f for f in flows if not loss.resends[f]]
+        env.scoreboard.error(f"flows {missing} never resent after their new SETUP")
+    await end_checks(env, flows)
+    expect_checks(env, flows, rewinds=1, resends=0)
+    env.finish()
