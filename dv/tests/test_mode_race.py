@@ -17,10 +17,12 @@ MTU = 4096
 # have events waiting, so the burst must be longer than 8 events for the
 # command to fall inside it.
 ACKS = 9
-# Every fifth step holds its burst this long past the flow's RTO time, so that
-# RTO checks act around the mode change
-RTO_STEP = 5
-RTO_HOLD = 2500
+# Every third step holds its burst past the flow's RTO time, each by another
+# part of the scan and rounding delay, so that RTO checks act before, inside
+# and after the race of the command and the burst
+RTO_STEP = 3
+RTO_HOLD_STEP = 2609
+RTO_HOLD_SPAN = 5120
 # Order and check times match the ingress order only to within a few cycles
 ORDER_SLACK = 8
 WINDOW_FIELDS = ("last_dec", "last_dec_lo", "last_dec_hi", "last_prog_lo", "last_prog_hi")
@@ -39,13 +41,48 @@ def act(model, state, low, high):
     return window.kind, low, high
 
 
-def timed_orders(snapshot, snapshot_time, flow, args, write_time, done_time, events, read_done):
+def replay(snapshot, flow, args, items, gap, bounds, read_done):
+    """One order of the items, with the RTO check before item gap (None for no check).
+
+    Without bounds the check may act from its window's start, or from the
+    item before it, up to the item after it or the READ.
+    """
+    model = copy.deepcopy(snapshot)
+    model.timer.placed = True
+    state = model.flows[flow]
+    acted = None
+    previous = 0
+    for index, (desc, early, late) in enumerate(items):
+        if gap == index:
+            acted = act(model, state, *(bounds or (previous - ORDER_SLACK, late + ORDER_SLACK)))
+            if acted is None:
+                return None
+        if desc is None:
+            # Each order decides its own R and W
+            known = state.arith_known
+            model.command(CmdOp.MODIFY, flow, args, early)
+            state.modify_open = False
+            state.arith_known = known
+        else:
+            model.apply_fb(desc, early)
+        previous = early
+    if gap == len(items):
+        acted = act(model, state, *(bounds or (previous - ORDER_SLACK, read_done)))
+        if acted is None:
+            return None
+    return state, acted
+
+
+def timed_orders(snapshot, flow, args, write_time, done_time, events, read_done):
     """FB of the flow for every order of the MODIFY, its events and its RTO check.
 
     The command takes each place that the command order rules allow. The
     check, when its window opens before the READ, takes each gap of that
     sequence or none, and acts on the state that the order has reached there.
+    Where the check's time decides a later decrease gate, its window is split
+    until each part decides every gate, so that R and W stay exact.
     """
+    known = snapshot.flows[flow].arith_known
     outcomes = []
     for place in range(len(events) + 1):
         before, after = events[:place], events[place:]
@@ -56,30 +93,17 @@ def timed_orders(snapshot, snapshot_time, flow, args, write_time, done_time, eve
         items = [(desc, time, time) for desc, time in before] + \
             [(None, write_time, done_time)] + [(desc, time, time) for desc, time in after]
         for gap in [None] + list(range(len(items) + 1)):
-            model = copy.deepcopy(snapshot)
-            model.timer.placed = True
-            state = model.flows[flow]
-            acted = None
-            previous = snapshot_time
-            for index, (desc, early, late) in enumerate(items):
-                if gap == index:
-                    acted = act(model, state, previous - ORDER_SLACK, late + ORDER_SLACK)
-                    if acted is None:
-                        break
-                if desc is None:
-                    # Each order decides its own R and W
-                    known = state.arith_known
-                    model.command(CmdOp.MODIFY, flow, args, write_time)
-                    state.modify_open = False
-                    state.arith_known = known
-                else:
-                    model.apply_fb(desc, early)
-                previous = early
-            if gap == len(items):
-                acted = act(model, state, previous - ORDER_SLACK, read_done)
-            if gap is not None and acted is None:
-                continue
-            outcomes.append(((place, gap), state, acted))
+            pending = [None]
+            while pending:
+                result = replay(snapshot, flow, args, items, gap, pending.pop(), read_done)
+                if result is None:
+                    continue
+                state, acted = result
+                if acted is not None and known and not state.arith_known and acted[2] > acted[1]:
+                    middle = (acted[1] + acted[2]) // 2
+                    pending += [(acted[1], middle), (middle + 1, acted[2])]
+                    continue
+                outcomes.append(((place, gap), state, acted))
     return outcomes
 
 
@@ -117,16 +141,19 @@ def merged_state(env, where, matches):
     return chosen, acted
 
 
-async def hold_for_rto(env, state):
+async def hold_for_rto(env, state, step, checks_before):
     """Let the flow, waiting on its window or grant, pass its RTO time before the burst.
 
-    A check that acts in the hold is known to the model only as a window,
-    which can leave the decrease gates of the burst undecided. A READ of the
-    flow shows its time, as last_prog and last_dec, and settles them.
+    The hold ends at a different point of the check's window in each step. A
+    check that the model has already seen act is known only as a window,
+    which can leave the decrease gates of the burst undecided, so a READ of
+    the flow then shows its time (last_prog and last_dec) and settles them.
     """
     rto = min(max(state.rto_hi, SENDER_CLASS["rto_min"]), SENDER_CLASS["rto_max"])
-    await ClockCycles(env.dut.clk, rto + RTO_HOLD)
-    await settled_check(env, state.flow, limit=20000)
+    await ClockCycles(env.dut.clk, rto + (step * RTO_HOLD_STEP) % RTO_HOLD_SPAN)
+    timer = env.model.timer.flow_timer(state)
+    if timer.rewinds + timer.resends != checks_before:
+        await settled_check(env, state.flow, limit=20000)
 
 
 @cocotb.test()
@@ -170,8 +197,9 @@ async def test_modify_inside_burst(dut):
         if not await wait_decisions(env, state, state.decisions + 2, limit=8000):
             env.scoreboard.error(f"fewer than 2 decisions before step {step}")
         await ClockCycles(dut.clk, 60)
+        timer = model.timer.flow_timer(state)
         if step % RTO_STEP == RTO_STEP - 1:
-            await hold_for_rto(env, state)
+            await hold_for_rto(env, state, step, timer.rewinds + timer.resends)
         una, top = state.snd_una, state.snd_max
         step_bytes = ((top - una) & 0xFFFFFFFF) // (ACKS + 2)
         now = env.now()
@@ -188,7 +216,6 @@ async def test_modify_inside_burst(dut):
                  for kind, offset, extra in burst]
         burst = [(kind, offset) for kind, offset, _ in burst]
         snapshot = copy.deepcopy(model)
-        snapshot_time = env.now()
         timer = model.timer.flow_timer(state)
         checks_before = timer.rewinds + timer.resends
         listed.clear()
@@ -222,8 +249,8 @@ async def test_modify_inside_burst(dut):
             env.scoreboard.error(f"step {step}: saw {len(writes.times)} CMD_OP writes, not the "
                                  f"MODIFY and the READ")
             continue
-        outcomes = timed_orders(snapshot, snapshot_time, flow, args, writes.times[0],
-                                result.done_now, events, read.done_now)
+        outcomes = timed_orders(snapshot, flow, args, writes.times[0], result.done_now, events,
+                                read.done_now)
         found = [(place, alt, acted) for place, alt, acted in outcomes
                  if timed_matches(read.fb, alt, mask)]
         if not found:
