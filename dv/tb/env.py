@@ -61,6 +61,7 @@ class Env:
         self.scoreboard = Scoreboard(self)
         # Looked up at each report, so that a test holding READ errors holds these too
         self.model.timer.report = lambda text: self.scoreboard.error(text)
+        self.model.timer.streams_watched = True
         self.model.timer.service_wait = self.scoreboard.service_bound
 
         self.fb_source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_fb"), dut.clk,
@@ -200,6 +201,8 @@ class Env:
                     reason = model.apply_fb(desc, now)
                     for listener in self.fb_listeners:
                         listener(desc, reason, cycle)
+            if (_bit(fb_valid) or _bit(rq_valid)) and model.time.known():
+                model.timer.stream_busy(now)
             if _bit(rq_valid) and _bit(rq_ready):
                 self.req_accepted += 1
                 desc = REQ_DESC.unpack(int(rq_data.value))

@@ -736,6 +736,7 @@ class Model:
             if state.valid:
                 raise AssertionError("TIME written while a flow is set up")
         self.forget_service()
+        self.timer.forget_streams()
 
     # TRANSMIT SIDE
     # Eligible times are kept in 2^-24 cycle units as a bracket [lo, hi]

@@ -109,6 +109,8 @@ class TimerModel:
         self.fail_threshold = 3
         # A replay that places each check itself in the order of events
         self.placed = False
+        # The testbench reports every cycle with a beat waiting on a stream port
+        self.streams_watched = False
         self.reset()
 
     def __deepcopy__(self, memo):
@@ -118,11 +120,15 @@ class TimerModel:
         for key, value in self.__dict__.items():
             if key in ("report", "service_wait"):
                 setattr(clone, key, None)
+            elif key.startswith("stream_"):
+                # A replay adds no cycles, so it reads the same record
+                setattr(clone, key, value)
             else:
                 setattr(clone, key, copy.deepcopy(value, memo))
         return clone
 
     def reset(self):
+        self.forget_streams()
         self.rto_low = self.rto_high = 0
         self.resent_low = self.resent_high = 0
         # RTO events by class and by the path index of the last data decision
@@ -287,19 +293,63 @@ class TimerModel:
             times.extend(low + index * period for index in range(QUIET_REPEATS))
         return sorted(times)
 
+    # STREAM LOAD
+    def forget_streams(self):
+        self.stream_starts = []  # first cycle of each run of cycles with a beat waiting
+        self.stream_ends = []
+        self.stream_before = []  # waiting cycles in the runs before each one
+
+    def stream_busy(self, now):
+        """A beat waits on s_axis_fb or s_axis_req in this cycle."""
+        if self.stream_ends and self.stream_ends[-1] == now - 1:
+            self.stream_ends[-1] = now
+            return
+        before = 0
+        if self.stream_starts:
+            before = self.stream_before[-1] + self.stream_ends[-1] - self.stream_starts[-1] + 1
+        self.stream_starts.append(now)
+        self.stream_ends.append(now)
+        self.stream_before.append(before)
+
+    def stream_checks(self, start, end):
+        """Most checks that ingress can take while a beat waits, from start to end.
+
+        Within a run of waiting cycles checks are taken at least 256 cycles
+        apart, but a check offered before the run can be taken in its first
+        cycle, so each run counts one more. None when the ports are not watched.
+        """
+        if not self.streams_watched:
+            return None
+        first = bisect.bisect_left(self.stream_ends, start)
+        last = bisect.bisect_right(self.stream_starts, end)
+        if first >= last:
+            return 0
+        busy = self.stream_before[last - 1] + self.stream_ends[last - 1] - \
+            self.stream_starts[last - 1] + 1 - self.stream_before[first]
+        busy -= max(0, start - self.stream_starts[first])
+        busy -= max(0, self.stream_ends[last - 1] - end)
+        return last - first + busy // CHECK_SPACING
+
     def closes(self, window, now):
         """Latest cycle at which the check may act, with 256 cycles per check ahead.
 
         The checks ahead are counted up to the end they give, until that end
-        stops growing. A kept end is counted again before it is used, because
-        a later arm can open a window before it.
+        stops growing. Only checks that ingress can have taken while a beat
+        waited count, which the watched stream load bounds. A kept end is
+        counted again before it is used, because a later arm can open a window
+        before it and later load can hold it longer.
         """
         if window.closes is not None and window.closes >= now:
             return window.closes
         times = self.ahead_times(window)
+        start = window.high - CHECK_LATE
         end = window.high
         while True:
-            grown = window.high + CHECK_SPACING * bisect.bisect_right(times, end)
+            count = bisect.bisect_right(times, end)
+            limit = self.stream_checks(start, end)
+            if limit is not None:
+                count = min(count, limit)
+            grown = window.high + CHECK_SPACING * count
             if grown == end:
                 break
             end = grown
