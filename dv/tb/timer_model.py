@@ -320,6 +320,8 @@ class TimerModel:
         """
         if not self.streams_watched:
             return None
+        # The monitor samples the ports at the clock edge, one cycle either way
+        start, end = start - 1, end + 1
         first = bisect.bisect_left(self.stream_ends, start)
         last = bisect.bisect_right(self.stream_starts, end)
         if first >= last:
@@ -503,7 +505,8 @@ class TimerModel:
 
     def _snapshot(self, state):
         return (self.waiting(state), state.last_prog_lo, state.last_prog_hi, state.valid,
-                state.gen, self.model.flow_mode(state), state.snd_una, state.rtt_samples)
+                state.gen, self.model.flow_mode(state), state.snd_una, state.rtt_samples,
+                state.rto_lo, state.rto_hi)
 
     def after(self, state, now):
         """An event applied: a check whose window was open may have acted before it."""
@@ -527,11 +530,13 @@ class TimerModel:
     def _maybe(self, state, window, before, after, now):
         model = self.model
         timer = self.flow_timer(state)
-        kind, _, _, _, _, mode, una_before, samples = before
+        kind, _, _, _, _, mode, una_before, samples, rto_lo, rto_hi = before
+        # Checks that no pass has shown can have acted one after another
+        count = max(1, self.chain(state, window, kind, now, rto_lo))
         if kind == DATA:
-            timer.maybe_rewinds += 1
+            timer.maybe_rewinds += count
             timer.maybe_offsets.add(una_before)
-            self.count_rewind(state, 0, 1)
+            self.count_rewind(state, 0, count)
             if not state.rewind_pending:
                 state.una_at_nack = una_before
             state.rewind_pending = True
@@ -541,10 +546,12 @@ class TimerModel:
                 state.arith_known = False
                 timer.unsure = True
         else:
-            timer.maybe_resends += 1
-            self.resent_high += 1
+            timer.maybe_resends += count
+            self.resent_high += count
         if state.rtt_samples == samples:
-            state.rto_hi = max(state.rto_hi, self.backoff(state, state.rto_hi))
+            for _ in range(count):
+                rto_hi = self.backoff(state, rto_hi)
+            state.rto_hi = max(state.rto_hi, rto_hi)
         if state.last_prog_hi < now and after[1] == before[1]:
             state.last_prog_hi = now
         self.watch.add(state.flow)
@@ -585,6 +592,12 @@ class TimerModel:
                            f"after an RTO check ({unseen[-1] if unseen else 'applied'}) "
                            f"should resend from snd_una {state.snd_una:#x}")
             timer.rewind_due = None
+        # A data pass after an RTS resend shows it too: the cut packet or the
+        # newly credited backlog leaves instead of the RTS
+        for check in timer.checks:
+            if check.kind == RTS and not check.seen and check.low <= ts:
+                self._late(state, check, ts)
+                self._narrow(state, check, ts)
         timer.resend_due = None
 
     def on_rts(self, state, dec, ts):
@@ -602,6 +615,8 @@ class TimerModel:
                 self._narrow(state, check, ts)
             return repeat
         if not repeat:
+            # The RTS announces new demand whether or not a check resent it
+            self._maybe_resends(state, ts)
             return False
         window = timer.window
         if window is not None and window.kind == RTS and window.low <= ts:
@@ -613,14 +628,35 @@ class TimerModel:
             return True
         return False
 
+    def _maybe_resends(self, state, ts):
+        """RTS checks of an open window may have acted before a pass that cannot show them."""
+        timer = self.flow_timer(state)
+        window = timer.window
+        if window is None or window.kind != RTS or window.low > ts:
+            return
+        count = self.chain(state, window, RTS, ts)
+        timer.maybe_resends += count
+        self.resent_high += count
+        rto = state.rto_hi
+        for _ in range(count):
+            rto = self.backoff(state, rto)
+        state.rto_hi = max(state.rto_hi, rto)
+        state.last_prog_hi = max(state.last_prog_hi, ts)
+        self.watch.add(state.flow)
+
     def after_decision(self, state, dec, ts, left_idle):
         """Arms of a pass: a data decision that left idle, and with nothing in flight
         an RTS or an uncredited sleep."""
         if not self.enabled:
             return
         timer = self.flow_timer(state)
+        # A data decision ends the wait for credit. RTS checks whose window was
+        # open may have acted before it, and only their count shows them.
+        if self.waiting(state) != RTS:
+            self._maybe_resends(state, ts)
         # The pass copied FB.rts_cnt as it read it, which may miss a check just before
-        timer.tx_rts_cnt = {timer.rts_cnt}
+        timer.tx_rts_cnt = {(timer.rts_cnt + extra) % RTS_CNT_MOD
+                            for extra in range(timer.maybe_resends + 1)}
         recent = [check for check in timer.checks
                   if check.kind == RTS and check.high > ts - CHECK_WRITE]
         if recent:
@@ -660,11 +696,14 @@ class TimerModel:
                 if now > due:
                     late = f"no resend from snd_una {state.snd_una:#x}"
                     timer.rewind_due = None
-            if timer.resend_due is not None and now > timer.resend_due + max(
-                    EVIDENCE_GRACE, (self.service_wait(state, timer.resend_due, now)
-                                     if self.service_wait else 0) or 0):
-                late = "no RTS resent"
-                timer.resend_due = None
+            if timer.resend_due is not None:
+                # The pass that the resend wakes waits for the flow's eligible time
+                _, elig = model.next_elig_bounds(state)
+                start = max(timer.resend_due, elig or 0)
+                wait = self.service_wait(state, start, now) if self.service_wait else None
+                if now > start + max(EVIDENCE_GRACE, wait or 0):
+                    late = "no RTS resent"
+                    timer.resend_due = None
             if late:
                 check = timer.checks[-1] if timer.checks else None
                 self.error(f"flow {flow}: {late} by {now} after its RTO check ({check})")
@@ -704,6 +743,36 @@ class TimerModel:
         return counts
 
     # READ
+    def chain(self, state, window, kind, now, rto=None):
+        """Checks of one kind that may have acted by now, one after another.
+
+        Each check that acts doubles the RTO and sets last_prog, so the next
+        can act no earlier than that RTO after the earliest cycle of the one
+        before. Without a pass to show them, several can act between READs.
+        """
+        if window is None or window.kind != kind:
+            return 0
+        count = 0
+        low = window.low
+        rto = state.rto_lo if rto is None else rto
+        while low <= now and count < REWIND_MOD:
+            count += 1
+            rto = self.backoff(state, rto)
+            low += self.effective_rto(state, rto)
+        return count
+
+    def apply_chain(self, state, kind, count, now):
+        """Apply checks that a READ shows and no pass did, each in its own window."""
+        timer = self.flow_timer(state)
+        for _ in range(count):
+            window = timer.window
+            if window is None or window.kind != kind or window.low > now:
+                self.error(f"READ flow {state.flow}: a {kind} check the READ shows has no "
+                           f"window by {now} ({window})")
+                return
+            self.apply(state, kind, window.low, self.acted_by(window, now), "read")
+            self.rearm(state)
+
     def reconcile(self, state, fb, now, tx=None):
         """Take the checks that a READ shows, after checking they were possible."""
         if not self.enabled or state.setup_time is None:
@@ -716,9 +785,8 @@ class TimerModel:
                        f"{sorted(timer.tx_rts_cnt)}")
         self.settle(state, now)
         window = timer.window
-        open_data = window is not None and window.kind == DATA and window.low <= now
         extra = (fb.rewind_cnt - state.rewind_cnt) % REWIND_MOD
-        allowed = timer.maybe_rewinds + (1 if open_data else 0)
+        allowed = timer.maybe_rewinds + self.chain(state, window, DATA, now)
         if extra > allowed:
             self.error(f"READ flow {state.flow}: rewind_cnt {fb.rewind_cnt} where the model "
                        f"has {state.rewind_cnt} after {timer.rewinds} RTO rewinds, with "
@@ -727,8 +795,7 @@ class TimerModel:
             taken = min(extra, timer.maybe_rewinds)
             self.count_rewind(state, taken, taken - timer.maybe_rewinds)
             if extra > taken:
-                self.apply(state, DATA, window.low, self.acted_by(window, now), "read")
-                self.rearm(state)
+                self.apply_chain(state, DATA, extra - taken, now)
             else:
                 offsets = timer.maybe_offsets | {state.rewind_off}
                 if fb.rewind_off not in offsets:
@@ -743,9 +810,8 @@ class TimerModel:
         timer.maybe_offsets = set()
         rts_cnt = getattr(fb, "rts_cnt", None)
         if rts_cnt is not None:
-            open_rts = window is not None and window.kind == RTS and window.low <= now
             extra = (rts_cnt - timer.rts_cnt) % RTS_CNT_MOD
-            allowed = timer.maybe_resends + (1 if open_rts else 0)
+            allowed = timer.maybe_resends + self.chain(state, window, RTS, now)
             if extra > allowed:
                 self.error(f"READ flow {state.flow}: rts_cnt {rts_cnt}, model {timer.rts_cnt} "
                            f"with at most {allowed} resends unaccounted ({window})")
@@ -754,8 +820,7 @@ class TimerModel:
                 self.resent_low += taken
                 self.resent_high -= timer.maybe_resends - taken
                 if extra > taken:
-                    self.apply(state, RTS, window.low, self.acted_by(window, now), "read")
-                    self.rearm(state)
+                    self.apply_chain(state, RTS, extra - taken, now)
                 timer.rts_cnt = rts_cnt
             timer.maybe_resends = 0
         # A stored time inside the model's window is taken as the model's value
