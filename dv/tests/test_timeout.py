@@ -574,3 +574,42 @@ async def test_rto_teardown(dut):
     await end_checks(env, flows)
     expect_checks(env, flows, rewinds=1, resends=0)
     env.finish()
+
+
+@cocotb.test()
+async def test_check_with_cut_packet(dut):
+    """A pull flow paced far beyond its RTO meets its checks with a packet cut at grant_end.
+
+    The first packet of a 6,000-byte unscheduled window is acknowledged, so
+    the rest of the window is less than a packet. The flow is credited for
+    that cut packet but waits 16,384 cycles for it, so its checks find
+    nothing in flight and a backlog whose credit the check's own test
+    decides. The model judges whether each check resends the RTS, and every
+    decision that follows.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=915, budget=90000,
+                                                     receiver=False)
+    await env.regs.set_class(PULL_CLASS, bdp=6000)
+    flow = 0x0C10
+    await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=5, path=5,
+                         rate=rate_raw(0.25))
+    state = env.model.flow(flow)
+    host.post(flow, 4 * MTU)
+    if not await wait_for(env, lambda: state.snd_una == MTU, 2000):
+        env.scoreboard.error("first packet not acknowledged")
+    if not await wait_for(env, lambda: state.snd_una == 6000, 16 * MTU + RESEND_LATE):
+        env.scoreboard.error(f"cut packet not sent and acknowledged (snd_max {state.snd_max})")
+    await ClockCycles(dut.clk, RTO_MIN + RESEND_LATE)
+    await env.regs.check_flow(flow)
+    _, resent = await env.model.timer.check_counters(env)
+    figure("cut_packet_rts_resent_counter", resent)
+
+    # The rest is granted and sent at a higher rate
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen, offset=state.post_end))
+    await env.regs.modify(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=5, path=5,
+                          rate=rate_raw(50))
+    await end_checks(env, [flow])
+    rewinds, _ = checks_of(env, flow)
+    if rewinds:
+        env.scoreboard.error(f"{rewinds} RTO rewinds with every packet acknowledged")
+    env.finish()
