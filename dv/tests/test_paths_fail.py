@@ -15,8 +15,9 @@ RCC_BUILD = "layout"
 
 RTO_MIN = 2000
 RTO_MAX = 4000
-# A check acts no later than this after its deadline, and the deadline is
-# stored in units of 1,024 cycles rounded up
+# Waits past a deadline for its check: the 8,192 cycles of the check bound,
+# which take in the rounding and the scan, and room for four checks ahead.
+# The timer model judges each check itself.
 RTO_LATE = 8192 + 1024
 FAR = 1 << 62
 
