@@ -263,9 +263,9 @@ class TimerModel:
 
         Every check counts: the next window of each armed flow, each applied
         check still open once this window opens, and the check that a timer
-        left armed by a refresh brings even when it finds nothing to do. The
-        streams' load is not known to the model, so every such check is given
-        its room, which is looser than the rule only while the streams are quiet.
+        left armed by a refresh brings even when it finds nothing to do. Which
+        of them ingress takes while a beat waits is not seen, so closes() bounds
+        their count by the stream load instead.
         """
         times = []
         for flow in self.armed:
