@@ -517,3 +517,99 @@ async def test_refresh_storm_one_bank(dut):
     expect_checks(env, flows, rewinds=1, resends=0)
     figure("storm_latest_check", lateness(env, flows), CHECK_LATE)
     env.finish()
+
+
+@cocotb.test()
+async def test_rto_teardown(dut):
+    """Flows torn down with data in flight never time out, and set up again they time out once.
+
+    A check of a torn-down flow finds it invalid and disarms it. Flows set up
+    again before their old deadline either send at once, which moves the
+    deadline, or stay idle until the old check has found the new generation
+    with nothing sent (TX of the old generation) and disarmed it.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=914, budget=90000)
+    flows = [0x0B00 + 13 * k for k in range(8)]
+    left, moved, idle = flows[:4], flows[4:6], flows[6:]
+
+    async def setup(group):
+        for flow in group:
+            index = flows.index(flow)
+            await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=index, path=index,
+                                 rate=rate_raw(100))
+
+    def send(group):
+        for flow in group:
+            loss.lose(flow, "ack")
+            host.post(flow, MTU)
+
+    await setup(flows)
+    send(flows)
+    if not await wait_for(env, lambda: all(env.model.flow(f).snd_max == MTU for f in flows),
+                          2000):
+        env.scoreboard.error("packets not sent")
+    await ClockCycles(dut.clk, RTO_MIN // 4)
+    for flow in flows:
+        await env.regs.teardown(flow)
+
+    # The ACKs of the old generation arrive after the new SETUP and are dropped as Gen
+    await setup(moved + idle)
+    for flow in moved + idle:
+        datapath.release(flow)
+    send(moved)
+    await ClockCycles(dut.clk, RTO_MIN + RESEND_LATE + 2000)
+    stale = [flow for flow in left + idle if loss.resends[flow]]
+    if stale:
+        env.scoreboard.error(f"flows {stale} resent data of a torn-down generation")
+    await env.model.timer.check_counters(env)
+
+    await setup(left)
+    for flow in left:
+        datapath.release(flow)
+    send(left + idle)
+    if not await wait_for(env, lambda: all(loss.resends[f] for f in flows),
+                          RTO_MIN + RESEND_LATE + 4000):
+        missing = [f for f in flows if not loss.resends[f]]
+        env.scoreboard.error(f"flows {missing} never resent after their new SETUP")
+    await end_checks(env, flows)
+    expect_checks(env, flows, rewinds=1, resends=0)
+    env.finish()
+
+
+@cocotb.test()
+async def test_check_with_cut_packet(dut):
+    """A pull flow paced far beyond its RTO meets its checks with a packet cut at grant_end.
+
+    The first packet of a 6,000-byte unscheduled window is acknowledged, so
+    the rest of the window is less than a packet. The flow is credited for
+    that cut packet but waits 16,384 cycles for it, so its checks find
+    nothing in flight and a backlog whose credit the check's own test
+    decides. The model judges whether each check resends the RTS, and every
+    decision that follows.
+    """
+    env, datapath, rx, host, loss = await timer_bench(dut, seed=915, budget=90000,
+                                                     receiver=False)
+    await env.regs.set_class(PULL_CLASS, bdp=6000)
+    flow = 0x0C10
+    await env.regs.setup(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=5, path=5,
+                         rate=rate_raw(0.25))
+    state = env.model.flow(flow)
+    host.post(flow, 4 * MTU)
+    if not await wait_for(env, lambda: state.snd_una == MTU, 2000):
+        env.scoreboard.error("first packet not acknowledged")
+    if not await wait_for(env, lambda: state.snd_una == 6000, 16 * MTU + RESEND_LATE):
+        env.scoreboard.error(f"cut packet not sent and acknowledged (snd_max {state.snd_max})")
+    await ClockCycles(dut.clk, RTO_MIN + RESEND_LATE)
+    await env.regs.check_flow(flow)
+    _, resent = await env.model.timer.check_counters(env)
+    figure("cut_packet_rts_resent_counter", resent)
+
+    # The rest is granted and sent at a higher rate
+    env.send_fb(pack_fb(FbType.GRANT, flow, gen=state.gen, offset=state.post_end))
+    await env.regs.modify(flow, mode=Mode.PULL, cls=PULL_CLASS, dest=5, path=5,
+                          rate=rate_raw(50))
+    await end_checks(env, [flow])
+    rewinds, _ = checks_of(env, flow)
+    if rewinds:
+        env.scoreboard.error(f"{rewinds} RTO rewinds with every packet acknowledged")
+    env.finish()
