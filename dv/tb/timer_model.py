@@ -175,6 +175,10 @@ class TimerModel:
         if not seq_gt(state.post_end, state.snd_una):
             return False
         length = min(model.mtu, backlog)
+        # A pass cuts the packet at grant_end
+        if seq_gt((state.snd_una + length) & 0xFFFFFFFF, state.grant_end) and \
+                seq_gt(state.grant_end, state.snd_una):
+            length = (state.grant_end - state.snd_una) & 0xFFFFFFFF
         if seq_gt((state.snd_una + length) & 0xFFFFFFFF, state.grant_end):
             return True
         return mode == Mode.HYBRID and length > state.window
