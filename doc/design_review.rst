@@ -499,8 +499,9 @@ the README's known issues.
        of MTU, backlog and grant room must fit the window, which is three
        compares side by side (``make synth SYNTH_TOP=rcc_fb_rules`` +14.3 ps
        against +11.5 ps before).
-     - test_timer_check.test_check_cut_credit and
-       test_timer_check.test_check_random. No top-level test yet.
+     - test_timer_check.test_check_cut_credit,
+       test_timer_check.test_check_random and
+       test_timeout.test_check_with_cut_packet.
    * - TM9
      - A flow that is credited but not served for an effective RTO (its
        class is starved, or its interval is longer) has nothing in flight
@@ -514,6 +515,19 @@ the README's known issues.
        new packet.
      - test_throughput.test_throughput (feedback events per cycle with
        these checks acting).
+   * - TM10
+     - 512 flows time out together under a feedback beat on every cycle,
+       and each acknowledged resend brings a check that disarms it. Pending
+       checks are taken in scan order, not by age, so the last first check
+       waits behind about 1,000 others, some of which came due after it.
+       The specification counted only checks taken "ahead of it", which
+       did not say from when.
+     - low
+     - None in the design. The specification counts every check of
+       another flow taken from the later of the time and D, and says that
+       the order is free.
+     - test_timeout.test_incast_timeouts_loaded (252,618 cycles against
+       8,192 + 256 x 1,023).
    * - RL17
      - A pull flow is set up and never sent, and one MTU is posted to it
        2^20 - 1,600 cycles later in the narrow build. Its first pass found

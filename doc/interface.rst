@@ -2324,8 +2324,12 @@ A check acts no earlier than the time is reached, and no later than 8,192
 cycles after the later of that time and D, where D is the latest deadline
 asked for the flow by an arm, refresh or answer since its last check. D
 lies beyond the time only when a refresh was skipped and the effective RTO
-fell after it. The bound grows by 256 cycles for every check that ingress
-took ahead of it while a beat waited on s_axis_fb or s_axis_req.
+fell after it. The bound grows by 256 cycles for every check of another
+flow that ingress took, while a beat waited on s_axis_fb or s_axis_req,
+between the later of that time and D and the cycle it takes this check.
+The order in which pending checks of different flows are taken is not
+specified, so a check can wait behind checks that came due after it. A
+check acts at its event time t.
 
 The time test uses the rto that the check stage sees, and the RTO limits of
 the class as read from the tables. An ACK with an RTT sample, or a SETUP, of
