@@ -112,7 +112,9 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/design_rules.txt
 
 # FAILING ENDPOINTS BY UNIT AND REGISTER
-# A unit is the first level of the path name; a register drops its bit
+# A unit is the first level of the endpoint's cell name, after its pin is
+# taken off. A cell directly in the top module, which is every cell when a
+# unit is synthesized alone, counts as (top). A register drops its bit
 # indexes and the cell suffix, so that the bits of one word count together.
 proc register_of {pin} {
   regsub -all {\[[0-9]+\]} $pin "" name
@@ -127,7 +129,8 @@ foreach line [split [read $channel] "\n"] {
   if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
     continue
   }
-  set unit [expr {[string first / $end] < 0 ? "(top)" : [lindex [split $end /] 0]}]
+  set cell [string range $end 0 [expr {[string last / $end] - 1}]]
+  set unit [expr {[string first / $cell] < 0 ? "(top)" : [lindex [split $cell /] 0]}]
   foreach {table key} [list units_failing $unit groups [register_of $end]] {
     if {![dict exists [set $table] $key]} {
       dict set $table $key [list 0 $slack $end $start]
