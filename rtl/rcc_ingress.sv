@@ -45,6 +45,7 @@ module rcc_ingress
     output logic [CtxBanks-1:0]            tx_bank_hold_o,
     output logic                           issue_valid_o,
     output evt_t                           issue_evt_o,
+    output logic [CtxBanks-1:0]            issue_bank_o,    // one-hot
 
     // Receive-side events
     output logic    rx_valid_o,
@@ -316,16 +317,25 @@ module rcc_ingress
   logic                  ext_want;
   logic                  int_want;
   logic                  int_turn;
+  logic                  ext_yield;  // a port event gives its slot up
   logic                  grant_fb;
   logic                  grant_req;
   logic                  grant_cmd;
   logic                  grant_rto;
   logic                  push;
   evt_t                  push_evt;
+  logic [  CtxBanks-1:0] push_bank;
+  logic [  CtxBanks-1:0] cmd_bank;
+  logic [  CtxBanks-1:0] rto_bank;
   logic [    ShareW-1:0] int_wait_q;
   logic                  int_rto_first_q;
 
-  assign held = OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries);
+  // Events held, queued or in the skid buffers, kept in a register of its
+  // own so that the merge compares flops
+  logic [OccupancyW-1:0] held_q;
+  logic [OccupancyW-1:0] held_next;
+
+  assign held = held_q;
   assign int_room = room_ok_q && spaced && count <= CountW'(IntAhead) &&
       held <= OccupancyW'(FbAhead + 1);
   assign int_spare = held < OccupancyW'(FbAhead - 1);
@@ -333,22 +343,37 @@ module rcc_ingress
   assign ext_req_want = req_go && req_to_queue;
   assign ext_want = ext_fb_want || ext_req_want;
   assign int_want = (cmd_to_queue || rto_valid_i) && int_room;
-  assign int_turn = int_want && (ext_want ? int_wait_q == ShareLimit : int_spare);
 
-  assign grant_fb = slot_free && !int_turn && ext_fb_want;
-  assign grant_req = slot_free && !int_turn && ext_req_want && !ext_fb_want;
+  // A source that lost a slot keeps its request up until it is granted, so
+  // a full wait count already implies an internal request. Against a port
+  // event the turn is then decided from flops alone, which keeps the late
+  // command and check inputs off the port grants and their wide muxes.
+  assign ext_yield = int_wait_q == ShareLimit && int_room;
+  assign int_turn = ext_want ? ext_yield : (int_want && int_spare);
+
+  assign grant_fb = slot_free && !ext_yield && ext_fb_want;
+  assign grant_req = slot_free && !ext_yield && ext_req_want && !ext_fb_want;
   assign grant_cmd = slot_free && int_turn && cmd_to_queue && (!rto_valid_i || !int_rto_first_q);
   assign grant_rto = slot_free && int_turn && rto_valid_i && (!cmd_to_queue || int_rto_first_q);
   assign push = grant_fb || grant_req || grant_cmd || grant_rto;
 
+  // The bank goes with the event through the same mux, because the grant
+  // settles late and a fold after it would not fit the cycle.
+  assign cmd_bank = CtxBanks'(1) << bank_of(cmd_i.flow);
+  assign rto_bank = CtxBanks'(1) << bank_of(rto_flow_i);
+
   always_comb begin
-    push_evt = rto_evt;
+    push_evt  = rto_evt;
+    push_bank = rto_bank;
     if (grant_fb) begin
-      push_evt = fb_evt;
+      push_evt  = fb_evt;
+      push_bank = fb_head_bank;
     end else if (grant_req) begin
-      push_evt = req_evt;
+      push_evt  = req_evt;
+      push_bank = req_head_bank;
     end else if (grant_cmd) begin
-      push_evt = cmd_evt;
+      push_evt  = cmd_evt;
+      push_bank = cmd_bank;
     end
   end
 
@@ -461,6 +486,8 @@ module rcc_ingress
   // QUEUE AND ISSUE WINDOW
   logic [CtxBanks-1:0] issue_bank;
 
+  assign issue_bank_o = issue_bank;
+
   rcc_ingress_window #(
       .Cfg  (Cfg),
       .evt_t(evt_t)
@@ -469,6 +496,7 @@ module rcc_ingress
       .rst_n        (rst_n),
       .push_i       (push),
       .push_evt_i   (push_evt),
+      .push_bank_i  (push_bank),
       .room_o       (slot_free),
       .count_o      (count),
       .bank_block_i (bank_block_i),
@@ -481,8 +509,6 @@ module rcc_ingress
   // tready is registered from the number of events held next cycle, queued
   // or in the skid buffers, so no event is taken behind more than FbAhead,
   // and from the FB write room of the banks.
-  logic [OccupancyW-1:0] held_next;
-
   assign held_next = OccupancyW'(count) - OccupancyW'(issue_valid_o) + OccupancyW'(push) +
       OccupancyW'(fb_entries) + OccupancyW'(fb_in_fire) - OccupancyW'(fb_head_valid && fb_head_ready) +
       OccupancyW'(req_entries) + OccupancyW'(req_in_fire) -
@@ -490,9 +516,11 @@ module rcc_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_q       <= '0;
       fb_accept_q  <= 1'b0;
       req_accept_q <= 1'b0;
     end else begin
+      held_q       <= held_next;
       fb_accept_q  <= room_ok && spaced_next && held_next <= OccupancyW'(FbAhead);
       req_accept_q <= room_ok && spaced_next && held_next <= OccupancyW'(ReqAhead);
     end
@@ -519,11 +547,7 @@ module rcc_ingress
 
   assign fb_in_bank = fb_in_fire ? CtxBanks'(1) << bank_of(s_axis_fb_tdata.flow) : '0;
   assign req_in_bank = req_in_fire ? CtxBanks'(1) << bank_of(s_axis_req_tdata.flow) : '0;
-  assign int_in_bank = (grant_cmd ? CtxBanks'(1) << bank_of(
-      cmd_i.flow
-  ) : '0) | (grant_rto ? CtxBanks'(1) << bank_of(
-      rto_flow_i
-  ) : '0);
+  assign int_in_bank = (grant_cmd ? cmd_bank : '0) | (grant_rto ? rto_bank : '0);
   assign fb_out_bank = fb_head_valid && fb_head_ready && !grant_fb ? fb_head_bank : '0;
   assign req_out_bank = req_head_valid && req_head_ready && !grant_req ? req_head_bank : '0;
   assign issue_out_bank = issue_valid_o ? issue_bank : '0;
@@ -647,6 +671,10 @@ module rcc_ingress
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cmd || grant_rto) && ext_want |-> int_wait_q == ShareLimit);
+  a_wait_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_wait_q != '0 |-> cmd_to_queue || rto_valid_i)
+  else $error("rcc_ingress: internal wait count with no internal request");
 
   // Spaced events
   a_spaced :
@@ -656,6 +684,11 @@ module rcc_ingress
   else $error("rcc_ingress: events joined less than three cycles apart while spacing");
   c_spacing :
   cover property (@(posedge clk) disable iff (!rst_n) starved);
+
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held == OccupancyW'(count) + OccupancyW'(fb_entries) + OccupancyW'(req_entries))
+  else $error("rcc_ingress: held count %0d out of step with the queue and skid buffers", held);
 
   // The bank counts cover every event held
   logic [OccupancyW-1:0] counted;

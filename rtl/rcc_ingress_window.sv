@@ -11,6 +11,7 @@ module rcc_ingress_window
     // New events, one per cycle
     input  logic                                                    push_i,
     input  evt_t                                                    push_evt_i,
+    input  logic [                                    CtxBanks-1:0] push_bank_i,  // one-hot
     output logic                                                    room_o,
     output logic [$clog2(Cfg.fbq_depth + Cfg.issue_window + 1)-1:0] count_o,
 
@@ -32,66 +33,66 @@ module rcc_ingress_window
   end
 
   // QUEUE STATE
-  // One age-ordered array. Slot 0 is the oldest event, and only the first
-  // Window slots may issue. Each entry keeps its bank one-hot and its flow
-  // matches against the older entries in flops, so only the bank blocks
-  // from the context store feed the issue choice.
-  evt_t                queue_evt   [Depth];
-  logic [CtxBanks-1:0] queue_bank  [Depth];  // one-hot
-  logic [   Depth-1:0] same_q      [Depth];  // same flow as the older entry in each slot
+  // Entries stay in the slot they were written to. An age matrix gives
+  // their order and a same-flow matrix the older entries of each flow, so
+  // neither an issue nor a push moves any event. Only the bank blocks from
+  // the context store and the push itself arrive late in the cycle, and
+  // both drive no more than the valid bits and the issue mux.
+  evt_t                queue_evt [Depth];
+  logic [CtxBanks-1:0] queue_bank[Depth];  // one-hot
+  logic [   Depth-1:0] older_q   [Depth];  // entries older than each slot
+  logic [   Depth-1:0] same_q    [Depth];  // older entries of the same flow
+  logic [   Depth-1:0] valid_q;
   logic [  CountW-1:0] count_q;
-  logic [  Window-1:0] entry_valid;
-  logic [  Window-1:0] order_hold;
-  logic [  Window-1:0] waiting;
-  logic [  Window-1:0] blocked;
-  logic [  Window-1:0] eligible;
-  logic [   SlotW-1:0] issue_slot;
+  logic [   Depth-1:0] in_window;
+  logic [   Depth-1:0] waiting;
+  logic [   Depth-1:0] eligible;
   logic [   Depth-1:0] issue_hot;
-  logic [  CountW-1:0] write_slot;
+  logic [   Depth-1:0] free_hot;
 
   assign room_o  = count_q < CountW'(Depth);
   assign count_o = count_q;
 
   // ELIGIBILITY
+  // Only the oldest Window entries may issue, and none with an older entry
+  // of its flow still queued.
   always_comb begin
-    for (int p = 0; p < Window; p++) begin
-      entry_valid[p] = CountW'(p) < count_q;
-      order_hold[p]  = 1'b0;
-      for (int o = 0; o < p; o++) begin
-        if (same_q[p][o]) begin
-          order_hold[p] = 1'b1;
-        end
-      end
-      waiting[p]  = entry_valid[p] && !order_hold[p];
-      blocked[p]  = |(queue_bank[p] & bank_block_i);
-      eligible[p] = waiting[p] && !blocked[p];
+    for (int slot = 0; slot < Depth; slot++) begin
+      in_window[slot] = valid_q[slot] && $countones(older_q[slot] & valid_q) < Window;
+      waiting[slot]   = in_window[slot] && !(|(same_q[slot] & valid_q));
+      eligible[slot]  = waiting[slot] && !(|(queue_bank[slot] & bank_block_i));
     end
   end
 
   // ISSUE CHOICE
+  // The oldest eligible entry, picked by AND-OR.
   always_comb begin
-    issue_valid_o = 1'b0;
-    issue_slot    = '0;
-    issue_hot     = '0;
-    issue_evt_o   = queue_evt[0];
-    for (int p = Window - 1; p >= 0; p--) begin
-      if (eligible[p]) begin
-        issue_valid_o = 1'b1;
-        issue_slot    = SlotW'(p);
-        issue_hot     = Depth'(1) << p;
-        issue_evt_o   = queue_evt[p];
-      end
+    for (int slot = 0; slot < Depth; slot++) begin
+      issue_hot[slot] = eligible[slot] && !(|(older_q[slot] & eligible));
     end
   end
 
-  assign write_slot = count_q - CountW'(issue_valid_o);
-
-  // Bank of the issued event, one-hot
   always_comb begin
+    logic [$bits(evt_t)-1:0] evt_bits;
+    evt_bits     = '0;
     issue_bank_o = '0;
-    for (int p = 0; p < Window; p++) begin
-      if (issue_hot[p]) begin
-        issue_bank_o = queue_bank[p];
+    for (int slot = 0; slot < Depth; slot++) begin
+      evt_bits     = evt_bits | ({$bits(evt_t) {issue_hot[slot]}} & queue_evt[slot]);
+      issue_bank_o = issue_bank_o | ({CtxBanks{issue_hot[slot]}} & queue_bank[slot]);
+    end
+    issue_evt_o = evt_t'(evt_bits);
+  end
+
+  assign issue_valid_o = |eligible;
+
+  // FREE SLOT
+  // The lowest slot not in use takes the next push. It is chosen from flops,
+  // and a slot freed by this cycle's issue is reused from the next cycle.
+  always_comb begin
+    free_hot = '0;
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (!valid_q[slot]) begin
+        free_hot = Depth'(1) << slot;
       end
     end
   end
@@ -99,56 +100,51 @@ module rcc_ingress_window
   // OCCUPANCY
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q <= '0;
       count_q <= '0;
     end else begin
-      count_q <= write_slot + CountW'(push_i);
+      valid_q <= (valid_q & ~issue_hot) | (push_i ? free_hot : '0);
+      count_q <= count_q - CountW'(issue_valid_o) + CountW'(push_i);
     end
   end
 
-  // FLOW MATCHES
+  // WRITE
+  // The free slot takes the offered event in every cycle, which is harmless
+  // while its valid bit stays low, so the late push only sets that bit.
   logic [Depth-1:0] push_same;
 
   always_comb begin
-    for (int j = 0; j < Depth; j++) begin
-      push_same[j] = queue_evt[j].flow == push_evt_i.flow;
+    for (int slot = 0; slot < Depth; slot++) begin
+      push_same[slot] = queue_evt[slot].flow == push_evt_i.flow;
     end
   end
-
-  // SHIFT AND WRITE
-  // Entries behind the issued one move up a slot, and a new one lands
-  // after the last valid slot. The match columns move with the entries.
-  function automatic int source(int index, logic shift, int from);
-    return (shift && index >= from && index + 1 < Depth) ? index + 1 : index;
-  endfunction
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < Depth; p++) begin
-      if (push_i && CountW'(p) == write_slot) begin
-        queue_evt[p]  <= push_evt_i;
-        queue_bank[p] <= CtxBanks'(1) << bank_of(push_evt_i.flow);
-      end else if (issue_valid_o && SlotW'(p) >= issue_slot) begin
-        queue_evt[p]  <= queue_evt[(p+1<Depth)?p+1 : p];
-        queue_bank[p] <= queue_bank[(p+1<Depth)?p+1 : p];
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (free_hot[slot]) begin
+        queue_evt[slot]  <= push_evt_i;
+        queue_bank[slot] <= push_bank_i;
       end
     end
   end
 
+  // ORDER
+  // A new entry is younger than every slot in use. Its own column is
+  // cleared in every row, since no later entry can be younger.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < Depth; p++) begin
-        same_q[p] <= '0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        older_q[slot] <= '0;
+        same_q[slot]  <= '0;
       end
     end else begin
-      for (int p = 0; p < Depth; p++) begin
-        if (push_i && CountW'(p) == write_slot) begin
-          for (int o = 0; o < Depth; o++) begin
-            same_q[p][o] <= (o < p) && push_same[source(o, issue_valid_o, int'(issue_slot))];
-          end
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (free_hot[slot]) begin
+          older_q[slot] <= ~free_hot;
+          same_q[slot]  <= push_same & ~free_hot;
         end else begin
-          for (int o = 0; o < Depth; o++) begin
-            same_q[p][o] <= (o < p) && same_q[source(p, issue_valid_o, int'(issue_slot))][
-                source(o, issue_valid_o, int'(issue_slot))];
-          end
+          older_q[slot] <= older_q[slot] & ~free_hot;
+          same_q[slot]  <= same_q[slot] & ~free_hot;
         end
       end
     end
@@ -156,18 +152,29 @@ module rcc_ingress_window
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Push number of every entry, moved with the entry, and per flow the
-  // number of its last issue (zero: none since reset)
+  // Push number of every entry, and per flow the number of its last issue
+  // (zero: none since reset). The checks below take the order from these
+  // numbers, not from the matrices.
   localparam int unsigned FlowSpace = 2 ** FlowIdW;
-  longint unsigned push_number_q;
-  longint unsigned queue_tag     [    Depth];
-  longint unsigned last_tag      [FlowSpace];
+  longint unsigned             push_number_q;
+  longint unsigned             queue_tag     [    Depth];
+  longint unsigned             last_tag      [FlowSpace];
+  logic            [SlotW-1:0] issue_slot;
+
+  always_comb begin
+    issue_slot = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (issue_hot[slot]) begin
+        issue_slot = SlotW'(slot);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_number_q <= 0;
-      for (int p = 0; p < Depth; p++) begin
-        queue_tag[p] <= 0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        queue_tag[slot] <= 0;
       end
       for (int f = 0; f < FlowSpace; f++) begin
         last_tag[f] <= 0;
@@ -176,11 +183,9 @@ module rcc_ingress_window
       if (push_i) begin
         push_number_q <= push_number_q + 1;
       end
-      for (int p = 0; p < Depth; p++) begin
-        if (push_i && CountW'(p) == write_slot) begin
-          queue_tag[p] <= push_number_q + 1;
-        end else if (issue_valid_o && SlotW'(p) >= issue_slot) begin
-          queue_tag[p] <= queue_tag[(p+1<Depth)?p+1 : p];
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (push_i && free_hot[slot]) begin
+          queue_tag[slot] <= push_number_q + 1;
         end
       end
 
@@ -195,15 +200,51 @@ module rcc_ingress_window
     end
   end
 
-  // Issue rules
+  // Issue rules: one entry, from the oldest Window, the oldest that may go
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_i |-> push_bank_i == CtxBanks'(1) << bank_of(
+      push_evt_i.flow
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_hot));
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid_o |-> !bank_block_i[bank_of(
       issue_evt_o.flow
   )]);
-  for (genvar p = 1; p < Window; p++) begin : g_order_check
-    for (genvar o = 0; o < p; o++) begin : g_older
-      assert property (@(posedge clk) disable iff (!rst_n)
-          issue_valid_o && issue_slot == SlotW'(p) |-> queue_evt[o].flow != queue_evt[p].flow);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid_o |-> issue_bank_o == CtxBanks'(1) << bank_of(
+      issue_evt_o.flow
+  ));
+
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot_check
+    int unsigned ahead;
+    logic        order_want;
+    logic        older_eligible;
+
+    always_comb begin
+      ahead          = 0;
+      order_want     = 1'b0;
+      older_eligible = 1'b0;
+      for (int o = 0; o < Depth; o++) begin
+        if (o != slot && valid_q[o] && queue_tag[o] < queue_tag[slot]) begin
+          ahead++;
+          if (queue_evt[o].flow == queue_evt[slot].flow) begin
+            order_want = 1'b1;
+          end
+          if (eligible[o]) begin
+            older_eligible = 1'b1;
+          end
+        end
+      end
     end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[slot] |-> in_window[slot] == (ahead < Window) &&
+        waiting[slot] == (in_window[slot] && !order_want) &&
+        queue_bank[slot] == CtxBanks'(1) << bank_of(
+        queue_evt[slot].flow
+    ));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_hot[slot] |-> valid_q[slot] && !older_eligible);
   end
 
   // Events of one flow on consecutive cycles
@@ -213,28 +254,8 @@ module rcc_ingress_window
       issue_evt_o.flow
   ));
 
-  // The kept matches against the flows themselves
-  for (genvar p = 0; p < Window; p++) begin : g_match_check
-    logic order_want;
-
-    always_comb begin
-      order_want = 1'b0;
-      for (int o = 0; o < p; o++) begin
-        if (queue_evt[o].flow == queue_evt[p].flow) begin
-          order_want = 1'b1;
-        end
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        entry_valid[p] |-> order_hold[p] == order_want &&
-        queue_bank[p] == CtxBanks'(1) << bank_of(
-        queue_evt[p].flow
-    ));
-  end
-
   // Queue bounds
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountW'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == CountW'($countones(valid_q)));
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> count_q < CountW'(Depth));
 `endif
 

@@ -90,6 +90,7 @@ module tb_ingress
       .tx_bank_hold_o   (tx_bank_hold_o),
       .issue_valid_o    (issue_valid_o),
       .issue_evt_o      (issue_evt),
+      .issue_bank_o     (),
       .rx_valid_o       (rx_valid_o),
       .rx_ready_i       (rx_ready_i),
       .rx_evt_o         (rx_evt),
