@@ -16,6 +16,7 @@ module rcc_ctx_banks
     // Feedback read, at issue
     input  logic                              fb_rd_valid_i,
     input  logic    [ FlowIdW-1:0]            fb_rd_flow_i,
+    input  logic    [CtxBanks-1:0]            fb_rd_bank_i,        // one-hot
     output logic    [CtxBanks-1:0]            bank_block_o,
     output logic    [CtxBanks-1:0]            drain_hold_o,
     output logic    [CtxBanks-1:0][RoomW-1:0] fb_room_o,
@@ -128,6 +129,12 @@ module rcc_ctx_banks
   assign fb_rd_bank = bank_of(fb_rd_flow_i);
   assign tx_wr_bank = bank_of(tx_wr_flow_i);
 
+  row_t tx_rd_row;
+  row_t fb_rd_row;
+
+  assign tx_rd_row = row_of(tx_rd_flow_i);
+  assign fb_rd_row = row_of(fb_rd_flow_i);
+
   assign rd_fire[PortTx] = tx_rd_fire;
   assign rd_flow[PortTx] = tx_rd_flow_i;
   assign rd_fire[PortFb] = fb_rd_fire;
@@ -195,19 +202,16 @@ module rcc_ctx_banks
     logic                   fb_issue;
     logic                   fb_release;
     logic                   fb_idle_drain;
+    logic    [FbCountW-1:0] fb_resv_base;
     logic    [FbCountW-1:0] fb_resv_read;
-    logic    [FbCountW-1:0] fb_resv_idle;
-    logic                   fb_base_req;
-    logic                   fb_base_we;
+    logic    [FbCountW-1:0] fb_resv_drain;
     row_t                   fb_base_addr;
-    logic                   tx_base_req;
-    logic                   tx_base_we;
     row_t                   tx_base_addr;
 
     assign bank_tx_rd[bank] = tx_rd_fire && (tx_rd_bank == CtxBankW'(bank));
-    assign bank_fb_rd[bank] = fb_rd_fire && (fb_rd_bank == CtxBankW'(bank));
+    assign bank_fb_rd[bank] = fb_rd_fire && fb_rd_bank_i[bank];
     assign bank_read[bank]  = bank_tx_rd[bank] || bank_fb_rd[bank];
-    assign read_row         = bank_tx_rd[bank] ? row_of(tx_rd_flow_i) : row_of(fb_rd_flow_i);
+    assign read_row         = bank_tx_rd[bank] ? tx_rd_row : fb_rd_row;
 
     // Write buffers drain in cycles without a read. Pinned FB entries wait,
     // and so does every FB entry while an event in stage 1 is about to pin
@@ -269,11 +273,11 @@ module rcc_ctx_banks
     );
 
     // The buffers are searched the cycle after the read, when every write
-    // issued up to the read cycle is in them.
+    // issued up to the read cycle is in them. The row loads in every cycle
+    // because its search is only used after a read of the bank, and the
+    // read decision is late.
     always_ff @(posedge clk) begin
-      if (bank_read[bank]) begin
-        search_row_q <= read_row;
-      end
+      search_row_q <= read_row;
     end
 
     assign tx_wbuf_free_o[bank] = FreeW'(WbufDepth) - FreeW'(tx_count);
@@ -286,19 +290,22 @@ module rcc_ctx_banks
     assign fb_release = fb_wr_valid_i && !fb_wr_write_i && !fb_wr_younger &&
         !fb_push_hit[bank] && (fb_wr_bank == CtxBankW'(bank));
 
-    // Both outcomes of the feedback read are summed ahead of it, because
-    // the read is decided late in the cycle.
+    // Every outcome of the reads is summed ahead of them, because both
+    // reads are decided late in the cycle.
     assign fb_idle_drain = init_done_o && !bank_tx_rd[bank] && fb_drainable;
-    assign fb_resv_read = fb_resv_q[bank] + FbCountW'(1) - FbCountW'(fb_release) -
-        FbCountW'(fb_follow[bank]);
-    assign fb_resv_idle = fb_resv_q[bank] - FbCountW'(fb_release) - FbCountW'(fb_follow[bank]) -
-        FbCountW'(fb_idle_drain);
+    assign fb_resv_base = fb_resv_q[bank] - FbCountW'(fb_release) - FbCountW'(fb_follow[bank]);
+    assign fb_resv_read = fb_resv_base + FbCountW'(1);
+    assign fb_resv_drain = fb_resv_base - FbCountW'(1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fb_resv_q[bank] <= '0;
+      end else if (fb_issue) begin
+        fb_resv_q[bank] <= fb_resv_read;
+      end else if (fb_idle_drain) begin
+        fb_resv_q[bank] <= fb_resv_drain;
       end else begin
-        fb_resv_q[bank] <= fb_issue ? fb_resv_read : fb_resv_idle;
+        fb_resv_q[bank] <= fb_resv_base;
       end
     end
 
@@ -312,27 +319,23 @@ module rcc_ctx_banks
     assign bank_block_o[bank] = !init_done_o || fb_full[bank] ||
         (tx_rd_valid_i && (tx_rd_bank == CtxBankW'(bank)));
 
-    // RAM access: init, then a read, else a drain. The pins are formed
-    // without the feedback read first, which then takes one mux, because
-    // it comes from the issue choice late in the cycle.
-    assign fb_base_req = init_active_q || bank_tx_rd[bank] || fb_drainable;
-    assign fb_base_we = init_active_q || !bank_tx_rd[bank];
-    assign fb_base_addr = init_active_q ? init_row_q : (bank_tx_rd[bank] ? row_of(
-        tx_rd_flow_i
-    ) : fb_head_row);
-    assign tx_base_req = init_active_q || bank_tx_rd[bank] || !tx_empty;
-    assign tx_base_we = init_active_q || !bank_tx_rd[bank];
-    assign tx_base_addr = init_active_q ? init_row_q : (bank_tx_rd[bank] ? row_of(
-        tx_rd_flow_i
-    ) : tx_head_row);
+    // RAM access: init, then a read, else a drain. Both reads are decided
+    // late in the cycle, so the address is an AND-OR of the three sources,
+    // and each RAM's write enable is its own drain, which needs no mux.
+    // The write enable only matters with the request, and a read always
+    // leaves it low.
+    assign fb_base_addr = init_active_q ? init_row_q : fb_head_row;
+    assign tx_base_addr = init_active_q ? init_row_q : tx_head_row;
 
-    assign fb_ram_req = fb_base_req || bank_fb_rd[bank];
-    assign fb_ram_we = fb_base_we && !bank_fb_rd[bank];
-    assign fb_ram_addr = bank_fb_rd[bank] ? row_of(fb_rd_flow_i) : fb_base_addr;
+    assign fb_ram_req = init_active_q || bank_read[bank] || fb_drainable;
+    assign fb_ram_we = init_active_q || fb_drain[bank];
+    assign fb_ram_addr = ({RowW{bank_fb_rd[bank]}} & fb_rd_row) |
+        ({RowW{bank_tx_rd[bank]}} & tx_rd_row) | ({RowW{!bank_read[bank]}} & fb_base_addr);
     assign fb_ram_wdata = init_active_q ? '0 : fb_head_data;
-    assign tx_ram_req = tx_base_req || bank_fb_rd[bank];
-    assign tx_ram_we = tx_base_we && !bank_fb_rd[bank];
-    assign tx_ram_addr = bank_fb_rd[bank] ? row_of(fb_rd_flow_i) : tx_base_addr;
+    assign tx_ram_req = init_active_q || bank_read[bank] || !tx_empty;
+    assign tx_ram_we = init_active_q || tx_drain[bank];
+    assign tx_ram_addr = ({RowW{bank_fb_rd[bank]}} & fb_rd_row) |
+        ({RowW{bank_tx_rd[bank]}} & tx_rd_row) | ({RowW{!bank_read[bank]}} & tx_base_addr);
     assign tx_ram_wdata = init_active_q ? '0 : tx_head_data;
 
     rcc_ram_sp #(
@@ -460,6 +463,11 @@ module rcc_ctx_banks
   assert property (@(posedge clk) disable iff (!rst_n)
       fb_rd_valid_i && tx_rd_valid_i |-> fb_rd_bank != tx_rd_bank)
   else $error("rcc_ctx_banks: event issued to the bank the transmit side reads");
+
+  a_issue_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_rd_valid_i |-> fb_rd_bank_i == CtxBanks'(1) << fb_rd_bank)
+  else $error("rcc_ctx_banks: one-hot bank of the event does not match its flow");
 
   a_issue_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) fb_rd_valid_i |-> !bank_block_o[fb_rd_bank])

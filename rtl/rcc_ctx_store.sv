@@ -23,6 +23,7 @@ module rcc_ctx_store
     // Feedback events from ingress
     input  logic                issue_valid_i,
     input  evt_t                issue_evt_i,
+    input  logic [CtxBanks-1:0] issue_bank_i,  // one-hot bank of the flow
     output logic [CtxBanks-1:0] bank_block_o,
     output logic [CtxBanks-1:0] drain_hold_o,
     output logic [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_o,
@@ -110,7 +111,8 @@ module rcc_ctx_store
   localparam int unsigned StageDeadline = StageSpan + 1;
 
   if (StageApply != SampleStages || StageVar != StageRecip || StageRto >= StageWrite ||
-      2 * StageRto - StageData > StageWrite || StageDeadline > StageWrite) begin : g_stage_check
+      2 * StageRto - StageData > StageWrite || StageDeadline > StageWrite ||
+      StageRto - 1 < StageRecip || StageSpan - 2 < StageRecip) begin : g_stage_check
     $error("rcc_ctx_store: RTT sample, rto or timer stage out of step with the pipeline");
   end
 
@@ -160,6 +162,24 @@ module rcc_ctx_store
 
   assign issue_fire = issue_valid_i && init_done_o;
 
+  // CLASS REGISTERS
+  // A copy in flops feeds every class lookup and the MTU, so that a
+  // register write reaches the pipeline one cycle later. Without it the
+  // port budget sits in front of the BDP sums and RTO clamps of the apply
+  // stage.
+  rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_q;
+  logic         [         LenW-1:0] mtu_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_cfg_q <= '0;
+      mtu_q     <= '0;
+    end else begin
+      cls_cfg_q <= cls_cfg_i;
+      mtu_q     <= glb_cfg_i.mtu;
+    end
+  end
+
   // WRITE STAGE
   logic    [StageWrite:StageRecip] result_valid_q;
   result_t [StageWrite:StageRecip] result_q;
@@ -206,6 +226,7 @@ module rcc_ctx_store
       .init_done_o       (init_done_o),
       .fb_rd_valid_i     (issue_valid_i),
       .fb_rd_flow_i      (issue_evt_i.flow),
+      .fb_rd_bank_i      (issue_bank_i),
       .bank_block_o      (bank_block_o),
       .drain_hold_o      (drain_hold_o),
       .fb_room_o         (fb_room_o),
@@ -256,7 +277,7 @@ module rcc_ctx_store
   ) u_event (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cls_cfg_i      (cls_cfg_i),
+      .cls_cfg_i      (cls_cfg_q),
       .now_i          (now_i),
       .issue_fire_i   (issue_fire),
       .issue_evt_i    (issue_evt_i),
@@ -299,8 +320,8 @@ module rcc_ctx_store
       // the forwarded one, to keep the lookup off the forwarding loop. Only
       // a SETUP changes the class, and it leaves last_prog too recent for a
       // check right behind it to reach its time.
-      apply_rto_min_q <= cls_cfg_i[fb_rd_fb.cls].rto_min;
-      apply_rto_max_q <= cls_cfg_i[fb_rd_fb.cls].rto_max;
+      apply_rto_min_q <= cls_cfg_q[fb_rd_fb.cls].rto_min;
+      apply_rto_max_q <= cls_cfg_q[fb_rd_fb.cls].rto_max;
       apply_chain_q   <= fwd_chain;
       apply_chain2_q  <= fwd_chain2;
     end
@@ -321,7 +342,7 @@ module rcc_ctx_store
   rcc_delay_est u_delay_est (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cls_cfg_i     (cls_cfg_i),
+      .cls_cfg_i     (cls_cfg_q),
       .issue_valid_i (issue_fire),
       .time_i        (issue_evt_i.t_in),
       .ts_echo_i     (issue_evt_i.ts_echo),
@@ -379,8 +400,8 @@ module rcc_ctx_store
   ) u_modify (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cls_cfg_i         (cls_cfg_i),
-      .mtu_i             (glb_cfg_i.mtu),
+      .cls_cfg_i         (cls_cfg_q),
+      .mtu_i             (mtu_q),
       .valid_i           (ev_valid_q[StageApply]),
       .kind_i            (ev_q[StageApply].kind),
       .gen_i             (ev_q[StageApply].gen),
@@ -451,9 +472,15 @@ module rcc_ctx_store
   // An RTO sets rto = min(2 x effective RTO, RTO_MAX) from the rto it
   // closes with. Two stages later the timer request takes the effective RTO
   // of the written rto and the base time of its deadline, and a stage after
-  // that the deadline itself.
+  // that the deadline itself. The RTO limits of the result's class are
+  // looked up a stage ahead of each use, because the class select fans out
+  // to every bit of both limits.
   logic [StampW-1:0] backoff_min;
   logic [StampW-1:0] backoff_max;
+  logic [StampW-1:0] backoff_min_q;
+  logic [StampW-1:0] backoff_max_q;
+  logic [StampW-1:0] span_min_q;
+  logic [StampW-1:0] span_max_q;
   logic [  StampW:0] backoff_twice;
   logic [  StampW:0] backoff_min_twice;
   logic [StampW-1:0] rto_backoff;
@@ -462,8 +489,8 @@ module rcc_ctx_store
   logic [StampW-1:0] span_rto;
 
   always_comb begin
-    backoff_min       = cls_cfg_i[result_q[StageRto].fb.cls].rto_min;
-    backoff_max       = cls_cfg_i[result_q[StageRto].fb.cls].rto_max;
+    backoff_min       = backoff_min_q;
+    backoff_max       = backoff_max_q;
     backoff_twice     = {rto_in, 1'b0};
     backoff_min_twice = {backoff_min, 1'b0};
     if (rto_in < backoff_min) begin
@@ -474,13 +501,24 @@ module rcc_ctx_store
           backoff_twice[StampW-1:0];
     end
 
-    span_min = cls_cfg_i[result_q[StageSpan-1].fb.cls].rto_min;
-    span_max = cls_cfg_i[result_q[StageSpan-1].fb.cls].rto_max;
+    span_min = span_min_q;
+    span_max = span_max_q;
     span_rto = result_q[StageSpan-1].fb.rto;
     if (span_rto < span_min) begin
       span_rto = span_min;
     end else if (span_rto > span_max) begin
       span_rto = span_max;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid_q[StageRto-1]) begin
+      backoff_min_q <= cls_cfg_q[result_q[StageRto-1].fb.cls].rto_min;
+      backoff_max_q <= cls_cfg_q[result_q[StageRto-1].fb.cls].rto_max;
+    end
+    if (result_valid_q[StageSpan-2]) begin
+      span_min_q <= cls_cfg_q[result_q[StageSpan-2].fb.cls].rto_min;
+      span_max_q <= cls_cfg_q[result_q[StageSpan-2].fb.cls].rto_max;
     end
   end
 

@@ -164,25 +164,48 @@ module rcc_ctx_wbuf #(
   assign count_o     = count_q;
 
   // SEARCH
-  // Without Coalesce entries are visited from the oldest, so the last match
-  // is the newest. With Coalesce a row has at most one entry.
-  logic [PtrW-1:0] search_index;
+  // With Coalesce a row has at most one entry, so the matches select the
+  // data by AND-OR. Without it entries are visited from the oldest, so the
+  // last match is the newest.
+  logic [Depth-1:0] search_match;
 
   always_comb begin
-    logic [PtrW-1:0] index;
-    search_hit_o = 1'b0;
-    search_index = oldest;
-    index        = oldest;
-    for (int unsigned age = 0; age < Depth; age++) begin
-      if (valid_q[index] && row_q[index] == search_row_i) begin
-        search_hit_o = 1'b1;
-        search_index = index;
-      end
-      index = next_ptr(index);
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      search_match[entry] = valid_q[entry] && row_q[entry] == search_row_i;
     end
   end
 
-  assign search_data_o = data_q[search_index];
+  if (Coalesce) begin : g_search_one
+    logic [$bits(data_t)-1:0] search_bits;
+
+    always_comb begin
+      search_bits = '0;
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
+        search_bits = search_bits | ({$bits(data_t) {search_match[entry]}} & data_q[entry]);
+      end
+    end
+
+    assign search_hit_o  = |search_match;
+    assign search_data_o = data_t'(search_bits);
+  end else begin : g_search_newest
+    logic [PtrW-1:0] search_index;
+
+    always_comb begin
+      logic [PtrW-1:0] index;
+      search_hit_o = 1'b0;
+      search_index = oldest;
+      index        = oldest;
+      for (int unsigned age = 0; age < Depth; age++) begin
+        if (search_match[index]) begin
+          search_hit_o = 1'b1;
+          search_index = index;
+        end
+        index = next_ptr(index);
+      end
+    end
+
+    assign search_data_o = data_q[search_index];
+  end
 
   // PINS
   // A pinned entry is not drained. Each count falls by one a cycle, and a
@@ -200,8 +223,7 @@ module rcc_ctx_wbuf #(
                          (replace && PtrW'(entry) == push_index)) && push_pin_i > count) begin
             count = push_pin_i;
           end
-          if (search_pin_i && search_hit_o && PtrW'(entry) == search_index &&
-              search_pin_cycles_i > count) begin
+          if (search_pin_i && search_match[entry] && search_pin_cycles_i > count) begin
             count = search_pin_cycles_i;
           end
           pin_q[entry] <= count;

@@ -105,6 +105,7 @@ module rcc_top
 
   logic            issue_valid;
   rcc_fb_evt_t     issue_evt;
+  logic [CtxBanks-1:0] issue_bank;
   logic [CtxBanks-1:0] bank_block;
   logic [CtxBanks-1:0] drain_hold;
   logic [CtxBanks-1:0][FbRoomW-1:0] fb_room;
@@ -299,6 +300,7 @@ module rcc_top
       .tx_bank_hold_o    (tx_bank_hold),
       .issue_valid_o     (issue_valid),
       .issue_evt_o       (issue_evt),
+      .issue_bank_o      (issue_bank),
       .rx_valid_o        (rx_valid),
       .rx_ready_i        (rx_ready),
       .rx_evt_o          (rx_evt),
@@ -327,6 +329,7 @@ module rcc_top
       .init_done_o       (ctx_init_done),
       .issue_valid_i     (issue_valid),
       .issue_evt_i       (issue_evt),
+      .issue_bank_i      (issue_bank),
       .bank_block_o      (bank_block),
       .drain_hold_o      (drain_hold),
       .fb_room_o         (fb_room),

@@ -90,6 +90,7 @@ module tb_ctx_store
       .init_done_o       (init_done_o),
       .issue_valid_i     (issue_valid_i),
       .issue_evt_i       (issue_evt_i),
+      .issue_bank_i      (CtxBanks'(1) << bank_of(issue_evt_i.flow)),
       .bank_block_o      (bank_block_o),
       .drain_hold_o      (drain_hold_o),
       .tx_rd_valid_i     (tx_rd_valid_i),
