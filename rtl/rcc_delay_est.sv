@@ -46,23 +46,46 @@ module rcc_delay_est
   // A difference of 2^63 or more is an echo from the future and gives no
   // sample. Stage 1 takes the difference, stage 2 the clamp, and stage 3
   // compares against the target delay of every class, so the stage that
-  // applies the event only selects by the flow's class.
-  logic [  TimeW-1:0] diff;
-  logic [  TimeW-1:0] diff_q;
-  logic               ok2_q;
-  logic [SampleW-1:0] sample2_q;
+  // applies the event only selects by the flow's class. The difference is
+  // taken in four chunks side by side, each with its own borrow, because
+  // the event arrives late in the issue cycle. Stage 2 carries the borrows
+  // across the chunks from flops.
+  localparam int unsigned Chunks = 4;
+  localparam int unsigned ChunkW = TimeW / Chunks;
 
-  assign diff = time_i - ts_echo_i;
+  logic [ Chunks-1:0][ChunkW-1:0] chunk_q;  // chunk differences, borrows not applied
+  logic [ Chunks-1:0]             borrow_q;  // each chunk borrowed on its own
+  logic [  TimeW-1:0]             diff;
+  logic                           ok2_q;
+  logic [SampleW-1:0]             sample2_q;
+
+  if (Chunks * ChunkW != TimeW) begin : g_chunk_check
+    $error("rcc_delay_est: TimeW must split into %0d chunks", Chunks);
+  end
 
   always_ff @(posedge clk) begin
     if (issue_valid_i) begin
-      diff_q <= diff;
+      for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+        {borrow_q[chunk], chunk_q[chunk]} <= {1'b0, time_i[chunk*ChunkW+:ChunkW]} -
+            {1'b0, ts_echo_i[chunk*ChunkW+:ChunkW]};
+      end
+    end
+  end
+
+  // A chunk passes a borrow on when it borrowed itself, or when it is zero
+  // and takes one from below.
+  always_comb begin
+    logic borrow;
+    borrow = 1'b0;
+    for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+      diff[chunk*ChunkW+:ChunkW] = chunk_q[chunk] - ChunkW'(borrow);
+      borrow = borrow_q[chunk] || (borrow && chunk_q[chunk] == '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    ok2_q     <= !diff_q[TimeW-1];
-    sample2_q <= (diff_q > SampleMax) ? SampleW'(SampleMax) : diff_q[SampleW-1:0];
+    ok2_q     <= !diff[TimeW-1];
+    sample2_q <= (diff > SampleMax) ? SampleW'(SampleMax) : diff[SampleW-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -127,6 +150,27 @@ module rcc_delay_est
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [TimeW-1:0] diff_want_q;
+  logic             diff_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_i) begin
+      diff_want_q <= time_i - ts_echo_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_seen_q <= 1'b0;
+    end else if (issue_valid_i) begin
+      diff_seen_q <= 1'b1;
+    end
+  end
+
+  a_diff_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n) diff_seen_q |-> diff == diff_want_q)
+  else $error("rcc_delay_est: chunked difference out of step with the full one");
+
   a_sample_known :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid_i |-> !$isunknown(
       {time_i, ts_echo_i}
