@@ -554,3 +554,19 @@ the README's known issues.
      - low
      - Any value is legal, as the tables now say.
      - test_csr.test_setting_ranges, test_registers_range.
+   * - CT1
+     - Synthesized alone, the context store missed the 450 MHz clock by
+       231 ps. The class registers come from another unit, and their port
+       budget stood in front of the BDP sums of the apply stage and the RTO
+       clamps of the later stages.
+     - medium
+     - The store keeps a copy of the class registers and MTU in flops, and
+       every lookup of the feedback pipeline reads the copy, so a register
+       write reaches the pipeline one cycle later than before. The RTO
+       limits of a result's class are looked up a stage ahead of the
+       backoff and the span clamp, which is legal because a result keeps
+       its class after the rate stage. Alone, the store then missed by
+       56.0 ps, in the window recurrence of the rate stage and the
+       correction product of the reciprocal (known issue).
+     - ``make synth SYNTH_TOP=rcc_ctx_store`` for the timing.
+       test_ctx_store, test_registers and test_sender for the behaviour.
