@@ -59,8 +59,11 @@ module rcc_ingress_window
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
       in_window[slot] = valid_q[slot] && $countones(older_q[slot] & valid_q) < Window;
-      waiting[slot]   = in_window[slot] && !(|(same_q[slot] & valid_q));
-      eligible[slot]  = waiting[slot] && !(|(queue_bank[slot] & bank_block_i));
+      waiting[slot]   = in_window[slot];
+      if (|(same_q[slot] & valid_q)) begin
+        waiting[slot] = 1'b0;
+      end
+      eligible[slot] = waiting[slot] && !(|(queue_bank[slot] & bank_block_i));
     end
   end
 
