@@ -554,3 +554,23 @@ the README's known issues.
      - low
      - Any value is legal, as the tables now say.
      - test_csr.test_setting_ranges, test_registers_range.
+   * - TX1
+     - Synthesis put the class pick in series with the ready bits and the
+       deficit adders. The ready bits of the ready lists come late, and the
+       popped class selected among the deficit sums before they were added,
+       so the path from the ready lists through the pick into the deficit
+       flags missed 450 MHz (-167 ps with the arbiter synthesized alone),
+       and the pick added about 200 ps to the ready-list pop path of the
+       full build.
+     - medium
+     - The class to pop is chosen from flops and the listed bits alone, and
+       its ready bit only gates the pop. Every outcome of the deficit update
+       is summed from flops and the cycle's decisions select among the sums.
+       As a result a turn holder whose patience has run out gives up the
+       turn in the next cycle even if it has become poppable then, which the
+       specification now states (Class scheduling). The byte bound and the
+       service bound are unchanged. The flags of a class that the turn
+       drains and tops in one cycle now follow its quantum, where they
+       followed the dropped deficit for one cycle before.
+     - ``make synth SYNTH_TOP=rcc_tx_arbiter``, test_smoke, test_pull,
+       test_throughput.test_throughput (service bound on every decision).

@@ -1269,8 +1269,9 @@ turn, or whose due flows run out during its turn, loses a positive deficit.
 A class keeps its turn and its deficit while it has a due flow listed, even
 in a cycle in which none of its flows can be popped (a head in a bank that
 is not ok, or a ready-list stripe waiting on its link read). After 8 such
-cycles in which another class could pop, the turn passes and the class
-loses a positive deficit.
+cycles in which another class could pop, the turn passes in the next cycle
+and the class loses a positive deficit, even if one of its heads has become
+poppable in that cycle.
 Moving the turn costs no cycle: every class with a due flow that the turn
 passes over gets its QUANTUM in that cycle.
 

@@ -165,16 +165,21 @@ module rcc_tx_arbiter
   // hold). It keeps the turn and its deficit meanwhile, because passing the
   // turn would cost it the rest of its quantum and flatten the shares. The
   // wait is cut after TurnPatience cycles in which another class could pop.
-  logic [NumClassesMax-1:0][DeficitW-1:0] deficit_q;
+  //
+  // The popped class is chosen from flops and the listed bits alone. The
+  // ready bits come late from the ready lists, so they only gate the pop of
+  // the chosen class at the end of the cycle. Once the patience has run out
+  // the turn moves on, even if its holder has become ready in that cycle.
+  logic [NumClassesMax-1:0][DeficitW-1:0] deficit_q;  // refunds of this cycle not yet added
   logic [NumClassesMax-1:0][DeficitW-1:0] quantum_q;
-  logic [NumClassesMax-1:0]               topped_q;
-  logic [NumClassesMax-1:0]               drained_q;
-  logic [NumClassesMax-1:0]               debited_q;
-  logic [         LenW-1:0]               debit_amount_q;
+  logic [NumClassesMax-1:0][DeficitW-1:0] quantum_two_q;  // 2 x quantum
+  logic [NumClassesMax-1:0][DeficitW-1:0] top_debit_q;  // quantum - MTU
+  logic [NumClassesMax-1:0][DeficitW-1:0] top_two_debit_q;  // 2 x quantum - MTU
   logic [NumClassesMax-1:0]               positive_q;
   logic [NumClassesMax-1:0]               refill_q;
   logic [       ClassW-1:0]               turn_q;
   logic [NumClassesMax-1:0][DeficitW-1:0] deficit;
+  logic [NumClassesMax-1:0][DeficitW-1:0] deficit_next;
   logic [NumClassesMax-1:0]               candidate;
   logic [NumClassesMax-1:0]               passed;
   logic [NumClassesMax-1:0]               first;
@@ -183,7 +188,6 @@ module rcc_tx_arbiter
   logic [NumClassesMax-1:0]               debited;
   logic [NumClassesMax-1:0]               positive_next;
   logic [NumClassesMax-1:0]               refill_next;
-  logic                                   stay;
   logic                                   hold_turn;
   logic                                   others_ready;
   logic                                   impatient;
@@ -191,49 +195,82 @@ module rcc_tx_arbiter
   logic                                   found;
   logic [       ClassW-1:0]               next_cls;
   logic                                   advance;
+  logic                                   pick_valid;
 
   function automatic logic above_zero(logic [DeficitW-1:0] value);
     return !value[DeficitW-1] && (value != '0);
   endfunction
 
   // Deficits
-  // The turn decisions of a cycle are held in flops and applied to the
-  // deficit in the next one, together with the refund landing then. The
-  // pick only reads two flags per class, which are chosen by the decisions
-  // from tests on every outcome, so the ready bits, which arrive late, never
-  // reach an adder. A refund is seen by the pick a cycle after it lands, and
-  // one landing while its class runs dry is dropped with the rest.
+  // Every outcome of this cycle's turn and pop is summed from flops, and the
+  // decisions, which settle late, only select among the sums and their
+  // tests. A refund is added in the cycle it lands and seen by the pick a
+  // cycle later. A class that runs dry drops what it had, and one that the
+  // turn drains and tops in one cycle (the turn comes back to it) starts
+  // again from its quantum.
+  logic [NumClassesMax-1:0][DeficitW-1:0] sum_top;
+  logic [NumClassesMax-1:0][DeficitW-1:0] sum_top_two;
+  logic [NumClassesMax-1:0][DeficitW-1:0] sum_debit;
+  logic [NumClassesMax-1:0][DeficitW-1:0] sum_top_debit;
+  logic [NumClassesMax-1:0][DeficitW-1:0] sum_top_two_debit;
+
   always_comb begin
     for (int k = 0; k < NumClassesMax; k++) begin
       logic [DeficitW-1:0] refund;
-      logic [DeficitW-1:0] debit;
       refund = (refund_valid && refund_cls == ClassW'(k)) ? DeficitW'(refund_len) : '0;
-      deficit[k] = (drained_q[k] ? '0 : deficit_q[k]) + (topped_q[k] ? quantum_q[k] : '0)
-          - (debited_q[k] ? DeficitW'(debit_amount_q) : '0) + refund;
+      deficit[k] = deficit_q[k] + refund;
+      sum_top[k] = deficit[k] + quantum_q[k];
+      sum_top_two[k] = deficit[k] + quantum_two_q[k];
+      sum_debit[k] = deficit[k] - DeficitW'(debit_q);
+      sum_top_debit[k] = deficit[k] + top_debit_q[k];
+      sum_top_two_debit[k] = deficit[k] + top_two_debit_q[k];
+    end
+  end
 
-      debit = DeficitW'(debit_q);
+  always_comb begin
+    for (int k = 0; k < NumClassesMax; k++) begin
       unique case ({
-        topped[k], drained[k], debited[k]
+        drained[k], topped[k], debited[k]
       })
-        3'b100: begin
-          positive_next[k] = above_zero(deficit[k] + quantum_q[k]);
-          refill_next[k]   = above_zero(deficit[k] + quantum_q[k] + quantum_q[k]);
+        3'b000: begin
+          deficit_next[k]  = deficit[k];
+          positive_next[k] = above_zero(deficit[k]);
+          refill_next[k]   = above_zero(sum_top[k]);
         end
-        3'b101: begin
-          positive_next[k] = above_zero(deficit[k] + quantum_q[k] - debit);
-          refill_next[k]   = above_zero(deficit[k] + quantum_q[k] + quantum_q[k] - debit);
+        3'b001: begin
+          deficit_next[k]  = sum_debit[k];
+          positive_next[k] = above_zero(sum_debit[k]);
+          refill_next[k]   = above_zero(sum_top_debit[k]);
         end
         3'b010: begin
+          deficit_next[k]  = sum_top[k];
+          positive_next[k] = above_zero(sum_top[k]);
+          refill_next[k]   = above_zero(sum_top_two[k]);
+        end
+        3'b011: begin
+          deficit_next[k]  = sum_top_debit[k];
+          positive_next[k] = above_zero(sum_top_debit[k]);
+          refill_next[k]   = above_zero(sum_top_two_debit[k]);
+        end
+        3'b100: begin
+          deficit_next[k]  = '0;
           positive_next[k] = 1'b0;
           refill_next[k]   = above_zero(quantum_q[k]);
         end
-        3'b001: begin
-          positive_next[k] = above_zero(deficit[k] - debit);
-          refill_next[k]   = above_zero(deficit[k] + quantum_q[k] - debit);
+        3'b101: begin
+          deficit_next[k]  = -DeficitW'(debit_q);
+          positive_next[k] = 1'b0;
+          refill_next[k]   = above_zero(top_debit_q[k]);
+        end
+        3'b110: begin
+          deficit_next[k]  = quantum_q[k];
+          positive_next[k] = above_zero(quantum_q[k]);
+          refill_next[k]   = above_zero(quantum_two_q[k]);
         end
         default: begin
-          positive_next[k] = above_zero(deficit[k]);
-          refill_next[k]   = above_zero(deficit[k] + quantum_q[k]);
+          deficit_next[k]  = top_debit_q[k];
+          positive_next[k] = above_zero(top_debit_q[k]);
+          refill_next[k]   = above_zero(top_two_debit_q[k]);
         end
       endcase
     end
@@ -257,10 +294,9 @@ module rcc_tx_arbiter
   // Turn and pop
   always_comb begin
     candidate = cls_listed_i & refill_q;
-    stay = cls_ready_i[turn_q] && positive_q[turn_q];
-    others_ready = (cls_ready_i & ~(NumClassesMax'(1) << turn_q)) != '0;
     impatient = patience_q == PatienceW'(TurnPatience);
     hold_turn = cls_listed_i[turn_q] && positive_q[turn_q] && !impatient;
+    others_ready = (cls_ready_i & ~(NumClassesMax'(1) << turn_q)) != '0;
 
     next_cls = '0;
     for (int k = 0; k < NumClassesMax; k++) begin
@@ -270,9 +306,10 @@ module rcc_tx_arbiter
     end
     found       = |candidate;
 
-    advance     = active_q && room && !stay && !hold_turn;
-    pop_valid_o = active_q && room && (stay || (advance && found && cls_ready_i[next_cls]));
-    pop_cls_o   = stay ? turn_q : next_cls;
+    advance     = active_q && room && !hold_turn;
+    pick_valid  = active_q && room && (hold_turn || found);
+    pop_cls_o   = hold_turn ? turn_q : next_cls;
+    pop_valid_o = pick_valid && cls_ready_i[pop_cls_o];
 
     topped      = '0;
     drained     = '0;
@@ -289,32 +326,30 @@ module rcc_tx_arbiter
   end
 
   // Quantum and MTU are copied into flops, so a register write takes effect
-  // a cycle later.
+  // a cycle later. Their sums are copied in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quantum_q      <= '0;
-      debit_q        <= '0;
-      debit_amount_q <= '0;
-      deficit_q      <= '0;
-      topped_q       <= '0;
-      drained_q      <= '0;
-      debited_q      <= '0;
-      positive_q     <= '0;
-      refill_q       <= '0;
-      turn_q         <= '0;
-      patience_q     <= '0;
+      quantum_q       <= '0;
+      quantum_two_q   <= '0;
+      top_debit_q     <= '0;
+      top_two_debit_q <= '0;
+      debit_q         <= '0;
+      deficit_q       <= '0;
+      positive_q      <= '0;
+      refill_q        <= '0;
+      turn_q          <= '0;
+      patience_q      <= '0;
     end else begin
       for (int k = 0; k < NumClassesMax; k++) begin
-        quantum_q[k] <= DeficitW'(cls_cfg_i[k].quantum);
+        quantum_q[k]       <= DeficitW'(cls_cfg_i[k].quantum);
+        quantum_two_q[k]   <= DeficitW'(cls_cfg_i[k].quantum) << 1;
+        top_debit_q[k]     <= DeficitW'(cls_cfg_i[k].quantum) - DeficitW'(glb_cfg_i.mtu);
+        top_two_debit_q[k] <= (DeficitW'(cls_cfg_i[k].quantum) << 1) - DeficitW'(glb_cfg_i.mtu);
       end
-      debit_q        <= glb_cfg_i.mtu;
-      debit_amount_q <= debit_q;
-      deficit_q      <= deficit;
-      topped_q       <= topped;
-      drained_q      <= drained;
-      debited_q      <= debited;
-      positive_q     <= positive_next;
-      refill_q       <= refill_next;
+      debit_q    <= glb_cfg_i.mtu;
+      deficit_q  <= deficit_next;
+      positive_q <= positive_next;
+      refill_q   <= refill_next;
       if (advance && found) begin
         turn_q <= next_cls;
       end
@@ -402,7 +437,7 @@ module rcc_tx_arbiter
   // A class is popped only while its deficit, with its quantum when the turn
   // moves to it, is positive
   a_pop_deficit :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> stay || refill_q[pop_cls_o]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> hold_turn || refill_q[pop_cls_o]);
 
   // A ready class always has flows listed
   a_ready_listed :
