@@ -187,7 +187,9 @@ module rcc_tx_credit
   logic [OffsetW-1:0] over_one;
   logic [OffsetW-1:0] over_two;
   logic [OffsetW-1:0] one_vs_max;
-  logic [ StampW-1:0] rto;
+  logic               rto_high;
+  logic [ StampW-1:0] deadline_low;
+  logic [ StampW-1:0] deadline_high;
   logic               has_backlog;
   logic               full;
   logic               more;
@@ -199,10 +201,17 @@ module rcc_tx_credit
     over_one    = backlog - mtu;
     over_two    = backlog - mtu_two;
     one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
-    rto         = (diff_q.rto_low < diff_q.rto_max) ? diff_q.rto_low : diff_q.rto_max;
+    rto_high    = !(diff_q.rto_low < diff_q.rto_max);
     has_backlog = (backlog != '0) && !backlog[OffsetW-1];
     full        = has_backlog && !over_one[OffsetW-1];
     more        = full && (over_one != '0);
+  end
+
+  // Both deadlines are summed beside the RTO clamp, which then only selects
+  // one, to keep the compare and the 32-bit add out of one path.
+  always_comb begin
+    deadline_low  = diff_q.now[StampW-1:0] + diff_q.rto_low;
+    deadline_high = diff_q.now[StampW-1:0] + diff_q.rto_max;
   end
 
   // CUT AT GRANT_END
@@ -235,7 +244,7 @@ module rcc_tx_credit
     space_d.use_window = diff_q.use_window;
     space_d.policy = diff_q.policy;
     space_d.gap = diff_q.gap;
-    space_d.deadline = diff_q.now[StampW-1:0] + rto;
+    space_d.deadline = rto_high ? deadline_high : deadline_low;
     space_d.snd_nxt = diff_q.snd_nxt;
     space_d.idle = diff_q.idle;
     space_d.post_end = diff_q.post_end;
