@@ -69,6 +69,20 @@ module rcc_grant_slots
     return index;
   endfunction
 
+  // Difference of two offsets with the upper half chosen by the borrow of
+  // the lower one, so no carry runs through all 32 bits
+  localparam int unsigned HalfW = OffsetW / 2;
+
+  function automatic logic [OffsetW-1:0] split_sub(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    logic [  HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_borrow;
+    low = {1'b0, a[HalfW-1:0]} - {1'b0, b[HalfW-1:0]};
+    high = a[OffsetW-1:HalfW] - b[OffsetW-1:HalfW];
+    high_borrow = a[OffsetW-1:HalfW] + ~b[OffsetW-1:HalfW];
+    return {low[HalfW] ? high_borrow : high, low[HalfW-1:0]};
+  endfunction
+
   function automatic logic [SlotW-1:0] slot_num(logic [ClassW-1:0] cls, logic [SlotIdxW-1:0] index);
     return SlotW'({cls, index});
   endfunction
@@ -86,7 +100,9 @@ module rcc_grant_slots
   logic [NumSlots-1:0][OffsetW-1:0] slot_received_q;
 
   // Derived, one cycle behind the state
-  logic [NumSlots-1:0][OffsetW-1:0] slot_rem_q;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_ahead_q;  // demand - granted
+  logic [NumSlots-1:0] slot_behind_q;  // demand behind granted
+  logic [NumSlots-1:0][OffsetW-1:0] slot_rem;
   logic [NumSlots-1:0][OffsetW-1:0] slot_out_q;
   logic [NumSlots-1:0][OffsetW-1:0] slot_gnt_snap_q;
   logic [NumSlots-1:0] slot_rem_nz_q;
@@ -316,7 +332,7 @@ module rcc_grant_slots
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      slot_ahead[s] = slot_demand_q[s] - slot_granted_q[s];
+      slot_ahead[s] = split_sub(slot_demand_q[s], slot_granted_q[s]);
     end
   end
 
@@ -339,10 +355,19 @@ module rcc_grant_slots
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
-      slot_rem_q[s] <= slot_ahead[s][OffsetW-1] ? '0 : slot_ahead[s];
-      slot_out_q[s] <= slot_granted_q[s] - slot_received_q[s];
+      slot_ahead_q[s] <= slot_ahead[s];
+      slot_behind_q[s] <= slot_ahead[s][OffsetW-1];
+      slot_out_q[s] <= split_sub(slot_granted_q[s], slot_received_q[s]);
       slot_gnt_snap_q[s] <= slot_granted_q[s];
-      slot_bucket_q[s] <= floor_log2(slot_rem_q[s]);
+      slot_bucket_q[s] <= floor_log2(slot_rem[s]);
+    end
+  end
+
+  // The sign is kept beside the difference and applied after the flops, so
+  // the 32-bit subtract does not also drive a select of every bit.
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_rem[s] = slot_behind_q[s] ? '0 : slot_ahead_q[s];
     end
   end
 
@@ -398,7 +423,7 @@ module rcc_grant_slots
       slot_live_o[s] = slot_valid_q[s] && !slot_demoted_q[s];
       slot_grantable_o[s] = slot_valid_q[s] && !slot_demoted_q[s] && (slot_fresh_q[s] == '0) &&
           slot_rem_nz_q[s] && slot_limit_ok_q[s];
-      slot_remaining_o[s] = slot_rem_q[s];
+      slot_remaining_o[s] = slot_rem[s];
       slot_granted_o[s] = slot_gnt_snap_q[s];
       slot_flow_o[s] = FlowIdW'(slot_flow_q[s]);
       slot_gen_o[s] = slot_gen_q[s];
