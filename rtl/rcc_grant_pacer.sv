@@ -193,16 +193,34 @@ module rcc_grant_pacer
   logic [TokenW:0] refill;
   logic [TokenW:0] after_grant;
   logic [TokenW:0] token_cap;
-  logic [TokenW:0] token_next;
+  logic [TokenW-1:0] token_next;  // below the cap when taken
+  logic token_full;
+
+  // The link rate and the bucket depth are copied into flops, so a register
+  // write takes effect a cycle later.
+  logic [RateW-1:0] rate_q;
+  logic [TokenW:0] cap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= '0;
+      cap_q  <= '0;
+    end else begin
+      rate_q <= rx_cfg_i.downlink_rate;
+      cap_q  <= (rx_cfg_i.downlink_burst >> TokenW) != '0 ? '1 : (TokenW + 1)'(rx_cfg_i.downlink_burst);
+    end
+  end
 
   always_comb begin
-    frac_sum = {1'b0, token_frac_q} + {1'b0, rx_cfg_i.downlink_rate[RateFracW-1:0]};
-    refill = {1'b0, tokens_q} + (TokenW + 1)'(rx_cfg_i.downlink_rate[RateW-1:RateFracW]) +
+    frac_sum = {1'b0, token_frac_q} + {1'b0, rate_q[RateFracW-1:0]};
+    refill = {1'b0, tokens_q} + (TokenW + 1)'(rate_q[RateW-1:RateFracW]) +
         (TokenW + 1)'(token_carry_q);
     after_grant = refill - (TokenW + 1)'(p3_len_q);
-    token_cap = (rx_cfg_i.downlink_burst >> TokenW) != '0 ? '1 :
-        (TokenW + 1)'(rx_cfg_i.downlink_burst);
-    token_next = emit ? after_grant : refill;
+    token_cap = cap_q;
+    token_next = emit ? TokenW'(after_grant) : TokenW'(refill);
+    // Both outcomes of the commit are tested against the cap, which the
+    // commit then selects, to keep the compare off the slot inputs.
+    token_full = emit ? (after_grant >= token_cap) : (refill >= token_cap);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,32 +229,46 @@ module rcc_grant_pacer
       token_frac_q <= '0;
       token_carry_q <= 1'b0;
     end else begin
-      if (token_next >= token_cap) begin
+      if (token_full) begin
         tokens_q <= TokenW'(token_cap);
         token_frac_q <= '0;
         token_carry_q <= 1'b0;
       end else begin
-        tokens_q <= TokenW'(token_next);
+        tokens_q <= token_next;
         token_frac_q <= frac_sum[TokenFracW-1:0];
         token_carry_q <= frac_sum[TokenFracW];
       end
     end
   end
 
-  // Deficits: the turn moves when its class has no candidate or no deficit
+  // Deficits: the turn moves when its class has no candidate or no deficit.
+  // Both outcomes of the commit are summed from flops, and the commit, which
+  // waits on the token compare, only selects one.
   logic [NumClassesMax-1:0][DeficitW-1:0] deficit_next;
 
   for (genvar c = 0; c < NumClassesMax; c++) begin : g_deficit
     logic [DeficitW-1:0] charged;
+    logic [DeficitW-1:0] top;
+    logic [DeficitW-1:0] keep_sum;
+    logic [DeficitW-1:0] charge_sum;
+    logic                keep_positive;
+    logic                charge_positive;
+    logic                commit;
     logic                forfeit;
     logic                refill_turn;
 
-    assign charged = (emit && p3_cls == ClassW'(c)) ? deficit_q[c] - DeficitW'(p3_len_q) :
-        deficit_q[c];
-    assign forfeit = turn_move && turn_q == ClassW'(c) && !p2_has_q[c] && $signed(charged) > 0;
     assign refill_turn = turn_move && turn_found && turn_next == ClassW'(c);
-    assign deficit_next[c] = (forfeit ? '0 : charged) +
-        (refill_turn ? DeficitW'(cls_cfg_i[c].quantum) : '0);
+    assign top = refill_turn ? DeficitW'(cls_cfg_i[c].quantum) : '0;
+    assign charged = deficit_q[c] - DeficitW'(p3_len_q);
+    assign keep_sum = deficit_q[c] + top;
+    assign charge_sum = charged + top;
+    assign keep_positive = $signed(deficit_q[c]) > 0;
+    assign charge_positive = $signed(charged) > 0;
+
+    assign commit = emit && p3_cls == ClassW'(c);
+    assign forfeit = turn_move && turn_q == ClassW'(c) && !p2_has_q[c] &&
+        (commit ? charge_positive : keep_positive);
+    assign deficit_next[c] = forfeit ? top : (commit ? charge_sum : keep_sum);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,6 +297,31 @@ module rcc_grant_pacer
     end
   end
 
+  // Quarter products of len x GRANT_INTERVAL, formed a stage ahead of their
+  // sums so that no stage holds a whole 14 x 16 multiplier
+  localparam int unsigned LenHalfW = LenW / 2;
+  localparam int unsigned QuarterW = LenHalfW + 16;
+  logic [QuarterW-1:0] p4_low_lo_q;  // len[6:0] x interval[15:0]
+  logic [QuarterW-1:0] p4_low_hi_q;  // len[13:7] x interval[15:0]
+  logic [QuarterW-1:0] p4_high_lo_q;  // len[6:0] x interval[31:16]
+  logic [QuarterW-1:0] p4_high_hi_q;  // len[13:7] x interval[31:16]
+  logic [31:0] interval_q;  // GRANT_INTERVAL, a cycle late
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_q <= '0;
+    end else begin
+      interval_q <= rx_cfg_i.grant_interval;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p4_low_lo_q  <= QuarterW'(p3_len_q[LenHalfW-1:0]) * QuarterW'(interval_q[15:0]);
+    p4_low_hi_q  <= QuarterW'(p3_len_q[LenW-1:LenHalfW]) * QuarterW'(interval_q[15:0]);
+    p4_high_lo_q <= QuarterW'(p3_len_q[LenHalfW-1:0]) * QuarterW'(interval_q[31:16]);
+    p4_high_hi_q <= QuarterW'(p3_len_q[LenW-1:LenHalfW]) * QuarterW'(interval_q[31:16]);
+  end
+
   always_ff @(posedge clk) begin
     p4_slot_q <= p3_slot_q;
     p4_len_q <= p3_len_q;
@@ -283,7 +340,8 @@ module rcc_grant_pacer
   assign grant_end_o = p4_desc_q.grant_end;
 
   // P5 TO P7: SPACING
-  // S = ceil(len x GRANT_INTERVAL / 2^24), as two 14 x 16 products.
+  // S = ceil(len x GRANT_INTERVAL / 2^24), as two 14 x 16 products summed
+  // from their quarters.
   logic p5_valid_q;
   logic [SlotW-1:0] p5_slot_q;
   logic [StampW-1:0] p5_time_q;
@@ -315,8 +373,8 @@ module rcc_grant_pacer
   always_ff @(posedge clk) begin
     p5_slot_q <= p4_slot_q;
     p5_time_q <= p4_time_q;
-    p5_low_q <= p4_len_q * rx_cfg_i.grant_interval[15:0];
-    p5_high_q <= p4_len_q * rx_cfg_i.grant_interval[31:16];
+    p5_low_q <= (LenW + 16)'(p4_low_lo_q) + ((LenW + 16)'(p4_low_hi_q) << LenHalfW);
+    p5_high_q <= (LenW + 16)'(p4_high_lo_q) + ((LenW + 16)'(p4_high_hi_q) << LenHalfW);
     p6_slot_q <= p5_slot_q;
     p6_time_q <= p5_time_q;
     p6_spacing_q <= (StampW'(p5_cycles) > SpacingClamp) ? SpacingClamp : StampW'(p5_cycles);
