@@ -102,7 +102,7 @@ module rcc_tx_credit
     end
   end
 
-  // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END, QUARTER PRODUCTS
+  // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END, PRODUCTS
   // The effective RTO is the stored one clamped to the class limits, so a
   // flow with no RTT sample yet (rto 0) gets the minimum. The lower limit is
   // applied here and the upper one in step 2, to keep the class select and
@@ -126,6 +126,17 @@ module rcc_tx_credit
     window_end = ctx_q.snd_una + ctx_q.window;
     rto_low    = (ctx_q.rto > ctx_cls_cfg.rto_min) ? ctx_q.rto : ctx_cls_cfg.rto_min;
   end
+
+  // Window tests of step 1: una + window - limit as one carry-save row and
+  // one carry chain, since una + window is formed in the same cycle
+  function automatic logic fits_window(logic [OffsetW-1:0] una, logic [OffsetW-1:0] window,
+                                       logic [OffsetW-1:0] limit);
+    logic [OffsetW-1:0] sum_bits;
+    logic [OffsetW-1:0] carry_bits;
+    sum_bits   = una ^ window ^ ~limit;
+    carry_bits = ((una & window) | (una & ~limit) | (window & ~limit)) << 1;
+    return fits(sum_bits + carry_bits + OffsetW'(1));
+  endfunction
 
   always_comb begin
     diff_d = '0;
@@ -153,16 +164,16 @@ module rcc_tx_credit
     diff_d.rts_cnt = ctx_q.rts_cnt;
     diff_d.since_elig = elapsed(ctx_q.now[StampW-1:0], ctx_q.elig, Cfg.stamp_w);
     diff_d.lag_limit = (ctx_cls_cfg.max_lag > SpanClamp) ? SpanClamp : ctx_cls_cfg.max_lag;
-    diff_d.quarters = quarters(ctx_q.last_len, ctx_q.interval);
+    diff_d.products = eighths(ctx_q.last_len, ctx_q.interval);
     // An RTS resend takes demand_sent back to the raised snd_nxt
     diff_d.rts_want = ctx_q.rts_resend ?
         (seq_gt(ctx_q.post_end, ctx_q.nxt_sel) && seq_gt(ctx_q.post_end, ctx_q.snd_una)) :
         seq_gt(ctx_q.post_end, ctx_q.demand_sent);
     diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
     diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
-    diff_d.fits_window_post = fits(ctx_q.snd_una + ctx_q.window - ctx_q.post_end);
+    diff_d.fits_window_post = fits_window(ctx_q.snd_una, ctx_q.window, ctx_q.post_end);
     diff_d.fits_unsched_post = fits(ctx_q.unsched_end - ctx_q.post_end);
-    diff_d.fits_window_grant = fits(ctx_q.snd_una + ctx_q.window - ctx_q.grant_end);
+    diff_d.fits_window_grant = fits_window(ctx_q.snd_una, ctx_q.window, ctx_q.grant_end);
     diff_d.fits_unsched_grant = fits(ctx_q.unsched_end - ctx_q.grant_end);
     diff_d.grant_above_max = seq_gt(ctx_q.grant_end, ctx_q.snd_max);
     diff_d.snd_max = ctx_q.snd_max;
@@ -178,7 +189,7 @@ module rcc_tx_credit
   // The MTU is the one the pop was debited with, so the refund is never
   // negative. Every credit test is done against both possible ends of this
   // packet (one MTU on, or post_end) and of the next one, so the length
-  // choice later is only a select. The quarter products of the last length
+  // choice later is only a select. The eight products of the last length
   // and the interval, formed in step 1, are summed here into the two
   // partial products, and step 3 sums and clamps the spacing.
   logic [OffsetW-1:0] mtu;
@@ -255,7 +266,7 @@ module rcc_tx_credit
     space_d.rts_cnt = diff_q.rts_cnt;
     space_d.since_elig = diff_q.since_elig;
     space_d.lag_edge = LagW'(diff_q.since_elig) - LagW'(diff_q.lag_limit) - LagW'(1);
-    {space_d.part_hi, space_d.part_lo} = parts_of(diff_q.quarters);
+    {space_d.part_hi, space_d.part_lo} = parts_of(diff_q.products);
     if (grant_cut) begin
       space_d.len = LenW'(grant_room);
     end else begin

@@ -31,7 +31,7 @@ module rcc_tx_elig
   // STEP 3: LAST SPACING AND THE TIME DIFFERENCES BEFORE IT
   // The spacing is subtracted in the next step, so here the fraction is
   // taken off both time differences and the eligible time is rounded up.
-  // This packet's quarter products start here, from the length of step 2,
+  // This packet's eight products start here, from the length of step 2,
   // and step 4 sums them.
   always_comb begin
     elig_d = '0;
@@ -61,7 +61,7 @@ module rcc_tx_elig
     elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
     elig_d.ahead_base = {space_i.elig, space_i.elig_frac}
         - {space_i.now[StampW-1:0], {EligFracW{1'b0}}};
-    elig_d.next_quarters = quarters(space_i.len, space_i.interval);
+    elig_d.next_products = eighths(space_i.len, space_i.interval);
     elig_d.len = space_i.len;
     elig_d.has_backlog = space_i.has_backlog;
     elig_d.full = space_i.full;
@@ -175,7 +175,7 @@ module rcc_tx_elig
     make_d.elig_wide = elig_q.elig_wide;
     make_d.elig_round = elig_q.elig_round;
     make_d.ahead_base = elig_q.ahead_base;
-    {make_d.part_hi, make_d.part_lo} = parts_of(elig_q.next_quarters);
+    {make_d.part_hi, make_d.part_lo} = parts_of(elig_q.next_products);
     make_d.seq = elig_q.snd_nxt;
     make_d.snd_nxt_new = (pass == PassData) ? snd_end : elig_q.snd_nxt;
     make_d.snd_max_new = (pass == PassData) && end_above_max ? snd_end : elig_q.snd_max;

@@ -13,17 +13,17 @@ package rcc_tx_pkg;
 
   localparam logic [EligFracW-1:0] FracOnes = '1;
 
-  // A length times an interval is built from four quarter products over two
-  // stages, so no stage holds a whole 14 x 20 multiplier and its adder
+  // A length times an interval is built from eight products of 7 x 10 bits,
+  // which the next stage sums into the two partial products, so no stage
+  // holds a whole 14 x 20 multiplier and its adder
   localparam int unsigned LenHalfW = LenW / 2;
-  localparam int unsigned QuarterW = LenHalfW + SplitW;
+  localparam int unsigned PieceW = SplitW / 2;
+  localparam int unsigned EighthW = LenHalfW + PieceW;
 
   typedef struct packed {
-    logic [QuarterW-1:0] hi_hi;  // len[13:7] x interval[39:20]
-    logic [QuarterW-1:0] lo_hi;  // len[6:0] x interval[39:20]
-    logic [QuarterW-1:0] hi_lo;  // len[13:7] x interval[19:0]
-    logic [QuarterW-1:0] lo_lo;  // len[6:0] x interval[19:0]
-  } rcc_tx_quarters_t;
+    logic [3:0][EighthW-1:0] hi;  // len[13:7] x interval[10k+9:10k]
+    logic [3:0][EighthW-1:0] lo;  // len[6:0] x interval[10k+9:10k]
+  } rcc_tx_eighths_t;
 
   typedef enum logic [2:0] {
     PassDiscard,
@@ -47,23 +47,25 @@ package rcc_tx_pkg;
     return sum;
   endfunction
 
-  function automatic rcc_tx_quarters_t quarters(logic [LenW-1:0] len,
-                                                logic [IntervalW-1:0] interval);
-    rcc_tx_quarters_t result;
-    result.hi_hi = QuarterW'(len[LenW-1:LenHalfW]) * QuarterW'(interval[IntervalW-1:SplitW]);
-    result.lo_hi = QuarterW'(len[LenHalfW-1:0]) * QuarterW'(interval[IntervalW-1:SplitW]);
-    result.hi_lo = QuarterW'(len[LenW-1:LenHalfW]) * QuarterW'(interval[SplitW-1:0]);
-    result.lo_lo = QuarterW'(len[LenHalfW-1:0]) * QuarterW'(interval[SplitW-1:0]);
+  function automatic rcc_tx_eighths_t eighths(logic [LenW-1:0] len, logic [IntervalW-1:0] interval);
+    rcc_tx_eighths_t result;
+    for (int k = 0; k < 4; k++) begin
+      result.hi[k] = EighthW'(len[LenW-1:LenHalfW]) * EighthW'(interval[k*PieceW+:PieceW]);
+      result.lo[k] = EighthW'(len[LenHalfW-1:0]) * EighthW'(interval[k*PieceW+:PieceW]);
+    end
     return result;
   endfunction
 
   // The two partial products of spacing(), {high, low}: length times the
   // high and the low part of the interval
-  function automatic logic [2*PartW-1:0] parts_of(rcc_tx_quarters_t q);
-    return {
-      PartW'(q.lo_hi) + (PartW'(q.hi_hi) << LenHalfW),
-      PartW'(q.lo_lo) + (PartW'(q.hi_lo) << LenHalfW)
-    };
+  function automatic logic [2*PartW-1:0] parts_of(rcc_tx_eighths_t e);
+    logic [PartW-1:0] part_lo;
+    logic [PartW-1:0] part_hi;
+    part_lo = PartW'(e.lo[0]) + (PartW'(e.lo[1]) << PieceW) + (PartW'(e.hi[0]) << LenHalfW)
+        + (PartW'(e.hi[1]) << (LenHalfW + PieceW));
+    part_hi = PartW'(e.lo[2]) + (PartW'(e.lo[3]) << PieceW) + (PartW'(e.hi[2]) << LenHalfW)
+        + (PartW'(e.hi[3]) << (LenHalfW + PieceW));
+    return {part_hi, part_lo};
   endfunction
 
   // Credit test: limit - end is the unused room, and the end fits when it is
@@ -138,7 +140,7 @@ package rcc_tx_pkg;
     logic [RtsCntW-1:0]    rts_cnt;
     logic [StampW-1:0]     since_elig;
     logic [StampW-1:0]     lag_limit;
-    rcc_tx_quarters_t      quarters;            // last_len x interval
+    rcc_tx_eighths_t       products;            // last_len x interval
     logic                  rts_want;
     logic                  post_above_max;
     logic                  fits_grant_post;
@@ -241,7 +243,7 @@ package rcc_tx_pkg;
     logic [WideW-1:0]      elig_wide;
     logic [WideW-1:0]      elig_round;          // elig_wide rounded up to a cycle
     logic [WideW-1:0]      ahead_base;          // elig_wide - pass time
-    rcc_tx_quarters_t      next_quarters;       // len x interval
+    rcc_tx_eighths_t       next_products;       // len x interval
     logic [LenW-1:0]       len;
     logic                  has_backlog;
     logic                  full;
