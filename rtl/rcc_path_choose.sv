@@ -229,6 +229,18 @@ module rcc_path_choose
     c3_ewma_cur_q   <= c2_ewma[c2_cur_q];
   end
 
+  // HYSTERESIS is copied into a flop, so a register write reaches the
+  // choices a cycle later.
+  logic [EwmaW-1:0] hysteresis_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hysteresis_q <= '0;
+    end else begin
+      hysteresis_q <= hysteresis_i;
+    end
+  end
+
   // The count is at most NumPaths, so every table index below is in range
   always_comb begin
     c3_n_less = (c3_n_q == '0) ? '0 : c3_n_q - PathCountW'(1);
@@ -261,7 +273,7 @@ module rcc_path_choose
       c3_case = CaseCurDown;
     end
 
-    c3_limit = $signed({1'b0, c3_ewma_cur_q}) - $signed({1'b0, hysteresis_i});
+    c3_limit = $signed({1'b0, c3_ewma_cur_q}) - $signed({1'b0, hysteresis_q});
   end
 
   // C4
