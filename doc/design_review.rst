@@ -572,5 +572,7 @@ the README's known issues.
        service bound are unchanged. The flags of a class that the turn
        drains and tops in one cycle now follow its quantum, where they
        followed the dropped deficit for one cycle before.
-     - ``make synth SYNTH_TOP=rcc_tx_arbiter``, test_smoke, test_pull,
-       test_throughput.test_throughput (service bound on every decision).
+     - ``make synth SYNTH_TOP=rcc_tx_arbiter`` (the pick and the deficit
+       flags meet, the transmit pipeline misses by about 20 ps), test_smoke,
+       test_pull, test_throughput.test_throughput (service bound on every
+       decision).
