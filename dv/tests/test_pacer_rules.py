@@ -4,6 +4,7 @@ from fractions import Fraction
 import cocotb
 from cocotb.triggers import ClockCycles, Timer
 
+from tb import cover
 from tb.bench import adopt_intervals, bench, rate_raw
 from tb.desc import FbType, Mode, pack_fb
 from tb.env import CLOCK_PERIOD_NS, figure
@@ -112,11 +113,15 @@ async def watched_quiet(env, cycles, chunk=1500, window=40):
             await ClockCycles(env.dut.clk, 1)
         await ClockCycles(env.dut.clk, 2)
         step = min(chunk, max(1, end - env.cycle))
+        # tready drops one edge after the pause is set, and that edge may still
+        # carry a beat, so the monitor watches a few more cycles
         env.tx_sink.pause = True
+        await ClockCycles(env.dut.clk, 3)
         env.sleeping = True
         await Timer(step * CLOCK_PERIOD_NS, unit="ns")
         env.sleeping = False
         env.wake_event.set()
+        await ClockCycles(env.dut.clk, 1)
         env.tx_sink.pause = False
         await ClockCycles(env.dut.clk, window)
 
@@ -199,6 +204,8 @@ async def lag_run(dut, seed, hold_credit):
                                      f"more than {small_lag} cycles, the hold did not act")
             if cls == 2 and restarts == 0:
                 env.scoreboard.error(f"{label} flow {flow}: no restart under MAX_LAG {max_lag}")
+            elif cls == 2 and held and not env.scoreboard.errors:
+                cover.hit("restart_after_lag_above_max_lag")
             if cls == 3:
                 if restarts:
                     env.scoreboard.error(f"{label} flow {flow}: {restarts} restarts under "
@@ -349,6 +356,8 @@ async def test_far_times(dut):
                f"0 to {bound}")
         if late < 0 or late > bound:
             env.scoreboard.error(f"flow {flow}: second packet at {ts}, due {when}, bound {bound}")
+        elif ts - state.record[0][0] > LEVEL1_SPAN:
+            cover.hit("spacing_beyond_level1_span_at_top")
     for flow, setup_now in setups.items():
         state = env.model.flow(flow)
         first = next((ts for ts, _, _ in state.record if ts >= setup_now), None)
@@ -376,6 +385,7 @@ async def test_time_write_listed(dut):
     shift = 300 * 512
     env, datapath, rx, host = await bench(dut, seed=705, budget=800000, tx_stall=0.0,
                                           receiver=False)
+    await env.regs.set_class(2, bdp=1 << 30)
     for round_index, direction in enumerate((1, -1)):
         base = 0x200 + 0x10 * round_index
         spacings = {base + 1: 700, base + 2: 5000, base + 3: 40000}
@@ -395,12 +405,19 @@ async def test_time_write_listed(dut):
         written = env.now() + direction * shift
         await env.regs.set_time(written)
 
+        # After the write back, the new generations keep sending past the old
+        # entries' times in the new base, where those entries leave level 1.
+        busy = direction < 0
+        new_spacing = 300 if busy else 205
+        packets = (2 * shift) // new_spacing if busy else 2
         issued = {}
         for flow in spacings:
             result = await env.regs.setup(flow, mode=Mode.PULL, cls=2, dest=2, path=2,
-                                          rate=rate_raw(20))
+                                          rate=rate_raw(MTU / new_spacing))
             issued[flow] = result.issue_now
-            host.post(flow, 2 * MTU)
+            host.post(flow, packets * MTU)
+        if busy:
+            await adopt_intervals(env, list(spacings))
         limit = max(issued.values()) + LEVEL1_FIRST_PASS
         while any(not env.model.flow(flow).record for flow in spacings) and env.now() < limit:
             await watched_quiet(env, 5000)
@@ -418,8 +435,23 @@ async def test_time_write_listed(dut):
             if wait > bound:
                 env.scoreboard.error(f"flow {flow}: first pass {wait} cycles after SETUP, "
                                      f"bound {bound}")
+        if busy:
+            old_due = {flow: issued[flow] + spacing + shift for flow, spacing in spacings.items()}
+            # Short sleeps keep the output queue below the level that holds passes
+            while env.now() < max(old_due.values()) + 4000:
+                await watched_quiet(env, 5000, chunk=500)
+            for flow in spacings:
+                steps = check_chain(env, flow, env.model.classes[2].max_lag, "after write back")
+                past = sum(1 for step in steps if step.ts > old_due[flow])
+                figure(f"time_write_back_flow{flow}_packets", len(steps),
+                       f"{past} after the old entry's time")
+                if not past:
+                    env.scoreboard.error(f"flow {flow}: no decision after its old entry's time")
+            for flow in spacings:
+                await env.regs.teardown(flow)
         await env.drain(limit=10000, quiet_cycles=1000)
         for flow in spacings:
             await env.regs.check_flow(flow)
-            await env.regs.teardown(flow)
+            if not busy:
+                await env.regs.teardown(flow)
     env.finish()
