@@ -35,7 +35,7 @@ class Step:
 
 
 def replay(record, interval, max_lag):
-    """Eligible times of Data decision over one flow's data decisions.
+    """The eligible-time chain over one flow's data decisions.
 
     Returns the steps and the final {elig, elig_frac}. The first decision of a
     generation restarts the chain, as does a pass whose lag exceeds max_lag.
@@ -218,7 +218,7 @@ async def lag_run(dut, seed, hold_credit):
 
 @cocotb.test()
 async def test_lag_restart_tready(dut):
-    """MAX_LAG 300 and 20,000: tready low for 4,000 cycles, then the lag rule at release."""
+    """MAX_LAG 300 and 20,000: tready low for 1,800 cycles, then the lag rule at release."""
     env = await lag_run(dut, seed=701, hold_credit=False)
     env.finish()
 
