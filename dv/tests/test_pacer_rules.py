@@ -230,6 +230,76 @@ async def test_lag_restart_credit(dut):
     env.finish()
 
 
+@cocotb.test()
+async def test_lag_boundary(dut):
+    """A lag of exactly MAX_LAG keeps the chain and one cycle more restarts it, at
+    spacings of about 1,000 and 1,024 cycles."""
+    # Class: (rate in bytes per cycle, MAX_LAG). Neighbouring classes take
+    # neighbouring limits, so that some pass meets its class's limit exactly.
+    plans = {1: (MTU / 1000, 440), 2: (MTU / 1000, 441), 3: (MTU / 1000, 442),
+             4: (MTU / 1000, 443), 5: (4.0, 440), 6: (4.0, 441), 7: (4.0, 442)}
+    lead = 405
+    members = {cls: [0x280 + 16 * cls + k for k in range(16)] for cls in plans}
+    env, datapath, rx, host = await bench(dut, seed=706, budget=200000, tx_stall=0.0,
+                                          receiver=False)
+    for cls, (rate, max_lag) in plans.items():
+        await env.regs.set_class(cls, max_lag=max_lag, bdp=4 * MTU)
+        for flow in members[cls]:
+            await env.regs.setup(flow, mode=Mode.PULL, cls=cls, dest=cls, path=cls,
+                                 rate=rate_raw(rate))
+            env.model.flow(flow).record = []
+    flows = [flow for cls in plans for flow in members[cls]]
+    await adopt_intervals(env, flows)
+    for flow in flows:
+        host.post(flow, 6 * MTU)
+    for flow in flows:
+        if not await wait_decisions(env, flow, 4, 4 * 1024 + 4000):
+            env.scoreboard.error(f"flow {flow} sent {len(env.model.flow(flow).record)} "
+                                 f"of its 4 unscheduled packets")
+
+    # Flows 2k and 2k + 1 of a class get their grants lead + k cycles after their
+    # next eligible times, so the lags of the passes that follow spread over
+    # about 8 values from lead plus the latency of grant to pass
+    model = env.model
+    for cls in plans:
+        for index, flow in enumerate(members[cls]):
+            state = model.flow(flow)
+            _, due = model.next_elig_bounds(state)
+            word = pack_fb(FbType.GRANT, flow, gen=state.gen, offset=6 * MTU, dest=state.dest)
+            cycle = due + lead + index // 2 - model.time.base_value + model.time.base_cycle
+            env.at(max(cycle, env.cycle + 1), lambda word=word: env.send_fb(word))
+    await env.drain(limit=6 * 1024 + 20000, quiet_cycles=2000)
+
+    met = {1000: [0, 0], 1024: [0, 0]}  # flows at MAX_LAG, one above
+    for cls, (rate, max_lag) in plans.items():
+        kind = 1024 if rate == 4.0 else 1000
+        lags = []
+        for flow in members[cls]:
+            state = model.flow(flow)
+            if len(state.record) != 6:
+                env.scoreboard.error(f"flow {flow}: {len(state.record)} packets, expected 6")
+                continue
+            steps = check_chain(env, flow, max_lag, f"lag boundary class {cls}")
+            lag = steps[4].lag
+            lags.append(lag)
+            if lag in (max_lag, max_lag + 1):
+                met[kind][lag - max_lag] += 1
+            errors = len(env.scoreboard.errors)
+            await env.regs.check_flow(flow)
+            if abs(lag - max_lag) <= 1 or len(env.scoreboard.errors) != errors:
+                seen = "differs" if len(env.scoreboard.errors) != errors else "matches"
+                figure(f"lag_boundary_flow{flow}", f"class {cls}, lag {lag}, restart "
+                       f"{int(steps[4].restart)}, READ {seen}")
+        figure(f"lag_boundary_class{cls}_lags", " ".join(str(lag) for lag in sorted(lags)),
+               f"MAX_LAG {max_lag}")
+    for kind, (equal, above) in met.items():
+        figure(f"lag_boundary_spacing{kind}", f"{equal} flows at MAX_LAG, {above} one above")
+        if not equal or not above:
+            env.scoreboard.error(f"spacing {kind}: no pass with a lag of exactly MAX_LAG and "
+                                 f"one of MAX_LAG + 1, so the stimulus missed the boundary")
+    env.finish()
+
+
 # SETUP OVER A LISTED ENTRY
 
 @cocotb.test()
