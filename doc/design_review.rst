@@ -528,6 +528,18 @@ the README's known issues.
        the order is free.
      - test_timeout.test_incast_timeouts_loaded (252,618 cycles against
        8,192 + 256 x 1,023).
+   * - TX2
+     - A paced flow whose pass comes exactly MAX_LAG cycles past its
+       eligible time (lag = D - N = MAX_LAG) restarted its eligible time,
+       where the rule restarts only when the lag is above MAX_LAG. The
+       lag test filled the fraction with ones, which compares against
+       floor(T / 2^24) where the rule has N = ceil(T / 2^24). The flow lost
+       up to MAX_LAG cycles of catch-up.
+     - low
+     - The lag test fills the fraction with zeros, as the eligibility test
+       does.
+     - test_pacer_rules.test_lag_boundary (lags of MAX_LAG - 1, MAX_LAG and
+       MAX_LAG + 1 at two rates).
    * - RL17
      - A pull flow is set up and never sent, and one MTU is posted to it
        2^20 - 1,600 cycles later in the narrow build. Its first pass found

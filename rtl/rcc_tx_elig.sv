@@ -56,7 +56,7 @@ module rcc_tx_elig
     elig_d.rts_cnt = space_i.rts_cnt;
     elig_d.prod = spacing(space_i.part_lo, space_i.part_hi, SpanClamp);
     elig_d.since_frac = {2'b00, space_i.since_elig, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
-    elig_d.lag_frac = {space_i.lag_edge, FracOnes} - GapW'(space_i.elig_frac);
+    elig_d.lag_frac = {space_i.lag_edge, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.elig_wide = {space_i.elig, space_i.elig_frac};
     elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
     elig_d.ahead_base = {space_i.elig, space_i.elig_frac}
@@ -95,7 +95,7 @@ module rcc_tx_elig
   // STEP 4: ELIGIBILITY, LAG AND THE PASS OUTCOME
   // Eligible when the time since the last eligible time covers the fraction
   // plus the spacing. Lag restart when it exceeds that by more than the class
-  // maximum lag, tested as since - limit - 1 >= floor(frac + spacing).
+  // maximum lag, tested as since - limit - 1 >= (frac + spacing) / 2^24.
   logic         [   GapW-1:0] elig_gap;
   logic         [   GapW-1:0] lag_gap;
   logic                       eligible;
