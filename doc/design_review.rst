@@ -78,7 +78,9 @@ Findings
        any catch-up. The stored-time width is a configuration field.
      - test_alias.test_idle_past_alias (narrow build),
        test_wrap.test_stored_time_wrap_32, pacer unit
-       test_tx_pacer.test_stamp_alias.
+       test_tx_pacer.test_stamp_alias. The maximum-lag rule:
+       test_pacer_rules.test_lag_restart_tready and
+       test_pacer_rules.test_lag_restart_credit.
    * - DR5
      - 64 flows of one bank share a wheel slot. 64 pops in a row read that
        TX bank, its write buffer never drains and overflows, and feedback for
@@ -412,8 +414,9 @@ the README's known issues.
      - medium
      - A write restarts the cascade at the current slot, and a sweep
        starts every level-1 slot and the overflow list once.
-     - test_tx_pacer_long.test_time_base_forward and
-       test_tx_pacer_long.test_time_base_backward.
+     - test_tx_pacer_long.test_time_base_forward,
+       test_tx_pacer_long.test_time_base_backward and, at the top,
+       test_pacer_rules.test_time_write_listed.
    * - TM1
      - ACKs of distinct flows of one timer bank arrive at one per cycle, and
        each refreshes the timer. The bank takes 7 requests in 16 cycles and

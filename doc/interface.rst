@@ -334,7 +334,9 @@ and then uses the value read for pacing.
 
 The spacing after a packet of length L bytes is S = L x interval, a Q30.24
 value in cycles. S is clamped to 2^(stamp_w - 2) cycles (raw
-2^(stamp_w + 22)).
+2^(stamp_w + 22)). With MTU at most 9,216 and the interval at most 2^40 - 1,
+S stays below 2^30, so the clamp acts only when stamp_w is below 31, as in
+the narrow build.
 
 Generation
 ----------
@@ -1308,9 +1310,10 @@ Timing bounds
   a stored time that lies ahead.
 - A class's level-0 wheel takes times up to 960 cycles ahead of its own
   position. Later times go to level 1 or the overflow list (see Pacer
-  levels). A listed entry is never moved, so after a SETUP the flow's first
-  pass comes within one level-0 span if its old entry was in level 0, and
-  within 2^21 cycles if it was in level 1 or the overflow list.
+  levels). A listed entry is never moved, so the flow's first pass after a
+  SETUP comes within one level-0 span of the CMD_OP write of the SETUP if
+  its old entry was in level 0, and within 2^21 cycles if it was in level 1
+  or the overflow list.
 - A flow listed in level 0 for a time at least 3 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 6 cycles
