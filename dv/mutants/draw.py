@@ -187,7 +187,7 @@ def main():
 
     with table.open("w", newline="") as handle:
         handle.write(HEADER)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
