@@ -66,8 +66,23 @@ module rcc_tx_pacer
     return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
   endfunction
 
+  // TIME BASE
+  // The time base steps by one per cycle, so now + 1 is registered and taken
+  // as now in the next cycle, and now + 2 for what is formed a cycle ahead.
+  // This keeps the time base off every compare path. A write of the time
+  // base reaches the pacer one cycle late.
   logic [StampW-1:0] now_stamp;
-  assign now_stamp = now_i[StampW-1:0] & StampMask;
+  logic [StampW-1:0] now_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_stamp <= '0;
+      now_next  <= '0;
+    end else begin
+      now_stamp <= (now_i[StampW-1:0] + StampW'(1)) & StampMask;
+      now_next  <= (now_i[StampW-1:0] + StampW'(2)) & StampMask;
+    end
+  end
 
   localparam int unsigned NumClassesCfg = Cfg.num_classes;
 
@@ -87,9 +102,15 @@ module rcc_tx_pacer
     end
   end
 
+  // The done's time is compared with now on the way in.
+  logic done_near_q;
+  logic [DelayW-1:0] done_delay_q;
+
   always_ff @(posedge clk) begin
     wake_q <= wake_i;
     done_q <= done_i;
+    done_near_q <= is_near(done_i.time_next, now_next);
+    done_delay_q <= delay_to(done_i.time_next, now_next);
   end
 
   // FLOW STATE
@@ -154,6 +175,7 @@ module rcc_tx_pacer
   logic [NumClassesCfg-1:0][DelayW-1:0] level0_room;
   logic [ClassW-1:0] done_insert_cls;
   logic [StampW-1:0] done_insert_stamp;
+  logic [DelayW-1:0] done_insert_delay;
   logic wake_event;
   logic [1:0] op_valid;
   logic [1:0] op_read;
@@ -185,9 +207,10 @@ module rcc_tx_pacer
     end
     done_insert_cls = done_woken ? done_woken_cls : done_q.cls;
     done_insert_stamp = done_restart ? now_stamp : done_q.time_next;
-    done_far = done_insert &&
-        !(is_near(done_insert_stamp, now_stamp) &&
-          (delay_to(done_insert_stamp, now_stamp) < level0_room[done_insert_cls]));
+    // A restart is due now, one cycle ahead.
+    done_insert_delay = done_restart ? DelayW'(1) : done_delay_q;
+    done_far = done_insert && !((done_restart || done_near_q) &&
+                                (done_insert_delay < level0_room[done_insert_cls]));
 
     // A far insert stores its time first, because the cascade reads it there.
     op_valid[0] = done_valid_q && (done_store || done_far);
@@ -336,7 +359,7 @@ module rcc_tx_pacer
   logic near_insert_q;
   logic [FlowW-1:0] near_flow_q;
   logic [ClassW-1:0] near_cls_q;
-  logic [StampW-1:0] near_stamp_q;
+  logic [DelayW-1:0] near_delay_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +372,7 @@ module rcc_tx_pacer
   always_ff @(posedge clk) begin
     near_flow_q  <= done_near ? done_flow : wake_flow;
     near_cls_q   <= done_near ? done_insert_cls : wake_q.cls;
-    near_stamp_q <= done_near ? done_insert_stamp : now_stamp;
+    near_delay_q <= (done_near && !done_restart) ? delay_to(done_q.time_next, now_next) : DelayW'(1);
   end
 
   logic [1:0] ins_valid;
@@ -420,7 +443,7 @@ module rcc_tx_pacer
     ins_valid[0] = near_insert_q;
     ins_flow[0]  = near_flow_q;
     ins_cls[0]   = near_cls_q;
-    ins_delay[0] = delay_to(near_stamp_q, now_stamp);
+    ins_delay[0] = near_delay_q;
     if (!near_insert_q) begin
       ins_valid[0] = port_casc[0];
       ins_flow[0]  = casc_flow[port_group[0]];
@@ -452,6 +475,7 @@ module rcc_tx_pacer
       .clk           (clk),
       .rst_n         (rst_n),
       .now_stamp_i   (now_stamp),
+      .now_next_i    (now_next[Cfg.l1_slot_shift+$clog2(Cfg.l1_slots)-1:0]),
       .init_done_i   (init_done),
       .ins_valid_i   ({time_far_valid, far_valid}),
       .ins_flow_i    ({far_flow, wake_ins_flow}),

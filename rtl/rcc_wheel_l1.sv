@@ -13,6 +13,7 @@ module rcc_wheel_l1
     input logic              clk,
     input logic              rst_n,
     input logic [StampW-1:0] now_stamp_i,
+    input logic [Cfg.l1_slot_shift+$clog2(Cfg.l1_slots)-1:0] now_next_i,  // next cycle's time
     input logic              init_done_i,
 
     // Inserts that level 0 cannot take, two per cycle, time already in the
@@ -178,20 +179,26 @@ module rcc_wheel_l1
   // before, so inserts never stop for it. Its head reads take the head RAM
   // ports that the inserts leave free, over the next few cycles.
   logic [SlotW-1:0] now_slot;
-  logic [Shift-1:0] now_offset;
   logic [SlotW-1:0] slot_rel;
-  logic time_ok;
   logic stripes_idle;
   logic start_due;
   logic drained;
   logic start;
   logic over_start;
 
+  // The start time test is formed a cycle ahead, from the next slot to
+  // start and the next time.
+  logic [SlotW-1:0] next_slot_d;
+  logic [SlotW-1:0] ahead_slot;
+  logic [Shift-1:0] ahead_offset;
+  logic [SlotW-1:0] ahead_rel;
+  logic time_ok_q;
+
   assign now_slot = now_stamp_i[Shift+SlotW-1:Shift];
-  assign now_offset = now_stamp_i[Shift-1:0];
   assign slot_rel = next_slot_q - now_slot;
-  assign time_ok = (slot_rel == '0) || slot_rel[SlotW-1]
-      || ((slot_rel == SlotW'(1)) && (now_offset >= Shift'(Lead)));
+  assign ahead_slot = now_next_i[Shift+SlotW-1:Shift];
+  assign ahead_offset = now_next_i[Shift-1:0];
+  assign ahead_rel = next_slot_d - ahead_slot;
 
   // A write of the time base shows as a stamp that did not step by one. The
   // cascade then restarts at the current slot, and a sweep starts every slot
@@ -228,13 +235,21 @@ module rcc_wheel_l1
   // An insert issued last cycle writes its head a cycle from now.
   assign drained = fence_q && (fence_left_q == '0)
       && !(ip_valid_q[0] && !ip_over_q[0] && (ip_slot_q[0] == next_slot_q));
-  assign start_due = init_done_i && time_ok && stripes_idle && !jump_q;
+  assign start_due = init_done_i && time_ok_q && stripes_idle && !jump_q;
   assign due_start = start_due && drained;
   assign sweep_start = init_done_i && sweep_q && stripes_idle && !jump_q && !start_due;
   assign start = due_start || sweep_start;
   assign started_slot = due_start ? next_slot_q : sweep_slot_q;
   assign over_start = start && (started_slot == '0) && over_valid_q && !walk_busy[Stripes];
   assign near_slot = fence_q ? SlotW'(next_slot_q + 1'b1) : next_slot_q;
+
+  // The engine follows the clock until the RAMs are ready.
+  always_comb begin
+    next_slot_d = next_slot_q;
+    if (!init_done_i) next_slot_d = now_slot + 1'b1;
+    else if (jump_q) next_slot_d = now_slot;
+    else if (due_start) next_slot_d = next_slot_q + 1'b1;
+  end
 
   // QUEUE ROOM
   logic signed [QueueCountW+2:0] room_left;
@@ -476,6 +491,7 @@ module rcc_wheel_l1
     if (!rst_n) begin
       for (int k = 0; k < Slots; k++) occ_q[k] <= '0;
       next_slot_q <= '0;
+      time_ok_q <= 1'b0;
       stripe_rr_q <= '0;
       over_valid_q <= 1'b0;
       ip_valid_q <= '0;
@@ -505,10 +521,9 @@ module rcc_wheel_l1
         if (sweep_left_q == (SlotW + 1)'(1)) sweep_q <= 1'b0;
       end
 
-      // The engine follows the clock until the RAMs are ready.
-      if (!init_done_i) next_slot_q <= now_slot + 1'b1;
-      else if (jump_q) next_slot_q <= now_slot;
-      else if (due_start) next_slot_q <= next_slot_q + 1'b1;
+      next_slot_q <= next_slot_d;
+      time_ok_q <= (ahead_rel == '0) || ahead_rel[SlotW-1]
+          || ((ahead_rel == SlotW'(1)) && (ahead_offset >= Shift'(Lead)));
 
       if (start) occ_q[started_slot] <= '0;
       if (queue_pop && !queue_head.over) begin

@@ -223,56 +223,84 @@ module rcc_wheel_l1_walk
     end
   end
 
+  // Step choice. Lane 0 takes the first walker from walk_rr_q that can step,
+  // and lane 1 the first of the rest that can step beside it. Both tests are
+  // formed for every walker at once, so no choice waits on another.
+  logic [TimeBanks-1:0] bank_taken;
+  logic [1:0][OutCountW+1:0] group_load;
+  logic [Walkers-1:0][BankW-1:0] avail_bank;
+  logic [Walkers-1:0] rr_upper;
+  logic [Walkers-1:0] first_ok;
+  logic [Walkers-1:0] first_pick;
+  logic [Walkers-1:0] second_ok;
+  logic [Walkers-1:0] second_pick;
+  logic [1:0] room_one;
+  logic [1:0] room_two;
+
+  function automatic logic [Walkers-1:0] first_from(logic [Walkers-1:0] ok,
+                                                    logic [Walkers-1:0] upper);
+    logic [Walkers-1:0] pick_upper;
+    logic [Walkers-1:0] pick_any;
+    logic [Walkers-1:0] upper_ok;
+    upper_ok = ok & upper;
+    pick_upper = upper_ok & ~(upper_ok - 1'b1);
+    pick_any = ok & ~(ok - 1'b1);
+    return (upper_ok != '0) ? pick_upper : pick_any;
+  endfunction
+
   always_comb begin
-    logic [TimeBanks-1:0] bank_taken;
-    logic [1:0][OutCountW+1:0] group_load;
-    logic [WalkerW-1:0] w;
-    logic group;
-    logic [BankW-1:0] bank;
-    logic [Lanes-1:0] lane_used;
     bank_taken = time_crowded_i;
     if (next_write_valid_i) bank_taken[next_write_bank_i] = 1'b1;
-    for (int g = 0; g < 2; g++) group_load[g] = (OutCountW + 2)'(out_count[g]);
-    for (int l = 0; l < Lanes; l++) begin
-      if (req_valid_q[l]) begin
-        group = group_of(req_walker_q[l]);
-        group_load[group] = group_load[group] + 1'b1;
+    for (int g = 0; g < 2; g++) begin
+      group_load[g] = (OutCountW + 2)'(out_count[g]);
+      for (int l = 0; l < Lanes; l++) begin
+        if (req_valid_q[l] && (group_of(req_walker_q[l]) == g[0])) begin
+          group_load[g] = group_load[g] + 1'b1;
+        end
+        for (int j = 0; j < ReadDelay; j++) begin
+          if (lane_valid_q[l][j] && (group_of(lane_walker_q[l][j]) == g[0])) begin
+            group_load[g] = group_load[g] + 1'b1;
+          end
+        end
       end
-      for (int j = 0; j < ReadDelay; j++) begin
-        if (lane_valid_q[l][j]) begin
-          group = group_of(lane_walker_q[l][j]);
-          group_load[group] = group_load[group] + 1'b1;
+      room_one[g] = group_load[g] < (OutCountW + 2)'(OutDepth);
+      room_two[g] = group_load[g] < (OutCountW + 2)'(OutDepth - 1);
+    end
+
+    for (int w = 0; w < Walkers; w++) begin
+      avail_bank[w] = bank_of_flow(avail_flow[w]);
+      rr_upper[w] = (WalkerW'(w) >= walk_rr_q);
+      first_ok[w] = avail[w] && !bank_taken[avail_bank[w]] && room_one[group_of(WalkerW'(w))];
+    end
+    first_pick = first_from(first_ok, rr_upper);
+
+    for (int w = 0; w < Walkers; w++) begin
+      second_ok[w] = first_ok[w] && !first_pick[w];
+      for (int v = 0; v < Walkers; v++) begin
+        if (first_pick[v] && (avail_bank[v] == avail_bank[w])) second_ok[w] = 1'b0;
+        if (first_pick[v] && (group_of(WalkerW'(v)) == group_of(WalkerW'(w)))
+            && !room_two[group_of(WalkerW'(w))]) begin
+          second_ok[w] = 1'b0;
         end
       end
     end
-    issue_valid = '0;
+    second_pick = first_from(second_ok, rr_upper);
+
+    issued = first_pick | second_pick;
+    issue_valid = {second_pick != '0, first_pick != '0};
     issue_walker = '0;
     issue_flow = '0;
     issue_bank = '0;
-    issued = '0;
-    lane_used = '0;
-    for (int k = 0; k < Walkers; k++) begin
-      w = WalkerW'((32'(walk_rr_q) + 32'(k)) % Walkers);
-      group = group_of(w);
-      bank = bank_of_flow(avail_flow[w]);
-      if (avail[w] && !bank_taken[bank] && (lane_used != '1)
-          && (group_load[group] < (OutCountW + 2)'(OutDepth))) begin
-        if (!lane_used[0]) begin
-          issue_valid[0] = 1'b1;
-          issue_walker[0] = w;
-          issue_flow[0] = avail_flow[w];
-          issue_bank[0] = bank;
-          lane_used[0] = 1'b1;
-        end else begin
-          issue_valid[1] = 1'b1;
-          issue_walker[1] = w;
-          issue_flow[1] = avail_flow[w];
-          issue_bank[1] = bank;
-          lane_used[1] = 1'b1;
-        end
-        issued[w] = 1'b1;
-        bank_taken[bank] = 1'b1;
-        group_load[group] = group_load[group] + 1'b1;
+    for (int w = 0; w < Walkers; w++) begin
+      if (first_pick[w]) begin
+        issue_walker[0] = WalkerW'(w);
+        issue_flow[0] = avail_flow[w];
+        issue_bank[0] = avail_bank[w];
+      end
+      if (second_pick[w]) begin
+        issue_walker[1] = WalkerW'(w);
+        issue_flow[1] = avail_flow[w];
+        issue_bank[1] = avail_bank[w];
       end
     end
   end
@@ -320,7 +348,7 @@ module rcc_wheel_l1_walk
         lane_valid_q[l][0] <= req_valid_q[l];
         for (int j = 1; j < ReadDelay; j++) lane_valid_q[l][j] <= lane_valid_q[l][j-1];
       end
-      if (issued != '0) walk_rr_q <= WalkerW'((32'(walk_rr_q) + 1) % Walkers);
+      if (issued != '0) walk_rr_q <= (walk_rr_q == WalkerW'(Walkers - 1)) ? '0 : walk_rr_q + 1'b1;
     end
   end
 
