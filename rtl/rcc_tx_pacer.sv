@@ -50,19 +50,15 @@ module rcc_tx_pacer
   localparam int unsigned DirectRoom = 4;
 
 
-  // Delay from now to a stored or next time, at least one cycle
-  function automatic logic [DelayW-1:0] delay_to(logic [StampW-1:0] stamp,
-                                                 logic [StampW-1:0] now_stamp);
-    logic [StampW-1:0] diff;
-    diff = (stamp - now_stamp) & StampMask;
+  // Delay of a stored or next time that lies diff cycles after now, at least
+  // one cycle
+  function automatic logic [DelayW-1:0] delay_of(logic [StampW-1:0] diff);
     if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
     if (diff >= StampW'(L0Slots)) return DelayW'(L0Slots);
     return DelayW'(diff);
   endfunction
 
-  function automatic logic is_near(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
-    logic [StampW-1:0] diff;
-    diff = (stamp - now_stamp) & StampMask;
+  function automatic logic near_of(logic [StampW-1:0] diff);
     return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
   endfunction
 
@@ -102,15 +98,13 @@ module rcc_tx_pacer
     end
   end
 
-  // The done's time is compared with now on the way in.
-  logic done_near_q;
-  logic [DelayW-1:0] done_delay_q;
+  // The done's time is taken relative to now on the way in.
+  logic [StampW-1:0] done_diff_q;
 
   always_ff @(posedge clk) begin
     wake_q <= wake_i;
     done_q <= done_i;
-    done_near_q <= is_near(done_i.time_next, now_next);
-    done_delay_q <= delay_to(done_i.time_next, now_next);
+    done_diff_q <= (done_i.time_next - now_next) & StampMask;
   end
 
   // FLOW STATE
@@ -175,7 +169,8 @@ module rcc_tx_pacer
   logic [NumClassesCfg-1:0][DelayW-1:0] level0_room;
   logic [ClassW-1:0] done_insert_cls;
   logic [StampW-1:0] done_insert_stamp;
-  logic [DelayW-1:0] done_insert_delay;
+  logic [NumClassesCfg-1:0] done_room_ok;
+  logic [NumClassesCfg-1:0] restart_room_ok;
   logic wake_event;
   logic [1:0] op_valid;
   logic [1:0] op_read;
@@ -207,10 +202,14 @@ module rcc_tx_pacer
     end
     done_insert_cls = done_woken ? done_woken_cls : done_q.cls;
     done_insert_stamp = done_restart ? now_stamp : done_q.time_next;
-    // A restart is due now, one cycle ahead.
-    done_insert_delay = done_restart ? DelayW'(1) : done_delay_q;
-    done_far = done_insert && !((done_restart || done_near_q) &&
-                                (done_insert_delay < level0_room[done_insert_cls]));
+    // The room test is made for every class, ahead of the class choice.
+    // A restart is due now.
+    for (int c = 0; c < NumClassesCfg; c++) begin
+      done_room_ok[c] = near_of(done_diff_q) && (delay_of(done_diff_q) < level0_room[c]);
+      restart_room_ok[c] = (DelayW'(1) < level0_room[c]);
+    end
+    done_far = done_insert && !(done_restart ? restart_room_ok[done_insert_cls]
+                                             : done_room_ok[done_insert_cls]);
 
     // A far insert stores its time first, because the cascade reads it there.
     op_valid[0] = done_valid_q && (done_store || done_far);
@@ -298,7 +297,7 @@ module rcc_tx_pacer
   logic time_hold;
   logic [1:0] l1_credit;
   logic l1_reappend_want;
-  logic l1_insert_grant;
+  logic l1_reappend_grant;
   logic [1:0] l1_reserved;
   logic [TimeBanks-1:0] walk_req;
   logic [TimeBanks-1:0][TimeRowW-1:0] walk_row;
@@ -337,7 +336,7 @@ module rcc_tx_pacer
       .room_i     (level0_room),
       .l1_credit_i(l1_credit),
       .l1_reappend_want_i(l1_reappend_want),
-      .l1_insert_grant_o(l1_insert_grant),
+      .l1_reappend_grant_o(l1_reappend_grant),
       .l1_reserved_o(l1_reserved),
       .walk_req_i (walk_req),
       .walk_row_i (walk_row),
@@ -372,7 +371,8 @@ module rcc_tx_pacer
   always_ff @(posedge clk) begin
     near_flow_q  <= done_near ? done_flow : wake_flow;
     near_cls_q   <= done_near ? done_insert_cls : wake_q.cls;
-    near_delay_q <= (done_near && !done_restart) ? delay_to(done_q.time_next, now_next) : DelayW'(1);
+    near_delay_q <= (done_near && !done_restart) ? delay_of((done_diff_q - 1'b1) & StampMask)
+                                                 : DelayW'(1);
   end
 
   logic [1:0] ins_valid;
@@ -396,15 +396,37 @@ module rcc_tx_pacer
   logic share_single;
   logic share_group_q;  // group served first when both want one free port
 
-  assign wake_ins_near = is_near(
-      wake_ins_stamp, now_stamp
-  ) && (delay_to(
-      wake_ins_stamp, now_stamp
-  ) <= level0_room[wake_ins_cls]);
+  // Wake inserts
+  // A near wake insert is registered and takes port 1 in the next cycle,
+  // with its delay formed for that cycle. As for a near reinsert, its delay
+  // must be below the room, because room may shrink by one meanwhile.
+  logic [StampW-1:0] wake_ins_diff;
+  logic wake_near_q;
+  logic [FlowW-1:0] wake_near_flow_q;
+  logic [ClassW-1:0] wake_near_cls_q;
+  logic [DelayW-1:0] wake_near_delay_q;
+
+  assign wake_ins_diff = (wake_ins_stamp - now_stamp) & StampMask;
+  assign wake_ins_near = near_of(wake_ins_diff)
+      && (delay_of(wake_ins_diff) < level0_room[wake_ins_cls]);
   assign far_valid = wake_ins_valid && !wake_ins_near;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_near_q <= 1'b0;
+    end else begin
+      wake_near_q <= wake_ins_valid && wake_ins_near;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wake_near_flow_q  <= wake_ins_flow;
+    wake_near_cls_q   <= wake_ins_cls;
+    wake_near_delay_q <= delay_of((wake_ins_stamp - now_next) & StampMask);
+  end
+
   assign port_free[0] = !near_insert_q && !ins_busy;
-  assign port_free[1] = !(wake_ins_valid && wake_ins_near) && !ins_busy;
+  assign port_free[1] = !wake_near_q && !ins_busy;
 
   // Cascade port sharing
   // A pass ends in almost every cycle at full load, so port 0 is rarely free.
@@ -450,11 +472,11 @@ module rcc_tx_pacer
       ins_cls[0]   = casc_cls[port_group[0]];
       ins_delay[0] = casc_delay[port_group[0]];
     end
-    ins_valid[1] = wake_ins_valid && wake_ins_near;
-    ins_flow[1]  = wake_ins_flow;
-    ins_cls[1]   = wake_ins_cls;
-    ins_delay[1] = delay_to(wake_ins_stamp, now_stamp);
-    if (!(wake_ins_valid && wake_ins_near)) begin
+    ins_valid[1] = wake_near_q;
+    ins_flow[1]  = wake_near_flow_q;
+    ins_cls[1]   = wake_near_cls_q;
+    ins_delay[1] = wake_near_delay_q;
+    if (!wake_near_q) begin
       ins_valid[1] = port_casc[1];
       ins_flow[1]  = casc_flow[port_group[1]];
       ins_cls[1]   = casc_cls[port_group[1]];
@@ -475,14 +497,14 @@ module rcc_tx_pacer
       .clk           (clk),
       .rst_n         (rst_n),
       .now_stamp_i   (now_stamp),
-      .now_next_i    (now_next[Cfg.l1_slot_shift+$clog2(Cfg.l1_slots)-1:0]),
+      .now_next_i    (now_next),
       .init_done_i   (init_done),
       .ins_valid_i   ({time_far_valid, far_valid}),
       .ins_flow_i    ({far_flow, wake_ins_flow}),
       .ins_stamp_i   ({far_stamp, wake_ins_stamp}),
       .room_i        (level0_room),
       .reserved_i    (l1_reserved),
-      .insert_grant_i(l1_insert_grant),
+      .reappend_grant_i(l1_reappend_grant),
       .credit_o      (l1_credit),
       .reappend_want_o(l1_reappend_want),
       .time_req_o    (walk_req),

@@ -31,7 +31,7 @@ module rcc_tx_pacer_time
     // its walkers wait to put a head back
     input  logic [1:0] l1_credit_i,
     input  logic       l1_reappend_want_i,
-    output logic       l1_insert_grant_o,
+    output logic       l1_reappend_grant_o,
     output logic [1:0] l1_reserved_o,
 
     // Reads of the level-1 walkers, ahead of the ops
@@ -202,18 +202,19 @@ module rcc_tx_pacer_time
   end
 
   // ISSUE
-  // Plain stores issue in every bank at once. One insert-making op and one
-  // far store issue per cycle over all banks, so wake inserts reach the
-  // wheel one at a time. Every insert-making op holds a level-1 entry from
-  // its grant until it leaves, because room in level 0 may shrink meanwhile.
-  // Inserts come first, then far stores. A head that the walkers must put
-  // back goes ahead of far stores while no queue is at PriorityLevel, so
-  // neither starves.
+  // Plain stores issue in every bank at once. One insert-making op issues
+  // per cycle over all banks, so wake inserts reach the wheel one at a time,
+  // and beside it either a far store or a head that the walkers put back.
+  // Every insert-making op holds a level-1 entry from its grant until it
+  // leaves, because room in level 0 may shrink meanwhile. Inserts come first.
+  // A head that the walkers must put back goes ahead of far stores while no
+  // queue is at PriorityLevel, so neither starves.
   logic any_insert;
   logic any_priority;
   logic reappend_first;
-  logic [2:0] far_need;
-  logic far_room;
+  logic any_far;
+  logic second_room;
+  logic reappend_grant;
 
   always_comb begin
     any_priority = 1'b0;
@@ -233,13 +234,14 @@ module rcc_tx_pacer_time
               || ((tq_head[j].op == OpStoreFar) && head_near[j]));
     end
     any_insert = (want_insert != '0);
-    reappend_first = l1_reappend_want_i && !any_priority;
-    far_need = 3'd1 + 3'(any_insert) + 3'(reappend_first);
-    far_room = (3'(l1_credit_i) >= far_need);
     for (int j = 0; j < TimeBanks; j++) begin
-      want_far[j] = init_done_q && !tq_empty[j] && !walk_req_i[j] && far_room
+      want_far[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
           && (tq_head[j].op == OpStoreFar) && !head_near[j];
     end
+    any_far = (want_far != '0);
+    second_room = (3'(l1_credit_i) >= (3'd1 + 3'(any_insert)));
+    reappend_first = l1_reappend_want_i && !any_priority;
+    reappend_grant = second_room && l1_reappend_want_i && (reappend_first || !any_far);
     grant_insert = '0;
     for (int k = TimeBanks - 1; k >= 0; k--) begin
       if (want_insert[TimeBankW'(insert_priority_q+TimeBankW'(k))]) begin
@@ -254,6 +256,7 @@ module rcc_tx_pacer_time
         grant_far[TimeBankW'(far_priority_q+TimeBankW'(k))] = 1'b1;
       end
     end
+    if (!second_room || reappend_grant) grant_far = '0;
     for (int j = 0; j < TimeBanks; j++) begin
       tq_pop[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
           && ((tq_head[j].op == OpStore) || grant_insert[j] || grant_far[j]);
@@ -267,7 +270,7 @@ module rcc_tx_pacer_time
     end
   end
 
-  assign l1_insert_grant_o = any_insert;
+  assign l1_reappend_grant_o = reappend_grant;
 
   // POP HOLD
   // The total with this cycle's pushes bounds the next total, so pops are
@@ -431,6 +434,19 @@ module rcc_tx_pacer_time
   endproperty
   assert property (one_level1_entry_p)
   else $error("rcc_tx_pacer_time: level-1 insert granted without room");
+
+  property level1_credit_p;
+    @(posedge clk) disable iff (!rst_n)
+      (32'(any_insert) + 32'(grant_far != '0) + 32'(reappend_grant)) <= 32'(l1_credit_i);
+  endproperty
+  assert property (level1_credit_p)
+  else $error("rcc_tx_pacer_time: more level-1 entries granted than free");
+
+  property one_beside_insert_p;
+    @(posedge clk) disable iff (!rst_n) !((grant_far != '0) && reappend_grant);
+  endproperty
+  assert property (one_beside_insert_p)
+  else $error("rcc_tx_pacer_time: far store and put-back granted together");
 
   // A walker read and an op never meet in one bank.
   property walk_first_p;

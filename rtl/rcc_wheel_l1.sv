@@ -13,22 +13,22 @@ module rcc_wheel_l1
     input logic              clk,
     input logic              rst_n,
     input logic [StampW-1:0] now_stamp_i,
-    input logic [Cfg.l1_slot_shift+$clog2(Cfg.l1_slots)-1:0] now_next_i,  // next cycle's time
+    input logic [StampW-1:0] now_next_i,  // next cycle's time
     input logic              init_done_i,
 
-    // Inserts that level 0 cannot take, two per cycle, time already in the
-    // time RAM
+    // Inserts that level 0 cannot take, time already in the time RAM: a wake
+    // insert, and a far store granted this cycle
     input  logic [                1:0]             ins_valid_i,
     input  logic [                1:0][ FlowW-1:0] ins_flow_i,
     input  logic [                1:0][StampW-1:0] ins_stamp_i,
     input  logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
 
-    // Queue room: entries held by time RAM inserts in flight, the insert
-    // granted this cycle, and the entries free for this cycle's grants
+    // Queue room: entries held by time RAM inserts in flight, the entries
+    // free for this cycle's grants, and the put-back of a walker head
     input  logic [1:0] reserved_i,
-    input  logic       insert_grant_i,
     output logic [1:0] credit_o,
     output logic       reappend_want_o,
+    input  logic       reappend_grant_i,
 
     // Time RAM reads of the walkers, ahead of the pacer's own ops
     output logic [TimeBanks-1:0]               time_req_o,
@@ -252,16 +252,20 @@ module rcc_wheel_l1
   end
 
   // QUEUE ROOM
+  // A far store or a put-back waits a cycle in the entry stage, so its
+  // kind is formed from registers. It holds its entry meanwhile.
+  logic stage_valid_q;
+  logic [FlowW-1:0] stage_flow_q;
+  logic [StampW-1:0] stage_stamp_q;
   logic signed [QueueCountW+2:0] room_left;
-  logic [2:0] credit_used;
 
   always_comb begin
     room_left = (QueueCountW + 3)'(QueueDepth - 1) - (QueueCountW + 3)'(queue_count)
-        - (QueueCountW + 3)'(reserved_i) + (QueueCountW + 3)'(!queue_empty);
+        - (QueueCountW + 3)'(reserved_i) - (QueueCountW + 3)'(stage_valid_q)
+        + (QueueCountW + 3)'(!queue_empty);
     if (room_left < 0) credit_o = '0;
     else if (room_left > 3) credit_o = 2'd3;
     else credit_o = 2'(room_left);
-    credit_used = 3'(insert_grant_i) + 3'(ins_valid_i[1]);
   end
 
   // WALKERS
@@ -279,7 +283,7 @@ module rcc_wheel_l1
   logic [FlowW-1:0] w_link;
   logic [BankW-1:0] w_bank;
 
-  assign reappend_ok = (3'(credit_o) > credit_used) && (ins_valid_i != 2'b11);
+  assign reappend_ok = reappend_grant_i;
   assign next_write_valid = ip_valid_q[WriteStage-1];
   assign next_write_bank = bank_of_flow(ip_flow_q[WriteStage-1]);
 
@@ -322,42 +326,45 @@ module rcc_wheel_l1
   );
 
   // INSERT QUEUE
-  // Up to two of the far inserts and a re-append enter per cycle, the
-  // re-append only when a port is left.
-  queue_entry_t [2:0] source;
-  logic [2:0] source_valid;
+  // A wake insert and the staged entry enter per cycle.
+  queue_entry_t [1:0] source;
+  logic [1:0] source_valid;
   queue_entry_t queue_first;
   queue_entry_t queue_second;
   logic push_first;
   logic push_second;
   logic queue_pop;
+  kind_e wake_kind;
+  kind_e stage_kind;
 
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      source[i].flow = ins_flow_i[i];
-      source[i].over = (kind_of(ins_stamp_i[i], now_stamp_i) == KindOver);
-      source[i].slot = (kind_of(ins_stamp_i[i], now_stamp_i) == KindNear) ? near_slot :
-          slot_of(ins_stamp_i[i]);
-    end
-    source[2].flow = reappend_flow;
-    source[2].over = (kind_of(reappend_stamp, now_stamp_i) == KindOver);
-    source[2].slot = (kind_of(reappend_stamp, now_stamp_i) == KindNear) ? near_slot :
-        slot_of(reappend_stamp);
-    source_valid = {reappend_valid, ins_valid_i};
-    push_first = 1'b0;
-    push_second = 1'b0;
-    queue_first = source[0];
-    queue_second = source[2];
-    for (int i = 0; i < 3; i++) begin
-      if (source_valid[i] && !push_first) begin
-        push_first  = 1'b1;
-        queue_first = source[i];
-      end else if (source_valid[i] && !push_second) begin
-        push_second  = 1'b1;
-        queue_second = source[i];
-      end
-    end
+    wake_kind = kind_of(ins_stamp_i[0], now_stamp_i);
+    stage_kind = kind_of(stage_stamp_q, now_stamp_i);
+    source[0].flow = ins_flow_i[0];
+    source[0].over = (wake_kind == KindOver);
+    source[0].slot = (wake_kind == KindNear) ? near_slot : slot_of(ins_stamp_i[0]);
+    source[1].flow = stage_flow_q;
+    source[1].over = (stage_kind == KindOver);
+    source[1].slot = (stage_kind == KindNear) ? near_slot : slot_of(stage_stamp_q);
+    source_valid = {stage_valid_q, ins_valid_i[0]};
+    push_first = (source_valid != '0);
+    push_second = (source_valid == 2'b11);
+    queue_first = source_valid[0] ? source[0] : source[1];
+    queue_second = source[1];
     push_total = 2'(push_first) + 2'(push_second);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= ins_valid_i[1] || reappend_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_flow_q  <= ins_valid_i[1] ? ins_flow_i[1] : reappend_flow;
+    stage_stamp_q <= ins_valid_i[1] ? ins_stamp_i[1] : reappend_stamp;
   end
 
   rcc_fifo_dual_push #(
@@ -507,7 +514,7 @@ module rcc_wheel_l1
       sweep_slot_q <= '0;
     end else begin
       // Registered, so the compare stays off the start path
-      stamp_next_q <= (now_stamp_i + 1'b1) & StampMask;
+      stamp_next_q <= now_next_i;
       jump_q <= init_done_i && (now_stamp_i != stamp_next_q);
       if (!init_done_i) begin
         sweep_q <= 1'b0;
@@ -593,17 +600,23 @@ module rcc_wheel_l1
 
   property queue_reserve_p;
     @(posedge clk) disable iff (!rst_n)
-      (32'(queue_count) + 32'(reserved_i)) <= QueueDepth - 1;
+      (32'(queue_count) + 32'(reserved_i) + 32'(stage_valid_q)) <= QueueDepth - 1;
   endproperty
   assert property (queue_reserve_p)
   else $error("rcc_wheel_l1: insert queue and reserved entries beyond its room");
 
-  property credit_use_p;
-    @(posedge clk) disable iff (!rst_n)
-      (32'(credit_used) + 32'(reappend_valid && reappend_ok)) <= 32'(credit_o);
+  // The far store and the put-back share the entry stage.
+  property stage_single_p;
+    @(posedge clk) disable iff (!rst_n) !(ins_valid_i[1] && reappend_valid);
   endproperty
-  assert property (credit_use_p)
-  else $error("rcc_wheel_l1: more inserts taken than the queue has room for");
+  assert property (stage_single_p)
+  else $error("rcc_wheel_l1: far store and put-back in one cycle");
+
+  property put_back_granted_p;
+    @(posedge clk) disable iff (!rst_n) reappend_grant_i |-> reappend_valid;
+  endproperty
+  assert property (put_back_granted_p)
+  else $error("rcc_wheel_l1: put-back granted and not taken");
 
   // An insert never writes a head that a start has still to read.
   property start_read_first_p;
