@@ -58,6 +58,13 @@ module rcc_tx_pacer
     return DelayW'(diff);
   endfunction
 
+  // The same a cycle later, when the time lies diff - 1 cycles ahead
+  function automatic logic [DelayW-1:0] delay_next_of(logic [StampW-1:0] diff);
+    if ((diff <= StampW'(1)) || (diff > FutureLimit + 1'b1)) return DelayW'(1);
+    if (diff > StampW'(L0Slots)) return DelayW'(L0Slots);
+    return DelayW'(diff - 1'b1);
+  endfunction
+
   function automatic logic near_of(logic [StampW-1:0] diff);
     return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
   endfunction
@@ -98,14 +105,24 @@ module rcc_tx_pacer
     end
   end
 
-  // The done's time is taken relative to now on the way in.
-  logic [StampW-1:0] done_diff_q;
+  // The done's time is taken relative to now on the way in, in two halves,
+  // so that no full-width carry chain follows the port. The borrow of the
+  // low half is taken into the high half in the next cycle.
+  localparam int unsigned HalfW = StampW / 2;
+  logic [HalfW-1:0] done_diff_low_q;
+  logic [HalfW-1:0] done_diff_high_q;
+  logic done_borrow_q;
+  logic [StampW-1:0] done_diff;
 
   always_ff @(posedge clk) begin
     wake_q <= wake_i;
     done_q <= done_i;
-    done_diff_q <= (done_i.time_next - now_next) & StampMask;
+    {done_borrow_q, done_diff_low_q} <= {1'b0, done_i.time_next[HalfW-1:0]}
+        - {1'b0, now_next[HalfW-1:0]};
+    done_diff_high_q <= done_i.time_next[StampW-1:HalfW] - now_next[StampW-1:HalfW];
   end
+
+  assign done_diff = {done_diff_high_q - HalfW'(done_borrow_q), done_diff_low_q} & StampMask;
 
   // FLOW STATE
   logic [NumFlows-1:0] sched_q;
@@ -205,7 +222,7 @@ module rcc_tx_pacer
     // The room test is made for every class, ahead of the class choice.
     // A restart is due now.
     for (int c = 0; c < NumClassesCfg; c++) begin
-      done_room_ok[c] = near_of(done_diff_q) && (delay_of(done_diff_q) < level0_room[c]);
+      done_room_ok[c] = near_of(done_diff) && (delay_of(done_diff) < level0_room[c]);
       restart_room_ok[c] = (DelayW'(1) < level0_room[c]);
     end
     done_far = done_insert && !(done_restart ? restart_room_ok[done_insert_cls]
@@ -371,8 +388,7 @@ module rcc_tx_pacer
   always_ff @(posedge clk) begin
     near_flow_q  <= done_near ? done_flow : wake_flow;
     near_cls_q   <= done_near ? done_insert_cls : wake_q.cls;
-    near_delay_q <= (done_near && !done_restart) ? delay_of((done_diff_q - 1'b1) & StampMask)
-                                                 : DelayW'(1);
+    near_delay_q <= (done_near && !done_restart) ? delay_next_of(done_diff) : DelayW'(1);
   end
 
   logic [1:0] ins_valid;
