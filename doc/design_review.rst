@@ -524,6 +524,23 @@ the README's known issues.
        With all 16,384 flows in one class the top-level run still reaches
        only 0.9636 decisions per cycle (known issue).
      - test_tx_pacer.test_throughput, test_throughput.test_throughput_one_class.
+   * - RL20
+     - The transmit pacer formed every delay and level test from the time
+       base in the cycle it was used. The level-1 walkers chose their steps
+       one walker after another behind the cascade start test, and a far
+       store, a put-back and a wake insert met the level-1 queue in the
+       cycle of their grant. Synthesized alone, the pacer missed 450 MHz by
+       1,098 ps.
+     - high
+     - The pacer registers now + 1 and takes it as now in the next cycle,
+       so a time-base write reaches it one cycle late. The start test, the
+       done's delay and the near inserts' delays are formed a cycle ahead.
+       Every walker is tested at once. Far stores and put-backs wait a
+       cycle in an entry stage, one of them beside each insert grant, and a
+       near wake insert reaches level 0 one cycle after its read, only with
+       its delay below the room. Pacer levels gives the rules.
+     - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_tx_pacer,
+       test_tx_pacer_long, test_throughput.
    * - PS1
      - RTO checks issued on consecutive cycles and then ACKs at one per
        cycle. Each failure reaches the path selector 6 cycles after its own

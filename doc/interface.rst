@@ -2403,8 +2403,9 @@ the store of a restart). A restart on an idle flow is inserted into level 0
 directly, in a cycle in which no reinsert takes the port and its class has
 room. Otherwise the restart queues an op that stores its time and then
 inserts it. Each bank issues its ops in order, one per cycle. Over all banks,
-one op that inserts and one far store issue per cycle. The level-1 walkers
-read the same banks and skip a bank while its queue holds 4 or more ops.
+one op that inserts issues per cycle, and beside it either one far store or
+the put-back of a cascaded flow. The level-1 walkers read the same banks and
+skip a bank while its queue holds 4 or more ops.
 
 A stored time that is not ahead of now when it is written is marked due,
 and a wake that reads it lists the flow at once. Such a time is stored by
@@ -2417,10 +2418,16 @@ a long sleep can still be held by up to the spacing it slept on.
 
 Level 1 takes one insert per cycle from a queue of 8 entries. An op that may
 insert into level 1 issues only when an entry is free for it and holds that
-entry until its insert leaves the time RAM. Queued and held entries stay
-below 8, so an entry frees in every cycle. Inserts come first, then far
-stores. A cascaded flow that level 0 cannot take yet goes back to level 1
-ahead of the far stores while no time RAM queue holds 6 or more ops.
+entry until its insert leaves the time RAM. A far store and a put-back
+(a cascaded flow that level 0 cannot take yet) enter the queue one cycle
+after their grant and hold their entry for that cycle. Queued and held
+entries stay below 8, so an entry frees in every cycle. Inserts come first.
+A put-back goes ahead of the far stores while no time RAM queue holds 6 or
+more ops, and after them otherwise.
+
+A wake that reads its stored time is handed to level 0 one cycle after the
+read, and only when its delay is below the room of its class, because the
+room can shrink by one in that cycle. Otherwise it goes to level 1.
 
 Pops are held (cls_ready low) in every cycle in which the four time RAM
 queues together hold 21 ops or more. Wakes cannot be refused, and with this
@@ -2444,8 +2451,10 @@ restart per cycle while the first passes reinsert into level 1, pops keep
 up, and afterwards every flow is popped within 16 cycles of its time (`make
 test`, test_tx_pacer_long.test_setup_burst).
 
-A write of the time base shows in the pacer as a time that did not step by
-one. A flow listed in level 0 then keeps the delay it had left. Level 1
+The pacer registers the time base plus one and takes it as now in the next
+cycle, so a write of the time base reaches the pacer one cycle late. It
+shows there as a time that did not step by one. A flow listed in level 0
+then keeps the delay it had left. Level 1
 starts again at the current slot, and a sweep starts each of its 2,048 slots
 once more, whatever its time, in the cycles in which no slot is due. The
 sweep walks the overflow list when it passes slot 0. Each flow it finds is
