@@ -297,7 +297,7 @@ module rcc_wheel_l1
   ) u_walk (
       .clk               (clk),
       .rst_n             (rst_n),
-      .now_stamp_i       (now_stamp_i),
+      .now_next_i        (now_next_i),
       .load_i            (load_q[ReadDelay-1]),
       .head_i            (head_rdata),
       .over_start_i      (over_start),

@@ -11,7 +11,7 @@ module rcc_wheel_l1_walk
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic [StampW-1:0] now_stamp_i,
+    input logic [StampW-1:0] now_next_i,  // next cycle's time
 
     // List heads: the head RAMs of a started slot, and the overflow list
     input  logic [Stripes-1:0]            load_i,
@@ -75,17 +75,13 @@ module rcc_wheel_l1_walk
   endfunction
 
   // Level 0 takes a time up to Reach cycles ahead, and a time beyond the
-  // spacing clamp, which is a past time read across the wrap.
-  function automatic logic is_near(logic [StampW-1:0] stamp, logic [StampW-1:0] now_stamp);
-    logic [StampW-1:0] diff;
-    diff = (stamp - now_stamp) & StampMask;
+  // spacing clamp, which is a past time read across the wrap. Both tests
+  // take the time as its distance ahead of now.
+  function automatic logic is_near(logic [StampW-1:0] diff);
     return (diff == '0) || (diff > FutureLimit) || (diff <= StampW'(Reach));
   endfunction
 
-  function automatic logic [DelayW-1:0] delay_of(logic [StampW-1:0] stamp,
-                                                 logic [StampW-1:0] now_stamp);
-    logic [StampW-1:0] diff;
-    diff = (stamp - now_stamp) & StampMask;
+  function automatic logic [DelayW-1:0] delay_of(logic [StampW-1:0] diff);
     if ((diff == '0) || (diff > FutureLimit)) return DelayW'(1);
     if (diff > StampW'(Reach)) return DelayW'(Reach);
     return DelayW'(diff);
@@ -141,6 +137,17 @@ module rcc_wheel_l1_walk
     );
   end
 
+  // OUTPUT REGISTERS
+  // Each queue head moves into a register that keeps its distance ahead of
+  // now, formed on the load and counted down every cycle, so the level tests
+  // of a cascaded flow start from flops. The register reloads in the cycle
+  // it is taken, so a group still hands over one flow per cycle.
+  logic [1:0] head_valid_q;
+  out_entry_t [1:0] head_q;
+  logic [1:0][StampW-1:0] head_diff_q;
+  logic [1:0] head_take;
+  logic [1:0] head_load;
+
   // Heads that level 0 takes go there, others back into this wheel, one per
   // cycle. A near time of a class whose level-0 cursor lags too far goes to
   // the next slot to cascade and is tried again then.
@@ -148,32 +155,55 @@ module rcc_wheel_l1_walk
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      out_delay_o[g] = delay_of(out_head[g].stamp, now_stamp_i);
-      out_fits[g] = is_near(out_head[g].stamp, now_stamp_i) &&
-          (out_delay_o[g] <= room_i[ClassW'(32'(out_head[g].cls)%Cfg.num_classes)]);
-      out_valid_o[g] = !out_empty[g] && out_fits[g];
-      out_flow_o[g] = out_head[g].flow;
-      out_cls_o[g] = out_head[g].cls;
+      out_delay_o[g] = delay_of(head_diff_q[g]);
+      out_fits[g] = is_near(head_diff_q[g]) &&
+          (out_delay_o[g] <= room_i[ClassW'(32'(head_q[g].cls)%Cfg.num_classes)]);
+      out_valid_o[g] = head_valid_q[g] && out_fits[g];
+      out_flow_o[g] = head_q[g].flow;
+      out_cls_o[g] = head_q[g].cls;
     end
-    reappend_want_o = (!out_empty[0] && !out_fits[0]) || (!out_empty[1] && !out_fits[1]);
+    reappend_want_o = (head_valid_q[0] && !out_fits[0]) || (head_valid_q[1] && !out_fits[1]);
     reappend = '0;
-    if (!out_empty[0] && !out_fits[0] && reappend_ok_i) begin
+    if (head_valid_q[0] && !out_fits[0] && reappend_ok_i) begin
       reappend[0] = 1'b1;
-    end else if (!out_empty[1] && !out_fits[1] && reappend_ok_i) begin
+    end else if (head_valid_q[1] && !out_fits[1] && reappend_ok_i) begin
       reappend[1] = 1'b1;
     end
     for (int g = 0; g < 2; g++) begin
-      out_pop[g] = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
+      head_take[g] = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
+      head_load[g] = !out_empty[g] && (!head_valid_q[g] || head_take[g]);
+      out_pop[g] = head_load[g];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        head_valid_q[g] <= head_load[g] || (head_valid_q[g] && !head_take[g]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < 2; g++) begin
+      if (head_load[g]) begin
+        head_q[g] <= out_head[g];
+        head_diff_q[g] <= (out_head[g].stamp - now_next_i) & StampMask;
+      end else begin
+        head_diff_q[g] <= (head_diff_q[g] - 1'b1) & StampMask;
+      end
     end
   end
 
   assign reappend_valid_o = (reappend != '0);
-  assign reappend_flow_o  = reappend[1] ? out_head[1].flow : out_head[0].flow;
-  assign reappend_stamp_o = reappend[1] ? out_head[1].stamp : out_head[0].stamp;
+  assign reappend_flow_o  = reappend[1] ? head_q[1].flow : head_q[0].flow;
+  assign reappend_stamp_o = reappend[1] ? head_q[1].stamp : head_q[0].stamp;
 
   // Re-appended flows keep their class in the time RAM.
   logic unused_reappend_cls;
-  assign unused_reappend_cls = ^{out_head[0].cls, out_head[1].cls};
+  assign unused_reappend_cls = ^{head_q[0].cls, head_q[1].cls};
 
   // Each walker follows one list, one step per read latency. A step reads
   // the link and the stored time of its flow in the bank of that flow. Two
