@@ -344,12 +344,17 @@ module rcc_tx_pacer_time
   logic [ReadDelay-1:0][FlowW-1:0] wake_pipe_flow_q;
   time_word_t [ReadDelay-1:0] wake_pipe_word_q;
   time_op_t granted_op;
+  logic [TimeBankW-1:0] granted_bank;
   time_word_t wake_word;
 
   always_comb begin
     granted_op = tq_head[0];
+    granted_bank = '0;
     for (int j = 0; j < TimeBanks; j++) begin
-      if (grant_insert[j]) granted_op = tq_head[j];
+      if (grant_insert[j]) begin
+        granted_op = tq_head[j];
+        granted_bank = TimeBankW'(j);
+      end
     end
   end
 
@@ -364,7 +369,7 @@ module rcc_tx_pacer_time
 
   always_ff @(posedge clk) begin
     wake_pipe_read_q[0] <= (granted_op.op == OpRead);
-    wake_pipe_bank_q[0] <= time_bank(granted_op.flow);
+    wake_pipe_bank_q[0] <= granted_bank;
     wake_pipe_flow_q[0] <= granted_op.flow;
     wake_pipe_word_q[0].due <= 1'b0;
     wake_pipe_word_q[0].stamp <= granted_op.stamp;

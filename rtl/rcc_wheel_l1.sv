@@ -185,6 +185,8 @@ module rcc_wheel_l1
   logic drained;
   logic start;
   logic over_start;
+  logic over_walk_q;
+  logic [FlowW-1:0] over_walk_head_q;
 
   // The start time test is formed a cycle ahead, from the next slot to
   // start and the next time.
@@ -240,7 +242,22 @@ module rcc_wheel_l1
   assign sweep_start = init_done_i && sweep_q && stripes_idle && !jump_q && !start_due;
   assign start = due_start || sweep_start;
   assign started_slot = due_start ? next_slot_q : sweep_slot_q;
-  assign over_start = start && (started_slot == '0) && over_valid_q && !walk_busy[Stripes];
+  assign over_start = start && (started_slot == '0) && over_valid_q && !walk_busy[Stripes]
+      && !over_walk_q;
+
+  // The overflow walker takes its list a cycle after the start, so the start
+  // test stays off its step choice. The head is the one of the start cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_walk_q <= 1'b0;
+    end else begin
+      over_walk_q <= over_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (over_start) over_walk_head_q <= over_head_q;
+  end
   assign near_slot = fence_q ? SlotW'(next_slot_q + 1'b1) : next_slot_q;
 
   // The engine follows the clock until the RAMs are ready.
@@ -300,8 +317,8 @@ module rcc_wheel_l1
       .now_next_i        (now_next_i),
       .load_i            (load_q[ReadDelay-1]),
       .head_i            (head_rdata),
-      .over_start_i      (over_start),
-      .over_head_i       (over_head_q),
+      .over_start_i      (over_walk_q),
+      .over_head_i       (over_walk_head_q),
       .busy_o            (walk_busy),
       .next_write_valid_i(next_write_valid),
       .next_write_bank_i (next_write_bank),
