@@ -539,7 +539,8 @@ the README's known issues.
        cycle in an entry stage, one of them beside each insert grant, and a
        near wake insert reaches level 0 one cycle after its read, only with
        its delay below the room. Pacer levels gives the rules.
-     - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_tx_pacer,
+     - ``make synth SYNTH_TOP=rcc_tx_pacer`` (still misses, by 418 ps, on
+       the ready-list pop from bank_ok_i), test_tx_pacer,
        test_tx_pacer_long, test_throughput.
    * - PS1
      - RTO checks issued on consecutive cycles and then ACKs at one per
