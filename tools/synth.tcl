@@ -1,11 +1,41 @@
 # Synthesis and timing of one top module on the ASAP7 slow corner.
-# Words: top module, file list, constraints, output folder, threads.
+# Words: top module, file list, constraints, output folder, threads, then
+# optional -parameter NAME=VALUE (repeatable), -stages DIR and -netlist_only.
 
-if {[llength $argv] != 5} {
-  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS"
+set usage "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS\
+  ?-parameter NAME=VALUE ..? ?-stages DIR? ?-netlist_only?"
+if {[llength $argv] < 5} {
+  puts stderr $usage
   exit 2
 }
 lassign $argv top file_list sdc out_dir threads
+
+# OPTIONS
+# A netlist for an equivalence check or a gate-level run is written with its
+# stages, and the timing reports and the verdict on the clock are left out.
+set parameters {}
+set stages_dir ""
+set netlist_only 0
+set options [lrange $argv 5 end]
+while {[llength $options] > 0} {
+  set options [lassign $options option]
+  switch -- $option {
+    -parameter {
+      set options [lassign $options value]
+      lappend parameters -parameter $value
+    }
+    -stages {
+      set options [lassign $options stages_dir]
+    }
+    -netlist_only {
+      set netlist_only 1
+    }
+    default {
+      puts stderr $usage
+      exit 2
+    }
+  }
+}
 
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
   puts stderr "synth: FLOW_HOME names no flow installation"
@@ -91,13 +121,25 @@ set_memory_limit 8192
 set_keep_hierarchy {*}[lmap unit $units {string cat [string range $unit 0 end-1] ?}]
 set_design_rules -same_polarity
 set_reset_inputs rst_n
-read_rtl -top $top {*}$sources
+read_rtl -top $top {*}$parameters {*}$sources
 read_sdc $sdc
 
-synthesize
+file mkdir $out_dir
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
+
+if {$netlist_only} {
+  write_netlist $out_dir/$top.v
+  report_results > $out_dir/results.txt
+  puts "synth: netlist of $top written"
+  exit 0
+}
 
 # REPORTS
-file mkdir $out_dir
 file delete -force $out_dir/unit_paths.txt $out_dir/register_paths.txt
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt

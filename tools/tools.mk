@@ -29,3 +29,26 @@ SYNTH_THREADS ?= 4
 SYNTH_CMD = mkdir -p $(4) && \
 	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) 2>&1 | tee $(4)/synth.log && \
 	! grep -n 'SDC-002' $(4)/synth.log
+
+# NETLISTS FOR EQUIVALENCE AND GATE-LEVEL SIMULATION
+# $(1) top module, $(2) file list, $(3) constraints, $(4) output folder,
+# $(5) parameter NAME=VALUE of the top module (may be empty). The run keeps
+# the synthesis stages in $(4)/stages, which guide the equivalence checker,
+# and writes no timing reports.
+NETLIST_CMD = mkdir -p $(4) && \
+	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) \
+		$(if $(5),-parameter $(5)) -stages $(4)/stages -netlist_only > $(4)/synth.log 2>&1 && \
+	! grep -n 'SDC-002' $(4)/synth.log
+
+# EQUIVALENCE
+# $(1) module, $(2) netlist, $(3) run folder, $(4) further words for
+# eqcheck.sh. The reference is $(1) from the layout file list with
+# EQ_PARAMETER. Physical-only cells of a routed netlist are passed over.
+EQ_THREADS ?= 2
+EQ_BUDGET ?= 3600
+EQ_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+	DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+EQCHECK_CMD = tools/eqcheck.sh --top $(1) --netlist $(2) --out $(3) \
+	--files $(LAYOUT_F) --macros $(MACROS_F) --parameter $(EQ_PARAMETER) \
+	--threads $(EQ_THREADS) --budget $(EQ_BUDGET) $(4)
+EQCHECK_PHYSICAL_ARGS = $(foreach cell,$(EQ_PHYSICAL_CELLS),--ignore-cell $(cell))
