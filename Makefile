@@ -24,7 +24,8 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model formal synth \
+	eqcheck eqcheck-netlist gatesim clean
 all: lint elab test
 
 # LINT
@@ -262,6 +263,51 @@ SYNTH_SDC ?= syn/rcc.sdc
 
 synth:
 	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_F),$(SYNTH_SDC),$(BUILD)/synth/$(SYNTH_TOP))
+
+# EQUIVALENCE
+# Each unit of the layout build is synthesized alone at the layout
+# configuration, and its netlist is proved equal to its RTL with the memory
+# macros compared at their pins. Every unit runs, one after another, and the
+# target fails unless each was proved. A time-out, an open proof or a missing
+# result is a failure. eqcheck-netlist proves a netlist made elsewhere, such
+# as a routed one, against its unit (EQ_UNIT, EQ_NETLIST, and optionally
+# EQ_STAGES, the synthesis stages of that netlist, and EQ_NETLIST_TOP).
+EQ_UNITS ?= rcc_csr rcc_ingress rcc_ctx_store rcc_tx_pacer rcc_tx_arbiter rcc_grant_sched \
+	rcc_grant_pacer rcc_path_sel rcc_timer
+EQ_PARAMETER := Cfg=rcc_pkg::RccCfgLayout
+EQ_OUT := $(BUILD)/eqcheck
+EQ_RUNS := $(addprefix $(EQ_OUT)/,$(EQ_UNITS))
+EQ_UNIT ?=
+EQ_NETLIST ?=
+EQ_STAGES ?=
+EQ_NETLIST_TOP ?=
+EQ_DIR ?= $(EQ_OUT)/netlist/$(EQ_UNIT)
+
+.PHONY: $(EQ_RUNS)
+$(EQ_RUNS): $(EQ_OUT)/%:
+	@rm -rf $@ && mkdir -p $@
+	@echo "synthesize $* at the layout configuration"
+	@start=$$(date +%s); \
+	$(call NETLIST_CMD,$*,$(LAYOUT_F),$(SYNTH_SDC),$@/net,$(EQ_PARAMETER)) || \
+		{ echo "synthesis of $* failed ($@/net/synth.log)"; rm -f $@/net/$*.v; }; \
+	echo $$(($$(date +%s) - start)) > $@/synth_seconds.txt
+	@echo "prove $*"
+	@$(call EQCHECK_CMD,$*,$@/net/$*.v,$@,--stages $@/net/stages) || true
+
+eqcheck: $(EQ_RUNS)
+	@status=0; \
+	for run in $(EQ_RUNS); do \
+		unit=$$(basename $$run); \
+		result=$$(cat $$run/result.txt 2>/dev/null || echo "$$unit FAIL no result"); \
+		echo "$$result synthesis=$$(cat $$run/synth_seconds.txt 2>/dev/null || echo ?)s"; \
+		case "$$result" in "$$unit PASS "*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
+
+eqcheck-netlist:
+	@test -n "$(EQ_UNIT)" && test -n "$(EQ_NETLIST)" || { echo "eqcheck-netlist needs EQ_UNIT and EQ_NETLIST"; exit 1; }
+	$(call EQCHECK_CMD,$(EQ_UNIT),$(EQ_NETLIST),$(EQ_DIR),$(if $(EQ_STAGES),--stages $(EQ_STAGES)) \
+		$(if $(EQ_NETLIST_TOP),--netlist-top $(EQ_NETLIST_TOP)) $(EQCHECK_PHYSICAL_ARGS))
 
 clean:
 	rm -rf $(BUILD)
