@@ -52,3 +52,14 @@ EQCHECK_CMD = tools/eqcheck.sh --top $(1) --netlist $(2) --out $(3) \
 	--files $(LAYOUT_F) --macros $(MACROS_F) --parameter $(EQ_PARAMETER) \
 	--threads $(EQ_THREADS) --budget $(EQ_BUDGET) $(4)
 EQCHECK_PHYSICAL_ARGS = $(foreach cell,$(EQ_PHYSICAL_CELLS),--ignore-cell $(cell))
+
+# GATE-LEVEL SIMULATION
+# $(1) top module, $(2) sources, $(3) work folder. As SIM_CMD, with the
+# specify blocks of the cell models left out, so the netlist runs without
+# delays or timing checks, from X.
+GATE_SIM_THREADS ?= 2
+GATE_SIM_CMD = poppy sim --timescale 1ns/1ps -nospecify \
+	-vpi $$(cocotb-config --lib-name-path vpi icarus) \
+	--top $(1) --seed $(SEED) --threads $(GATE_SIM_THREADS) --build-threads 2 \
+	--stop-after-errors 1 --cache $(3) \
+	$(2)
