@@ -309,5 +309,59 @@ eqcheck-netlist:
 	$(call EQCHECK_CMD,$(EQ_UNIT),$(EQ_NETLIST),$(EQ_DIR),$(if $(EQ_STAGES),--stages $(EQ_STAGES)) \
 		$(if $(EQ_NETLIST_TOP),--netlist-top $(EQ_NETLIST_TOP)) $(EQCHECK_PHYSICAL_ARGS))
 
+# GATE-LEVEL SIMULATION
+# The layout build is synthesized to one netlist, which runs the test module
+# of dv/gates on the ASAP7 cell models of the platform (used where they lie)
+# and the macro models, with no delays or timing checks. Every register
+# starts unknown. The test checks that each control output is known in every
+# cycle after reset, and runs top-level tests against the model.
+# GATE_NETLIST takes a netlist made elsewhere instead, and GATE_SOURCES=rtl
+# runs the same test module on the RTL of the layout build.
+GATE_TEST := dv/gates/test_gates.py
+GATE_OUT := $(BUILD)/gatesim
+GATE_TOP := rcc_top_layout
+GATE_NETLIST ?= $(GATE_OUT)/net/$(GATE_TOP).v
+GATE_SOURCES ?= netlist
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_FILES_netlist := $(GATE_NETLIST) $(GATE_CELL_MODELS) -f $(MACROS_F)
+GATE_FILES_rtl := $(SOURCES_layout)
+GATE_RUN := $(GATE_OUT)/test/$(GATE_SOURCES)
+
+.PHONY: gatesim-netlist
+gatesim-netlist:
+ifeq ($(GATE_SOURCES),netlist)
+ifeq ($(GATE_NETLIST),$(GATE_OUT)/net/$(GATE_TOP).v)
+	@rm -rf $(GATE_OUT)/net
+	@echo "synthesize $(GATE_TOP)"
+	$(call NETLIST_CMD,$(GATE_TOP),$(LAYOUT_F),$(SYNTH_SDC),$(GATE_OUT)/net,)
+endif
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -d $(GATE_CELL_DIR) || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@for model in $(GATE_CELL_MODELS); do test -f $$model || { echo "no cell model $$model"; exit 1; }; done
+endif
+# A run of the netlist takes far longer than one of the RTL, so it has its
+# own time limit.
+GATE_TIMEOUT ?= 10800
+.PHONY: $(GATE_RUN)
+$(GATE_RUN): gatesim-netlist
+	@rm -rf $@ && mkdir -p $@ $(GATE_OUT)/cache
+	@echo "simulate $@ on $(GATE_TOP) ($(GATE_SOURCES))"
+	@status=0; start=$$(date +%s); \
+	$(COCOTB_ENV) \
+	COCOTB_TEST_MODULES=$(call module_name,$(GATE_TEST)) \
+	COCOTB_TOPLEVEL=$(GATE_TOP) \
+	COCOTB_RESULTS_FILE=$(abspath $@)/results.xml \
+	PYTHONPATH=$(abspath dv):$(abspath $(dir $(GATE_TEST))) \
+	RCC_BUILD=layout \
+	timeout $(GATE_TIMEOUT) \
+	$(call GATE_SIM_CMD,$(GATE_TOP),$(GATE_FILES_$(GATE_SOURCES)),$(GATE_OUT)/cache) \
+	> $@/sim.log 2>&1 || status=$$?; \
+	echo $$status > $@/sim.rc; \
+	echo "$$(($$(date +%s) - start)) s" > $@/seconds.txt
+
+gatesim: $(GATE_RUN)
+	$(PYTHON) dv/check_results.py $(GATE_RUN)
+
 clean:
 	rm -rf $(BUILD)
