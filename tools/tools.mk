@@ -32,12 +32,12 @@ SYNTH_CMD = mkdir -p $(4) && \
 
 # NETLISTS FOR EQUIVALENCE AND GATE-LEVEL SIMULATION
 # $(1) top module, $(2) file list, $(3) constraints, $(4) output folder,
-# $(5) parameter NAME=VALUE of the top module (may be empty). The run keeps
-# the synthesis stages in $(4)/stages, which guide the equivalence checker,
-# and writes no timing reports.
+# $(5) parameter NAME=VALUE of the top module (may be empty), $(6) folder of
+# the synthesis stages, which guide the equivalence checker (may be empty).
+# The run writes no timing reports.
 NETLIST_CMD = mkdir -p $(4) && \
 	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) \
-		$(if $(5),-parameter $(5)) -stages $(4)/stages -netlist_only > $(4)/synth.log 2>&1 && \
+		$(if $(5),-parameter $(5)) $(if $(6),-stages $(6)) -netlist_only > $(4)/synth.log 2>&1 && \
 	! grep -n 'SDC-002' $(4)/synth.log
 
 # EQUIVALENCE
