@@ -288,7 +288,7 @@ $(EQ_RUNS): $(EQ_OUT)/%:
 	@rm -rf $@ && mkdir -p $@
 	@echo "synthesize $* at the layout configuration"
 	@start=$$(date +%s); \
-	$(call NETLIST_CMD,$*,$(LAYOUT_F),$(SYNTH_SDC),$@/net,$(EQ_PARAMETER)) || \
+	$(call NETLIST_CMD,$*,$(LAYOUT_F),$(SYNTH_SDC),$@/net,$(EQ_PARAMETER),$@/net/stages) || \
 		{ echo "synthesis of $* failed ($@/net/synth.log)"; rm -f $@/net/$*.v; }; \
 	echo $$(($$(date +%s) - start)) > $@/synth_seconds.txt
 	@echo "prove $*"
@@ -334,7 +334,7 @@ ifeq ($(GATE_SOURCES),netlist)
 ifeq ($(GATE_NETLIST),$(GATE_OUT)/net/$(GATE_TOP).v)
 	@rm -rf $(GATE_OUT)/net
 	@echo "synthesize $(GATE_TOP)"
-	$(call NETLIST_CMD,$(GATE_TOP),$(LAYOUT_F),$(SYNTH_SDC),$(GATE_OUT)/net,)
+	$(call NETLIST_CMD,$(GATE_TOP),$(LAYOUT_F),$(SYNTH_SDC),$(GATE_OUT)/net,,)
 endif
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
 	@test -d $(GATE_CELL_DIR) || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
