@@ -97,7 +97,8 @@ async def test_reset_values(dut):
     await run_watched(dut, test_smoke.test_reset_values)
 
 
+# A short pull-mode case, because the netlist simulates slowly
 @cocotb.test()
-async def test_pull_transfers(dut):
-    """The random pull-mode transfers of test_pull, with control outputs watched."""
-    await run_watched(dut, test_pull.test_pull_transfers)
+async def test_grant_cut(dut):
+    """Grants that end inside a packet (test_pull), with control outputs watched."""
+    await run_watched(dut, test_pull.test_grant_cut)
