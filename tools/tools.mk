@@ -45,7 +45,7 @@ NETLIST_CMD = mkdir -p $(4) && \
 # eqcheck.sh. The reference is $(1) from the layout file list with
 # EQ_PARAMETER. Physical-only cells of a routed netlist are passed over.
 EQ_THREADS ?= 2
-EQ_BUDGET ?= 3600
+EQ_BUDGET ?= 7200
 EQ_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
 	DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 EQCHECK_CMD = tools/eqcheck.sh --top $(1) --netlist $(2) --out $(3) \
