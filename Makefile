@@ -340,6 +340,7 @@ endif
 	@test -d $(GATE_CELL_DIR) || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
 	@for model in $(GATE_CELL_MODELS); do test -f $$model || { echo "no cell model $$model"; exit 1; }; done
 endif
+
 # A run of the netlist takes far longer than one of the RTL, so it has its
 # own time limit.
 GATE_TIMEOUT ?= 10800
