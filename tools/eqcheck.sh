@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Proves one netlist equal to the RTL of its module with eqcheck. The
-# reference is written by gatesyn ref from the same file lists, and memory
-# macros stay boxes that are compared at their pins. Exit 0 only on a proof.
 set -euo pipefail
 
 usage() {
