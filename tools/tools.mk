@@ -29,3 +29,42 @@ SYNTH_THREADS ?= 4
 SYNTH_CMD = mkdir -p $(4) && \
 	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) 2>&1 | tee $(4)/synth.log && \
 	! grep -n 'SDC-002' $(4)/synth.log
+
+# PLACE AND ROUTE
+# Synthesis of one unit of the layout build for the layout flow, on the slow
+# corner with the memory macros as library cells. $(1) unit module, $(2) file
+# list, $(3) constraints, $(4) netlist, $(5) folder of the stages that the
+# equivalence check takes as hints. Registers keep their polarity and constants
+# come from tie cells, as the router expects.
+PNR_THREADS ?= 3
+PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_CELL_LIBS = $(PNR_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(PNR_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(PNR_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(PNR_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(PNR_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+PNR_MACRO_LIBS = $(sort $(wildcard $(PNR_LIB_DIR)/fakeram*.lib))
+PNR_LIB_FLAGS = $(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),--lib $(lib))
+PNR_SYNTH_CMD = gatesyn --top $(1) -G Cfg=$(PNR_CFG) -f $(2) $(PNR_LIB_FLAGS) \
+	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	--sdc $(3) --same-polarity --reset rst_n --mem-max-bits 8192 \
+	--tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H \
+	--stages $(5) --threads $(PNR_THREADS) --stat $(dir $(4))synth_stat.txt -o $(4) \
+	> $(dir $(4))synth.log 2>&1 && \
+	! grep -n 'SDC-002' $(dir $(4))synth.log
+
+# The stock flow, with the router in place of OpenROAD. $(1) flow target,
+# $(2) results folder, then the flow's variables. The synthesized netlist and
+# constraints are already in the results folder, and -o keeps the flow's own
+# synthesis from running again.
+PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	OPENROAD_EXE=$$(command -v laypnr) \
+	-o $(2)/1_2_yosys.v -o $(2)/1_2_yosys.sdc $(3) $(1)
+
+# EQUIVALENCE OF ROUTED NETLISTS
+# $(1) unit module, $(2) file list, $(3) routed netlist, $(4) stages of its
+# synthesis, $(5) work folder. Only a proof passes; "not equivalent", no
+# answer, a refused input and a time-out all fail.
+PNR_EQ_WALL ?= 1800
+PNR_EQ_CMD = tools/pnr_eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(PNR_CFG) $(PNR_EQ_WALL) $(PNR_THREADS) \
+	$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)
