@@ -24,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model formal synth pnr clean
 all: lint elab test
 
 # LINT
@@ -262,6 +262,50 @@ SYNTH_SDC ?= syn/rcc.sdc
 
 synth:
 	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_F),$(SYNTH_SDC),$(BUILD)/synth/$(SYNTH_TOP))
+
+# PLACE AND ROUTE
+# Outside CI. Each unit of the layout build is synthesized with the layout
+# configuration, taken through the stock flow ($(FLOW_HOME), platform asap7)
+# under syn/layout.mk and syn/rcc.sdc, checked, and its routed netlist proved
+# equal to its RTL. Units run one at a time and in order of size, a failed unit
+# does not stop the next, and syn/layout_report.py fails the target unless
+# every unit routes, meets both corners and is proved.
+PNR_UNITS ?= rcc_ingress rcc_grant_pacer rcc_path_sel rcc_tx_arbiter rcc_csr
+PNR_CFG := rcc_pkg::RccCfgLayout
+PNR_OUT := $(abspath $(BUILD)/pnr)
+PNR_FLOW_VARS = DESIGN_CONFIG=$(abspath syn/layout.mk) WORK_HOME=$(PNR_OUT) PNR_HOME=$(CURDIR)
+
+pnr_results = $(PNR_OUT)/results/asap7/$(1)/base
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/layout_report.py --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+define pnr_rule
+pnr-$(1):
+	@rm -rf $(PNR_OUT)/$(1) $(PNR_OUT)/*/asap7/$(1)
+	@mkdir -p $(PNR_OUT)/$(1) $(call pnr_results,$(1))
+	@date +%s > $(PNR_OUT)/$(1)/start
+	@echo "synthesize $(1)"
+	@$$(call PNR_SYNTH_CMD,$(1),$(LAYOUT_F),syn/rcc.sdc,$(call pnr_results,$(1))/1_2_yosys.v,$(PNR_OUT)/$(1)/stages) || \
+		{ tail -n 20 $(call pnr_results,$(1))/synth.log; exit 1; }
+	@cp syn/rcc.sdc $(call pnr_results,$(1))/1_2_yosys.sdc
+	@echo "place and route $(1), log in $(PNR_OUT)/$(1)/flow.log"
+	@$$(call PNR_FLOW_CMD,finish,$(call pnr_results,$(1)),$(PNR_FLOW_VARS) PNR_UNIT=$(1) \
+		PNR_NETLIST=$(call pnr_results,$(1))/1_2_yosys.v) > $(PNR_OUT)/$(1)/flow.log 2>&1 || \
+		{ tail -n 20 $(PNR_OUT)/$(1)/flow.log; exit 1; }
+	@date +%s > $(PNR_OUT)/$(1)/routed
+	@echo "prove the routed netlist of $(1) equal to its RTL"
+	@$$(call PNR_EQ_CMD,$(1),$(LAYOUT_F),$(call pnr_results,$(1))/6_final.v,$(PNR_OUT)/$(1)/stages,$(PNR_OUT)/$(1)/equivalence) \
+		> $(PNR_OUT)/$(1)/equivalence.txt
+	@date +%s > $(PNR_OUT)/$(1)/end
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
 
 clean:
 	rm -rf $(BUILD)

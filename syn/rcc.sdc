@@ -3,10 +3,12 @@ set clk_period 2220
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Port budgets: a third of the cycle outside the block, each side
+# Port budgets: a third of the cycle outside the block, each side. The reset
+# takes both delays too, so that every port has a minimum and a maximum.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk -max [expr {$clk_period * 0.33}] $data_inputs
-set_input_delay -clock clk -min 20 $data_inputs
+set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max [expr {$clk_period * 0.33}] $timed_inputs
+set_input_delay -clock clk -min 20 $timed_inputs
 set_output_delay -clock clk -max [expr {$clk_period * 0.33}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 

@@ -1,0 +1,47 @@
+# Layout of one unit of the layout build on ASAP7, for the stock OpenROAD flow.
+# The Makefile sets PNR_UNIT (the unit's module), PNR_NETLIST and PNR_HOME.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_HOME)/syn/rcc.sdc
+
+# CORNERS
+# The memory macros have one typical Liberty view, which is read at both
+# corners because the platform has no slow or fast view of them.
+MACRO_NAMES = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+	fakeram7_256x34 fakeram7_256x32 fakeram_512x8 fakeram7_128x64 fakeram7_64x256 \
+	fakeram7_64x28 fakeram7_64x25 fakeram7_64x21
+MACRO_LIB_FILES = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIB_FILES)
+export ADDITIONAL_LIBS = $(MACRO_LIB_FILES)
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+# FLOORPLAN AND PLACEMENT
+# Defaults for every unit, and a unit's own value where one is set below.
+CORE_UTILIZATION_DEFAULT = 40
+PLACE_DENSITY_DEFAULT = 0.60
+
+CORE_UTILIZATION_rcc_path_sel = 30
+CORE_UTILIZATION_rcc_ctx_store = 30
+
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
+export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(PNR_UNIT)),$(PLACE_DENSITY_DEFAULT))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 4 4
+
+# Repair reaches every failing endpoint, and hold repair may add buffers up
+# to HOLD_BUFFER_PERCENT of the cells.
+export TNS_END_PERCENT = 100
+export HOLD_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(PNR_HOME)/syn/layout_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/syn/layout_hold.tcl
+
+export NUM_CORES ?= 3
+
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/syn/layout_signoff.tcl
