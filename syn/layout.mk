@@ -29,15 +29,24 @@ PLACE_DENSITY_DEFAULT = 0.60
 CORE_UTILIZATION_rcc_path_sel = 30
 CORE_UTILIZATION_rcc_ctx_store = 30
 
+# The grant pacer has 8,939 port bits, most of them configuration, so its die
+# is set by the pins. They take every track, and the core is left emptier.
+CORE_UTILIZATION_rcc_grant_pacer = 25
+PLACE_PINS_ARGS_rcc_grant_pacer = -min_distance 1 -min_distance_in_tracks
+
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),$(CORE_UTILIZATION_DEFAULT))
 export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(PNR_UNIT)),$(PLACE_DENSITY_DEFAULT))
+export PLACE_PINS_ARGS = $(PLACE_PINS_ARGS_$(PNR_UNIT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 4 4
 
 # Repair reaches every failing endpoint, and hold repair may add buffers up
-# to HOLD_BUFFER_PERCENT of the cells.
+# to HOLD_BUFFER_PERCENT of the cells. Hold is repaired on placement
+# estimates with 10 ps to spare, because the routed wires of the fast corner
+# came out up to 3 ps shorter in time than estimated.
 export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 10
 export HOLD_BUFFER_PERCENT = 100
 export PRE_CTS_TCL = $(PNR_HOME)/syn/layout_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/syn/layout_hold.tcl
