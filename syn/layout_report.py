@@ -5,7 +5,10 @@ import argparse
 import pathlib
 import sys
 
-FIGURES = ["cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted", "drc"]
+FIGURES = ["cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted",
+           "wiring_faults", "drc"]
+# A slack this large means that no path was timed
+UNTIMED = 1e6
 SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 
 
@@ -41,11 +44,15 @@ def judge(out, unit):
     figures, problems = read_figures(out / "reports" / "asap7" / unit / "base" / "signoff.txt")
     if figures.get("unrouted", 0) > 0:
         problems.append(f"{figures['unrouted']:.0f} nets unrouted")
+    if figures.get("wiring_faults", 0) > 0:
+        problems.append(f"{figures['wiring_faults']:.0f} wiring faults")
     if figures.get("drc", 0) > 0:
         problems.append(f"{figures['drc']:.0f} DRC violations")
     for name in SLACKS:
         if figures.get(name, 0) < 0:
             problems.append(f"{name} slack {figures[name]:.1f} ps")
+        elif figures.get(name, 0) > UNTIMED:
+            problems.append(f"{name} has no timed path")
 
     equivalence_file = folder / "equivalence.txt"
     equivalence = equivalence_file.read_text().strip() if equivalence_file.is_file() else ""
@@ -70,7 +77,7 @@ def main():
     args = parser.parse_args()
 
     header = ["unit", "cells", "macros", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
-              "unrouted", "DRC", "equivalence", "layout s", "proof s", "result"]
+              "unrouted", "wiring", "DRC", "equivalence", "layout s", "proof s", "result"]
     rows = []
     failed = 0
     for unit in args.units:
@@ -82,6 +89,7 @@ def main():
                      cell(figures.get("area"), "{:.1f}"),
                      *[cell(figures.get(name), "{:.1f}") for name in SLACKS],
                      cell(figures.get("unrouted"), "{:.0f}"),
+                     cell(figures.get("wiring_faults"), "{:.0f}"),
                      cell(figures.get("drc"), "{:.0f}"),
                      equivalence,
                      cell(layout_seconds, "{}"),

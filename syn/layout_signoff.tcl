@@ -60,3 +60,8 @@ close $channel
 puts $figures "drc $violations"
 
 close $figures
+
+# Opens by metal, from the router's own check, which WIRING_CHECK_TCL names
+if {[info exists ::env(WIRING_CHECK_TCL)]} {
+  source $::env(WIRING_CHECK_TCL)
+}
