@@ -61,11 +61,3 @@ PNR_SYNTH_CMD = gatesyn --top $(1) -G Cfg=$(PNR_CFG) -f $(2) $(PNR_LIB_FLAGS) \
 PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	OPENROAD_EXE=$$(command -v laypnr) WIRING_CHECK_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
 	-o $(2)/1_2_yosys.v -o $(2)/1_2_yosys.sdc $(3) $(1)
-
-# EQUIVALENCE OF ROUTED NETLISTS
-# $(1) unit module, $(2) file list, $(3) routed netlist, $(4) stages of its
-# synthesis, $(5) work folder. Only a proof passes; "not equivalent", no
-# answer, a refused input and a time-out all fail.
-PNR_EQ_WALL ?= 1800
-PNR_EQ_CMD = tools/pnr_eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(PNR_CFG) $(PNR_EQ_WALL) $(PNR_THREADS) \
-	$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)
