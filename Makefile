@@ -267,7 +267,8 @@ synth:
 # Outside CI. Each unit of the layout build is synthesized with the layout
 # configuration, taken through the stock flow ($(FLOW_HOME), platform asap7)
 # under syn/layout.mk and syn/rcc.sdc, checked, and its routed netlist proved
-# equal to its RTL. Units run one at a time and in order of size, a failed unit
+# equal to its RTL by eqcheck-netlist with the stages of its own synthesis.
+# Units run one at a time and in order of size, a failed unit
 # does not stop the next, and syn/layout_report.py fails the target unless
 # every unit routes, meets both corners and is proved.
 PNR_UNITS ?= rcc_ingress rcc_grant_pacer rcc_path_sel rcc_tx_arbiter rcc_csr
@@ -301,8 +302,8 @@ pnr-$(1):
 		{ tail -n 20 $(PNR_OUT)/$(1)/flow.log; exit 1; }
 	@date +%s > $(PNR_OUT)/$(1)/routed
 	@echo "prove the routed netlist of $(1) equal to its RTL"
-	@$$(call PNR_EQ_CMD,$(1),$(LAYOUT_F),$(call pnr_results,$(1))/6_final.v,$(PNR_OUT)/$(1)/stages,$(PNR_OUT)/$(1)/equivalence) \
-		> $(PNR_OUT)/$(1)/equivalence.txt
+	@$(MAKE) --no-print-directory eqcheck-netlist EQ_UNIT=$(1) EQ_NETLIST=$(call pnr_results,$(1))/6_final.v \
+		EQ_STAGES=$(PNR_OUT)/$(1)/stages EQ_DIR=$(PNR_OUT)/$(1)/equivalence
 	@date +%s > $(PNR_OUT)/$(1)/end
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))

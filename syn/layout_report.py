@@ -54,11 +54,14 @@ def judge(out, unit):
         elif figures.get(name, 0) > UNTIMED:
             problems.append(f"{name} has no timed path")
 
-    equivalence_file = folder / "equivalence.txt"
-    equivalence = equivalence_file.read_text().strip() if equivalence_file.is_file() else ""
-    if not equivalence:
+    # The line is "UNIT PASS|FAIL exit=N seconds=S".
+    result_file = folder / "equivalence" / "result.txt"
+    words = result_file.read_text().split() if result_file.is_file() else []
+    if len(words) >= 3 and words[0] == unit and words[1] in ("PASS", "FAIL"):
+        equivalence = "proved" if words[1] == "PASS" else f"failed ({words[2]})"
+    else:
         equivalence = "not run"
-    if not equivalence.startswith("proved"):
+    if equivalence != "proved":
         problems.append(f"equivalence {equivalence}")
 
     layout_seconds = read_seconds(folder, "start", "routed")
