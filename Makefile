@@ -304,7 +304,6 @@ pnr-$(1):
 	@echo "prove the routed netlist of $(1) equal to its RTL"
 	@$(MAKE) --no-print-directory eqcheck-netlist EQ_UNIT=$(1) EQ_NETLIST=$(call pnr_results,$(1))/6_final.v \
 		EQ_STAGES=$(PNR_OUT)/$(1)/stages EQ_DIR=$(PNR_OUT)/$(1)/equivalence
-	@date +%s > $(PNR_OUT)/$(1)/end
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
 

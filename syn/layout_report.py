@@ -57,15 +57,18 @@ def judge(out, unit):
     # The line is "UNIT PASS|FAIL exit=N seconds=S".
     result_file = folder / "equivalence" / "result.txt"
     words = result_file.read_text().split() if result_file.is_file() else []
+    proof_seconds = None
     if len(words) >= 3 and words[0] == unit and words[1] in ("PASS", "FAIL"):
         equivalence = "proved" if words[1] == "PASS" else f"failed ({words[2]})"
+        for word in words[2:]:
+            if word.startswith("seconds="):
+                proof_seconds = int(word.split("=")[1])
     else:
         equivalence = "not run"
     if equivalence != "proved":
         problems.append(f"equivalence {equivalence}")
 
     layout_seconds = read_seconds(folder, "start", "routed")
-    proof_seconds = read_seconds(folder, "routed", "end")
     return figures, equivalence, layout_seconds, proof_seconds, problems
 
 
@@ -80,7 +83,7 @@ def main():
     args = parser.parse_args()
 
     header = ["unit", "cells", "macros", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
-              "unrouted", "wiring", "DRC", "equivalence", "layout s", "proof s", "result"]
+              "unrouted", "wiring", "DRC", "equivalence", "synthesis and layout s", "proof s", "result"]
     rows = []
     failed = 0
     for unit in args.units:
