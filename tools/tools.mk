@@ -56,8 +56,10 @@ PNR_SYNTH_CMD = gatesyn --top $(1) -G Cfg=$(PNR_CFG) -f $(2) $(PNR_LIB_FLAGS) \
 # The stock flow, with the router in place of OpenROAD. $(1) flow target,
 # $(2) results folder, then the flow's variables. The synthesized netlist and
 # constraints are already in the results folder, and -o keeps the flow's own
-# synthesis from running again. The sign-off hook runs the router's wiring
-# check from pnr_wiring.tcl.
+# synthesis from running again. Timing is repaired once more on the routed
+# layout (pnr_routed_repair.tcl), and the sign-off hook runs the router's
+# wiring check (pnr_wiring.tcl).
 PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	OPENROAD_EXE=$$(command -v laypnr) WIRING_CHECK_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
+	POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl \
 	-o $(2)/1_2_yosys.v -o $(2)/1_2_yosys.sdc $(3) $(1)
