@@ -55,8 +55,15 @@ puts $figures "unrouted $unrouted"
 set drc_report $::env(REPORTS_DIR)/signoff_drc.rpt
 drt::check_drc -output_file $drc_report
 set channel [open $drc_report r]
-set violations [regexp -all -line {^\s*violation type:} [read $channel]]
+set report [read $channel]
 close $channel
+set violations [regexp -all -line {^\s*violation type:} $report]
+
+# A report with text but no violation line in the known form is not taken
+# as clean.
+if {$violations == 0 && [string trim $report] ne ""} {
+  set violations unparsed
+}
 puts $figures "drc $violations"
 
 close $figures
