@@ -1,6 +1,4 @@
-# Layout of one unit of the layout build on ASAP7, for the stock OpenROAD flow.
-# The Makefile sets PNR_UNIT (the unit's module), PNR_NETLIST and PNR_HOME.
-
+# PNR_UNIT (the unit's module), PNR_NETLIST and PNR_HOME come from the Makefile
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
@@ -27,7 +25,6 @@ CORE_UTILIZATION_DEFAULT = 40
 PLACE_DENSITY_DEFAULT = 0.60
 
 CORE_UTILIZATION_rcc_path_sel = 30
-CORE_UTILIZATION_rcc_ctx_store = 30
 
 # The grant pacer has 8,939 port bits, most of them configuration, so its die
 # is set by the pins. They take every track, and the core is left emptier.
@@ -42,9 +39,9 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 4 4
 
 # Repair reaches every failing endpoint, and hold repair may add buffers up
-# to HOLD_BUFFER_PERCENT of the cells. Hold is repaired on placement
-# estimates with 10 ps to spare, because the routed wires of the fast corner
-# came out up to 3 ps shorter in time than estimated.
+# to HOLD_BUFFER_PERCENT of the cells. Hold is repaired with 10 ps to spare on
+# placement estimates, because paths into the macros came out a few
+# picoseconds faster at the fast corner once routed.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 10
 export HOLD_BUFFER_PERCENT = 100
