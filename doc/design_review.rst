@@ -543,6 +543,31 @@ the README's known issues.
        does.
      - test_pacer_rules.test_lag_boundary (lags of MAX_LAG - 1, MAX_LAG and
        MAX_LAG + 1 at two rates).
+   * - LY1
+     - After the clock tree of a unit's layout, hold missed at nearly every
+       endpoint (2,885 on the ingress), because the clock uncertainty of
+       50 ps also counts at hold and the 20 ps minimum input delay is taken
+       against the ideal clock edge while the tree inserts about 140 ps.
+       Hold repair stopped at its default buffer limit.
+     - medium
+     - Hold repair may add buffers up to the cell count. The constraints
+       are unchanged, so hold is met by buffers (the ingress grows from
+       10,727 cells synthesized to 22,776 after layout).
+     - ``make pnr``, every unit.
+   * - LY2
+     - Hold into a memory macro's address pin, repaired on placement
+       estimates, missed by 2.6 to 3.9 ps at the fast corner after
+       extraction.
+     - low
+     - Setup and hold are repaired again on the routed layout's extracted
+       parasitics.
+     - ``make pnr``, rcc_path_sel.
+   * - LY3
+     - The grant pacer's 8,939 port bits did not fit the perimeter of a die
+       sized by its cells.
+     - low
+     - Pins on every track and a core utilization of 25% for that unit.
+     - ``make pnr``, rcc_grant_pacer.
    * - RL17
      - A pull flow is set up and never sent, and one MTU is posted to it
        2^20 - 1,600 cycles later in the narrow build. Its first pass found
