@@ -39,7 +39,7 @@ module rcc_ready_list
   localparam int unsigned Stripes = Cfg.ready_stripes;
   localparam int unsigned SegDepth = 4;  // expired lists queued per stripe
   localparam int unsigned SegPtrW = $clog2(SegDepth);
-  // Per cycle the link store takes one pop read, two appends and one join.
+  // Per cycle the link store takes two chase reads, two appends and one join.
   localparam int unsigned LinkBanks = 8;
   localparam int unsigned LinkBankW = $clog2(LinkBanks);
   localparam int unsigned LinkRows = Cfg.num_flows / LinkBanks;
@@ -48,13 +48,27 @@ module rcc_ready_list
   localparam int unsigned WriteDepth = 8;  // buffered link writes per bank
   localparam int unsigned WritePtrW = $clog2(WriteDepth);
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
-  // A bank at ReadHoldLevel buffered writes takes no pop reads, so it drains.
+  // A bank with buffered writes drains one per cycle and takes no reads.
   // Appends and joins start only while every bank is at most AppendLevel,
   // which leaves room for those already in the wheel's pipelines.
-  localparam int unsigned ReadHoldLevel = 2;
   localparam int unsigned AppendLevel = 1;
   // A RAM request made in a cycle has its data RamLatency cycles later.
   localparam int unsigned ReadDelay = RamLatency;
+  // Each stripe follows its front list ahead of the pops and keeps up to
+  // KnownDepth flows after the head. A read lane serves the link banks of
+  // its own low bank bits, so the lanes never meet on a bank.
+  localparam int unsigned KnownDepth = 4;
+  localparam int unsigned KnownCountW = $clog2(KnownDepth + 1);
+  localparam int unsigned KnownIdxW = $clog2(KnownDepth);
+  localparam int unsigned ReadLanes = 2;
+  localparam int unsigned LaneW = $clog2(ReadLanes);
+  localparam int unsigned Users = NumClasses * Stripes;  // class, then stripe
+  localparam int unsigned UserW = $clog2(Users);
+
+  if ((Users != (1 << UserW)) || (ReadLanes != (1 << LaneW)) || (ReadLanes > LinkBanks))
+  begin : g_lane_check
+    $error("rcc_ready_list: classes, stripes and read lanes must be powers of two");
+  end
 
   // Link bank of a flow: XOR fold of its ID in LinkBankW-bit pieces, so the
   // row is the flow without its low bits.
@@ -79,19 +93,31 @@ module rcc_ready_list
   logic [NumClasses-1:0][Stripes-1:0][SegCountW-1:0] seg_count_q;
   logic [NumClasses-1:0][StripeW-1:0] rotate_q;
 
-  // Link read pipeline, tagged with the stripe waiting for its next head
-  logic [ReadDelay-1:0] read_valid_q;
-  logic [ReadDelay-1:0][ClassW-1:0] read_cls_q;
-  logic [ReadDelay-1:0][StripeW-1:0] read_stripe_q;
-  logic [ReadDelay-1:0][LinkBankW-1:0] read_bank_q;
-  logic [ReadDelay-1:0] read_hit_q;
-  logic [ReadDelay-1:0][FlowW-1:0] read_data_q;
+  // Flows known after the head of the front list, oldest first
+  logic [NumClasses-1:0][Stripes-1:0][KnownDepth-1:0][FlowW-1:0] known_flow_q;
+  logic [NumClasses-1:0][Stripes-1:0][KnownDepth-1:0][CtxBankW-1:0] known_ctx_bank_q;
+  logic [NumClasses-1:0][Stripes-1:0][KnownDepth-1:0][LinkBankW-1:0] known_link_bank_q;
+  logic [NumClasses-1:0][Stripes-1:0][KnownCountW-1:0] known_count_q;
+  logic [NumClasses-1:0][Stripes-1:0] chase_busy_q;  // a link read in flight
+  // Last known flow of the front list, whose link the chase reads next
+  logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] last_flow_q;
+  logic [NumClasses-1:0][Stripes-1:0][LinkBankW-1:0] last_link_bank_q;
+  logic [NumClasses-1:0][Stripes-1:0] last_at_tail_q;  // nothing left to read
+  logic [NumClasses-1:0][Stripes-1:0] head_wait_q;  // the head is that read
+
+  // Chase read pipelines, one per lane, tagged with the stripe
+  logic [ReadLanes-1:0][ReadDelay-1:0] read_valid_q;
+  logic [ReadLanes-1:0][ReadDelay-1:0][ClassW-1:0] read_cls_q;
+  logic [ReadLanes-1:0][ReadDelay-1:0][StripeW-1:0] read_stripe_q;
+  logic [ReadLanes-1:0][ReadDelay-1:0][LinkBankW-1:0] read_bank_q;
+  logic [ReadLanes-1:0][Users-1:0] lane_after_q;  // users after the last grant
 
   // Link write buffers
   logic [LinkBanks-1:0][WriteDepth-1:0][FlowW-1:0] wbuf_addr_q;
   logic [LinkBanks-1:0][WriteDepth-1:0][FlowW-1:0] wbuf_data_q;
   logic [LinkBanks-1:0][WritePtrW-1:0] wbuf_front_q;
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_count_q;
+  logic [LinkBanks-1:0] read_ok_q;  // no buffered write
 
   // LINK RAMS
   logic [LinkBanks-1:0] link_req;
@@ -115,38 +141,40 @@ module rcc_ready_list
   end
 
   // HEADS AND READINESS
-  // A head read from the link store is written into its segment first, and
-  // its stripe can pop again the cycle after, so readiness starts at flops.
-  logic [FlowW-1:0] link_data;
+  // A stripe can pop its head when the head ends its list, when the next
+  // flow is known, or when the read of the next flow is in flight, so no
+  // link read sits between readiness and the pop.
+  logic [ReadLanes-1:0][FlowW-1:0] link_data;
   logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] head_now;
   logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] tail_now;
   logic [NumClasses-1:0][Stripes-1:0][CtxBankW-1:0] head_ctx_bank;
   logic [NumClasses-1:0][Stripes-1:0][LinkBankW-1:0] head_link_bank;
   logic [NumClasses-1:0][Stripes-1:0] arriving;
-  logic [NumClasses-1:0][Stripes-1:0] waiting;
+  logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] arriving_data;
   logic [NumClasses-1:0][Stripes-1:0] last_in_segment;
+  logic [NumClasses-1:0][Stripes-1:0] next_ready;
   logic [NumClasses-1:0][Stripes-1:0] available;
   logic [NumClasses-1:0][StripeW-1:0] chosen;
-  logic [LinkBanks-1:0] link_read_ok;
 
-  assign link_data = read_hit_q[ReadDelay-1] ? read_data_q[ReadDelay-1]
-                                              : link_rdata[read_bank_q[ReadDelay-1]];
+  // A chase reads a link only once it is in the RAM: the link of a flow
+  // that is not the tail of its list was written before the flow was known
+  // as such, and a bank with buffered writes takes no reads.
+  always_comb begin
+    for (int l = 0; l < ReadLanes; l++) link_data[l] = link_rdata[read_bank_q[l][ReadDelay-1]];
+  end
 
   always_comb begin
-    for (int k = 0; k < LinkBanks; k++) begin
-      link_read_ok[k] = (wbuf_count_q[k] < WriteCountW'(ReadHoldLevel));
-    end
     cls_ready_o  = '0;
     cls_listed_o = '0;
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
-        arriving[c][s] = read_valid_q[ReadDelay-1] && (read_cls_q[ReadDelay-1] == ClassW'(c))
-            && (read_stripe_q[ReadDelay-1] == StripeW'(s));
-        waiting[c][s] = 1'b0;
-        for (int j = 0; j < ReadDelay; j++) begin
-          if (read_valid_q[j] && (read_cls_q[j] == ClassW'(c))
-              && (read_stripe_q[j] == StripeW'(s))) begin
-            waiting[c][s] = 1'b1;
+        arriving[c][s] = 1'b0;
+        arriving_data[c][s] = link_data[0];
+        for (int l = 0; l < ReadLanes; l++) begin
+          if (read_valid_q[l][ReadDelay-1] && (read_cls_q[l][ReadDelay-1] == ClassW'(c))
+              && (read_stripe_q[l][ReadDelay-1] == StripeW'(s))) begin
+            arriving[c][s] = 1'b1;
+            arriving_data[c][s] = link_data[l];
           end
         end
         head_now[c][s] = seg_head_q[c][s][seg_front_q[c][s]];
@@ -154,9 +182,10 @@ module rcc_ready_list
         head_ctx_bank[c][s] = seg_ctx_bank_q[c][s][seg_front_q[c][s]];
         head_link_bank[c][s] = seg_link_bank_q[c][s][seg_front_q[c][s]];
         last_in_segment[c][s] = (head_now[c][s] == tail_now[c][s]);
-        available[c][s] = (seg_count_q[c][s] != '0) && !waiting[c][s] && !hold_i
-            && bank_ok_i[head_ctx_bank[c][s]] &&
-            (last_in_segment[c][s] || link_read_ok[head_link_bank[c][s]]);
+        next_ready[c][s] = last_in_segment[c][s] || (known_count_q[c][s] != '0)
+            || chase_busy_q[c][s];
+        available[c][s] = (seg_count_q[c][s] != '0) && !head_wait_q[c][s] && !hold_i
+            && bank_ok_i[head_ctx_bank[c][s]] && next_ready[c][s];
       end
       cls_ready_o[c] = (available[c] != '0);
       for (int s = 0; s < Stripes; s++) begin
@@ -178,33 +207,12 @@ module rcc_ready_list
   // POP
   logic [StripeW-1:0] pop_stripe;
   logic pop_last;
-  logic pop_read;
-  logic [LinkBankW-1:0] pop_bank;
-  logic forward_hit;
-  logic [FlowW-1:0] forward_data;
 
   assign pop_stripe = chosen[pop_cls_i];
   assign pop_flow_o = head_now[pop_cls_i][pop_stripe];
   assign pop_last   = last_in_segment[pop_cls_i][pop_stripe];
-  assign pop_read   = pop_valid_i && !pop_last;
-  assign pop_bank   = head_link_bank[pop_cls_i][pop_stripe];
 
-  // A link still in the write buffer is taken from there, the newest first.
-  always_comb begin
-    logic [WritePtrW-1:0] index;
-    forward_hit  = 1'b0;
-    forward_data = '0;
-    for (int j = 0; j < WriteDepth; j++) begin
-      index = WritePtrW'(wbuf_front_q[pop_bank] + WritePtrW'(j));
-      if ((WriteCountW'(j) < wbuf_count_q[pop_bank])
-          && (wbuf_addr_q[pop_bank][index] == pop_flow_o)) begin
-        forward_hit  = 1'b1;
-        forward_data = wbuf_data_q[pop_bank][index];
-      end
-    end
-  end
-
-  // LINK WRITES AND READS
+  // LINK WRITES
   logic [WritePorts-1:0] write_valid;
   logic [WritePorts-1:0][FlowW-1:0] write_addr;
   logic [WritePorts-1:0][FlowW-1:0] write_data;
@@ -213,7 +221,7 @@ module rcc_ready_list
 
   // A list for a full stripe is joined onto the stripe's last list: the
   // link of that list's tail points at the new head. The last list is never
-  // the one being popped while the stripe holds two or more.
+  // the front one while the stripe holds two or more, so no chase reads it.
   logic [NumClasses-1:0] join_list;
   logic [NumClasses-1:0][SegPtrW-1:0] join_back;
   logic [FlowW-1:0] join_addr;
@@ -258,30 +266,109 @@ module rcc_ready_list
     end
   end
 
-  // The pop's read has the bank, and buffered writes drain in other cycles.
+  // CHASE READS
+  // A stripe asks to read the link of its last known flow while that flow
+  // is not the tail of the front list and a known place is free. Each lane
+  // grants one stripe per cycle in rotation.
+  logic [NumClasses-1:0][Stripes-1:0] chase_want;
+  logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] chase_flow;
+  logic [NumClasses-1:0][Stripes-1:0][LinkBankW-1:0] chase_bank;
+  logic [LinkBanks-1:0] link_read_ok;
+  logic [ReadLanes-1:0] lane_valid;
+  logic [ReadLanes-1:0][UserW-1:0] lane_user;
+  logic [ReadLanes-1:0][Users-1:0] lane_grant;
+  logic [ReadLanes-1:0][ClassW-1:0] lane_cls;
+  logic [ReadLanes-1:0][StripeW-1:0] lane_stripe;
+  logic [ReadLanes-1:0][FlowW-1:0] lane_flow;
+  logic [ReadLanes-1:0][LinkBankW-1:0] lane_bank;
+
+
   always_comb begin
     for (int k = 0; k < LinkBanks; k++) begin
-      drain[k] = (wbuf_count_q[k] != '0) && !(pop_read && (pop_bank == LinkBankW'(k)));
-      link_req[k] = drain[k] || (pop_read && (pop_bank == LinkBankW'(k)));
+      link_read_ok[k] = read_ok_q[k];
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int s = 0; s < Stripes; s++) begin
+        chase_flow[c][s] = last_flow_q[c][s];
+        chase_bank[c][s] = last_link_bank_q[c][s];
+        chase_want[c][s] = (seg_count_q[c][s] != '0) && !chase_busy_q[c][s]
+            && (known_count_q[c][s] != KnownCountW'(KnownDepth)) && !last_at_tail_q[c][s]
+            && link_read_ok[chase_bank[c][s]];
+      end
+    end
+  end
+
+  // The grant is one-hot, first from the users after the last grant and
+  // else from the lowest, so no index sits between the wants and the RAM.
+  for (genvar l = 0; l < ReadLanes; l++) begin : g_lane
+    logic [Users-1:0] wants;
+    logic [Users-1:0] after;
+    logic [Users-1:0] grant;
+
+    always_comb begin
+      for (int u = 0; u < Users; u++) begin
+        wants[u] = chase_want[u/Stripes][u%Stripes]
+            && (32'(chase_bank[u/Stripes][u%Stripes] & LinkBankW'(ReadLanes - 1)) == l);
+      end
+      after = wants & lane_after_q[l];
+      grant = (after != '0) ? (after & (~after + 1'b1)) : (wants & (~wants + 1'b1));
+
+      lane_flow[l] = '0;
+      lane_bank[l] = '0;
+      lane_user[l] = '0;
+      for (int u = 0; u < Users; u++) begin
+        lane_flow[l] = lane_flow[l] | (grant[u] ? chase_flow[u/Stripes][u%Stripes] : '0);
+        lane_bank[l] = lane_bank[l] | (grant[u] ? chase_bank[u/Stripes][u%Stripes] : '0);
+        lane_user[l] = lane_user[l] | (grant[u] ? UserW'(u) : '0);
+      end
+    end
+
+    assign lane_valid[l] = (wants != '0);
+    assign lane_grant[l] = grant;
+    assign lane_cls[l] = ClassW'(lane_user[l] >> StripeW);
+    assign lane_stripe[l] = StripeW'(lane_user[l]);
+  end
+
+  // Buffered writes drain, and the chase reads take the other banks.
+  always_comb begin
+    for (int k = 0; k < LinkBanks; k++) begin
+      logic reading;
+      logic [LinkRowW-1:0] read_row;
+      reading  = 1'b0;
+      read_row = '0;
+      for (int l = 0; l < ReadLanes; l++) begin
+        if (lane_valid[l] && (lane_bank[l] == LinkBankW'(k))) begin
+          reading  = 1'b1;
+          read_row = lane_flow[l][FlowW-1:LinkBankW];
+        end
+      end
+      drain[k] = (wbuf_count_q[k] != '0);
+      link_req[k] = drain[k] || reading;
       link_we[k] = drain[k];
-      link_addr[k] = drain[k] ? wbuf_addr_q[k][wbuf_front_q[k]][FlowW-1:LinkBankW]
-                              : pop_flow_o[FlowW-1:LinkBankW];
+      link_addr[k] = drain[k] ? wbuf_addr_q[k][wbuf_front_q[k]][FlowW-1:LinkBankW] : read_row;
       link_wdata[k] = wbuf_data_q[k][wbuf_front_q[k]];
     end
   end
 
   // STATE UPDATES
   // Writes of one cycle to one bank enter in port order.
+  logic [NumClasses-1:0][Stripes-1:0] stripe_popped;
   logic [NumClasses-1:0][Stripes-1:0] seg_popped;
   logic [NumClasses-1:0][Stripes-1:0] seg_pushed;
+  logic [NumClasses-1:0][Stripes-1:0] chase_start;
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_added;
   logic [WritePorts-1:0][WritePtrW-1:0] write_slot;
 
   always_comb begin
+    chase_start = '0;
+    for (int l = 0; l < ReadLanes; l++) begin
+      if (lane_valid[l]) chase_start[lane_cls[l]][lane_stripe[l]] = 1'b1;
+    end
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
-        seg_popped[c][s] = pop_valid_i && (pop_cls_i == ClassW'(c))
-            && (pop_stripe == StripeW'(s)) && pop_last;
+        stripe_popped[c][s] = pop_valid_i && (pop_cls_i == ClassW'(c))
+            && (pop_stripe == StripeW'(s));
+        seg_popped[c][s] = stripe_popped[c][s] && pop_last;
         seg_pushed[c][s] = splice_valid_i[c] && !join_list[c]
             && (splice_stripe_i[c] == StripeW'(s));
       end
@@ -301,25 +388,53 @@ module rcc_ready_list
       seg_front_q <= '0;
       seg_count_q <= '0;
       rotate_q <= '0;
+      known_count_q <= '0;
+      chase_busy_q <= '0;
+      head_wait_q <= '0;
       read_valid_q <= '0;
+      lane_after_q <= '0;
       wbuf_front_q <= '0;
       wbuf_count_q <= '0;
+      read_ok_q <= '1;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         for (int s = 0; s < Stripes; s++) begin
           if (seg_popped[c][s]) seg_front_q[c][s] <= seg_front_q[c][s] + 1'b1;
           seg_count_q[c][s] <= seg_count_q[c][s] + SegCountW'(seg_pushed[c][s])
               - SegCountW'(seg_popped[c][s]);
+
+          // A pop takes the oldest known flow as its head, and an arriving
+          // link joins the known flows behind the rest, or is the head.
+          if (stripe_popped[c][s] && !pop_last && (known_count_q[c][s] == '0)) begin
+            head_wait_q[c][s] <= !arriving[c][s];
+          end else if (arriving[c][s]) begin
+            head_wait_q[c][s] <= 1'b0;
+          end
+          known_count_q[c][s] <= known_count_q[c][s]
+              + KnownCountW'(arriving[c][s] && !head_wait_q[c][s]
+                             && !(stripe_popped[c][s] && !pop_last && (known_count_q[c][s] == '0)))
+              - KnownCountW'(stripe_popped[c][s] && !pop_last && (known_count_q[c][s] != '0));
+          if (chase_start[c][s]) begin
+            chase_busy_q[c][s] <= 1'b1;
+          end else if (arriving[c][s]) begin
+            chase_busy_q[c][s] <= 1'b0;
+          end
         end
       end
       if (pop_valid_i) rotate_q[pop_cls_i] <= pop_stripe + 1'b1;
 
-      read_valid_q[0] <= pop_read;
-      for (int j = 1; j < ReadDelay; j++) read_valid_q[j] <= read_valid_q[j-1];
+      for (int l = 0; l < ReadLanes; l++) begin
+        read_valid_q[l][0] <= lane_valid[l];
+        for (int j = 1; j < ReadDelay; j++) read_valid_q[l][j] <= read_valid_q[l][j-1];
+        if (lane_valid[l]) begin
+          lane_after_q[l] <= ~(lane_grant[l] | (lane_grant[l] - 1'b1));
+        end
+      end
 
       for (int k = 0; k < LinkBanks; k++) begin
         if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
         wbuf_count_q[k] <= wbuf_count_q[k] + wbuf_added[k] - WriteCountW'(drain[k]);
+        read_ok_q[k] <= (wbuf_count_q[k] + wbuf_added[k] - WriteCountW'(drain[k])) == '0;
       end
     end
   end
@@ -327,10 +442,60 @@ module rcc_ready_list
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
+        logic [KnownCountW-1:0] kept;
+        logic [SegPtrW-1:0] front;
+        front = seg_front_q[c][s];
+        kept  = known_count_q[c][s];
+
+        // Head of the front list
+        if ((stripe_popped[c][s] && !pop_last && (kept == '0) && arriving[c][s])
+            || (head_wait_q[c][s] && arriving[c][s])) begin
+          seg_head_q[c][s][front] <= arriving_data[c][s];
+          seg_ctx_bank_q[c][s][front] <= ctx_bank(arriving_data[c][s]);
+          seg_link_bank_q[c][s][front] <= link_bank(arriving_data[c][s]);
+        end else if (stripe_popped[c][s] && !pop_last && (kept != '0)) begin
+          seg_head_q[c][s][front] <= known_flow_q[c][s][0];
+          seg_ctx_bank_q[c][s][front] <= known_ctx_bank_q[c][s][0];
+          seg_link_bank_q[c][s][front] <= known_link_bank_q[c][s][0];
+        end
+
+        // Last known flow. The tail of the front list changes only with the
+        // front itself, and a list joined in that cycle lands on the new front.
         if (arriving[c][s]) begin
-          seg_head_q[c][s][seg_front_q[c][s]] <= link_data;
-          seg_ctx_bank_q[c][s][seg_front_q[c][s]] <= ctx_bank(link_data);
-          seg_link_bank_q[c][s][seg_front_q[c][s]] <= link_bank(link_data);
+          last_flow_q[c][s] <= arriving_data[c][s];
+          last_link_bank_q[c][s] <= link_bank(arriving_data[c][s]);
+          last_at_tail_q[c][s] <= (arriving_data[c][s] == tail_now[c][s]);
+        end else if ((seg_popped[c][s] && (seg_count_q[c][s] == SegCountW'(1)))
+                     || (!seg_popped[c][s] && (seg_count_q[c][s] == '0))) begin
+          last_flow_q[c][s] <= splice_head_i[c];
+          last_link_bank_q[c][s] <= link_bank(splice_head_i[c]);
+          last_at_tail_q[c][s] <= (splice_head_i[c] == splice_tail_i[c]);
+        end else if (seg_popped[c][s]) begin
+          last_flow_q[c][s] <= seg_head_q[c][s][SegPtrW'(front+1'b1)];
+          last_link_bank_q[c][s] <= seg_link_bank_q[c][s][SegPtrW'(front+1'b1)];
+          if (join_list[c] && (splice_stripe_i[c] == StripeW'(s))
+              && (join_back[c] == SegPtrW'(front + 1'b1))) begin
+            last_at_tail_q[c][s] <= (seg_head_q[c][s][SegPtrW'(front+1'b1)] == splice_tail_i[c]);
+          end else begin
+            last_at_tail_q[c][s] <= (seg_head_q[c][s][SegPtrW'(front+1'b1)]
+                                     == seg_tail_q[c][s][SegPtrW'(front+1'b1)]);
+          end
+        end
+
+        // Known flows behind it
+        if (stripe_popped[c][s] && !pop_last && (kept != '0)) begin
+          for (int j = 0; j + 1 < KnownDepth; j++) begin
+            known_flow_q[c][s][j] <= known_flow_q[c][s][j+1];
+            known_ctx_bank_q[c][s][j] <= known_ctx_bank_q[c][s][j+1];
+            known_link_bank_q[c][s][j] <= known_link_bank_q[c][s][j+1];
+          end
+          kept = kept - 1'b1;
+        end
+        if (arriving[c][s] && !head_wait_q[c][s] && !(stripe_popped[c][s] && !pop_last
+                                                        && (known_count_q[c][s] == '0))) begin
+          known_flow_q[c][s][kept[KnownIdxW-1:0]] <= arriving_data[c][s];
+          known_ctx_bank_q[c][s][kept[KnownIdxW-1:0]] <= ctx_bank(arriving_data[c][s]);
+          known_link_bank_q[c][s][kept[KnownIdxW-1:0]] <= link_bank(arriving_data[c][s]);
         end
       end
     end
@@ -353,17 +518,15 @@ module rcc_ready_list
       end
     end
 
-    read_cls_q[0] <= pop_cls_i;
-    read_stripe_q[0] <= pop_stripe;
-    read_bank_q[0] <= pop_bank;
-    read_hit_q[0] <= forward_hit;
-    read_data_q[0] <= forward_data;
-    for (int j = 1; j < ReadDelay; j++) begin
-      read_cls_q[j] <= read_cls_q[j-1];
-      read_stripe_q[j] <= read_stripe_q[j-1];
-      read_bank_q[j] <= read_bank_q[j-1];
-      read_hit_q[j] <= read_hit_q[j-1];
-      read_data_q[j] <= read_data_q[j-1];
+    for (int l = 0; l < ReadLanes; l++) begin
+      read_cls_q[l][0] <= lane_cls[l];
+      read_stripe_q[l][0] <= lane_stripe[l];
+      read_bank_q[l][0] <= lane_bank[l];
+      for (int j = 1; j < ReadDelay; j++) begin
+        read_cls_q[l][j] <= read_cls_q[l][j-1];
+        read_stripe_q[l][j] <= read_stripe_q[l][j-1];
+        read_bank_q[l][j] <= read_bank_q[l][j-1];
+      end
     end
 
     for (int p = 0; p < WritePorts; p++) begin
@@ -386,7 +549,7 @@ module rcc_ready_list
 
   // The stored banks are those of the head
   property pop_banks_p;
-    @(posedge clk) disable iff (!rst_n) pop_valid_i |-> (pop_bank == link_bank(
+    @(posedge clk) disable iff (!rst_n) pop_valid_i |-> (head_link_bank[pop_cls_i][pop_stripe] == link_bank(
         pop_flow_o
     )) && (head_ctx_bank[pop_cls_i][pop_stripe] == ctx_bank(
         pop_flow_o
@@ -416,6 +579,91 @@ module rcc_ready_list
     assert property (splice_room_p)
     else $error("rcc_ready_list: class %0d list spliced into a full stripe", c);
   end
+
+  for (genvar c = 0; c < Cfg.num_classes; c++) begin : g_chase_checks
+    for (genvar s = 0; s < Cfg.ready_stripes; s++) begin : g_stripe
+      property arrive_busy_p;
+        @(posedge clk) disable iff (!rst_n) arriving[c][s] |-> chase_busy_q[c][s];
+      endproperty
+      assert property (arrive_busy_p)
+      else $error("rcc_ready_list: link arrived for a stripe with no read in flight");
+
+      logic known_ok;
+      assign known_ok = (32'(known_count_q[c][s]) <= KnownDepth)
+          && (!head_wait_q[c][s] || (chase_busy_q[c][s] && (known_count_q[c][s] == '0)));
+      property known_depth_p;
+        @(posedge clk) disable iff (!rst_n) known_ok;
+      endproperty
+      assert property (known_depth_p)
+      else $error("rcc_ready_list: known flows of a stripe out of order");
+
+      // The chase follows the last known flow
+      logic [FlowW-1:0] last_expected;
+      logic last_ok;
+      always_comb begin
+        last_expected = head_now[c][s];
+        for (int j = 0; j < KnownDepth; j++) begin
+          if (known_count_q[c][s] == KnownCountW'(j + 1)) last_expected = known_flow_q[c][s][j];
+        end
+        last_ok = (last_flow_q[c][s] == last_expected) &&
+            (last_link_bank_q[c][s] == link_bank(last_expected)) &&
+            (last_at_tail_q[c][s] == (last_expected == tail_now[c][s]));
+      end
+      property last_flow_p;
+        @(posedge clk) disable iff (!rst_n)
+          (seg_count_q[c][s] != '0) && !head_wait_q[c][s] |-> last_ok;
+      endproperty
+      assert property (last_flow_p)
+      else $error("rcc_ready_list: chase address differs from the last known flow");
+
+      // The tail of a list has no link to follow
+      property last_clear_p;
+        @(posedge clk) disable iff (!rst_n)
+          (seg_count_q[c][s] != '0) && last_in_segment[c][s]
+          |-> (known_count_q[c][s] == '0) && !chase_busy_q[c][s];
+      endproperty
+      assert property (last_clear_p)
+      else $error("rcc_ready_list: a read or a known flow beyond the tail of a list");
+    end
+  end
+
+  // No link is written while a chase read of it is under way
+  logic [ReadLanes-1:0][ReadDelay-1:0][FlowW-1:0] read_flow_q;
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < ReadLanes; l++) begin
+      read_flow_q[l][0] <= lane_flow[l];
+      for (int j = 1; j < ReadDelay; j++) read_flow_q[l][j] <= read_flow_q[l][j-1];
+    end
+  end
+
+  for (genvar l = 0; l < ReadLanes; l++) begin : g_lane_checks
+    for (genvar p = 0; p < WritePorts; p++) begin : g_port
+      logic hit;
+      always_comb begin
+        hit = lane_valid[l] && (write_addr[p] == lane_flow[l]);
+        for (int j = 0; j < ReadDelay; j++) begin
+          if (read_valid_q[l][j] && (write_addr[p] == read_flow_q[l][j])) hit = 1'b1;
+        end
+      end
+      property read_settled_p;
+        @(posedge clk) disable iff (!rst_n) !(write_valid[p] && hit);
+      endproperty
+      assert property (read_settled_p)
+      else $error("rcc_ready_list: link written while a chase read of it is under way");
+    end
+
+    property read_after_drain_p;
+      @(posedge clk) disable iff (!rst_n) lane_valid[l] |-> (wbuf_count_q[lane_bank[l]] == '0);
+    endproperty
+    assert property (read_after_drain_p)
+    else $error("rcc_ready_list: link read from a bank with buffered writes");
+  end
+
+  property lanes_apart_p;
+    @(posedge clk) disable iff (!rst_n) (lane_valid == '1) |-> (lane_bank[0] != lane_bank[1]);
+  endproperty
+  assert property (lanes_apart_p)
+  else $error("rcc_ready_list: two link reads in one bank");
 
   for (genvar k = 0; k < LinkBanks; k++) begin : g_wbuf_checks
     logic [2:0] adding;
