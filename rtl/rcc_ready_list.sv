@@ -181,7 +181,8 @@ module rcc_ready_list
         tail_now[c][s] = seg_tail_q[c][s][seg_front_q[c][s]];
         head_ctx_bank[c][s] = seg_ctx_bank_q[c][s][seg_front_q[c][s]];
         head_link_bank[c][s] = seg_link_bank_q[c][s][seg_front_q[c][s]];
-        last_in_segment[c][s] = (head_now[c][s] == tail_now[c][s]);
+        // With no flow known after it, the head is the last known flow.
+        last_in_segment[c][s] = (known_count_q[c][s] == '0) && last_at_tail_q[c][s];
         next_ready[c][s] = last_in_segment[c][s] || (known_count_q[c][s] != '0)
             || chase_busy_q[c][s];
         available[c][s] = (seg_count_q[c][s] != '0) && !head_wait_q[c][s] && !hold_i
@@ -615,6 +616,14 @@ module rcc_ready_list
       endproperty
       assert property (last_flow_p)
       else $error("rcc_ready_list: chase address differs from the last known flow");
+
+      property head_last_p;
+        @(posedge clk) disable iff (!rst_n)
+          (seg_count_q[c][s] != '0) && !head_wait_q[c][s]
+          |-> (last_in_segment[c][s] == (head_now[c][s] == tail_now[c][s]));
+      endproperty
+      assert property (head_last_p)
+      else $error("rcc_ready_list: head taken as the end of its list wrongly");
 
       // The tail of a list has no link to follow
       property last_clear_p;
