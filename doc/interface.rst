@@ -1314,9 +1314,11 @@ Timing bounds
 - A flow listed in level 0 for a time at least 3 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 6 cycles
-  after the insert (see Pacer levels). The flows of one slot become
-  poppable from 3 cycles after the slot's time, or 4 when an insert's write
-  to that slot is still waiting then, at one flow per 3 cycles.
+  after the insert (see Pacer levels). The first flow of a slot becomes
+  poppable 3 cycles after the slot's time when it is alone in its list and
+  4 cycles after it otherwise, and one cycle later when an insert's write to
+  that slot is still waiting then. Each later flow of the list needs the
+  link read of the one before it, which takes 3 cycles (see Pacer levels).
 - The pacer holds pops while its time RAM queues together hold 21 ops or
   more (see Pacer levels), which bounds every queue for any sequence of
   wakes.
@@ -2369,6 +2371,20 @@ Any other time goes into the first slot of its bank (the slot number modulo
 empty. Either moves by up to 3 more slots when the insert queue of its bank
 is full. The cursor waits at a slot whose write is still pending, so such a
 list is spliced one cycle late.
+
+Expired lists wait in the ready lists of their class, which has 4 stripes
+of up to 4 lists each. A list for a full stripe is joined onto the last list
+of its stripe. Each stripe reads the links of its front list ahead of its
+pops and keeps up to 4 flows after its head. Its head can be popped when it
+ends its list, when the next flow is known, or while the link read of the
+next flow is in flight. The link store takes two such reads per cycle, one
+in an even and one in an odd link bank, and each read lane serves the
+stripes that wait for it in turn. A read takes 3 cycles from its request to
+the next request of the same stripe, so a stripe pops at most one flow per
+3 cycles over time, and pops the flows it read ahead in a row once its head
+is no longer held in a context bank that is not ok. One class that pops in
+every cycle therefore keeps going while the heads of one or two of its
+stripes are held.
 
 Level 1 has 2,048 slots of 512
 cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
