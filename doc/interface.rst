@@ -1314,9 +1314,9 @@ Timing bounds
 - A flow listed in level 0 for a time at least 3 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 6 cycles
-  after the insert (see Pacer levels). The first flow of a slot becomes
-  poppable 3 cycles after the slot's time when it is alone in its list and
-  4 cycles after it otherwise, and one cycle later when an insert's write to
+  after the insert (see Pacer levels). The first flow of a slot can be
+  popped from 3 cycles after the slot's time when it is alone in its list
+  and from 4 cycles otherwise, or one cycle later when an insert's write to
   that slot is still waiting then. Each later flow of the list needs the
   link read of the one before it, which takes 3 cycles (see Pacer levels).
 - The pacer holds pops while its time RAM queues together hold 21 ops or
