@@ -512,18 +512,26 @@ the README's known issues.
      - ``make synth SYNTH_TOP=rcc_wheel_l0`` (met alone), test_tx_pacer,
        test_tx_pacer_long, test_throughput.
    * - RL19
-     - At full load the ready lists of every class are full, so every
-       level-0 expiry is a join, and one class joins per cycle. Level 0 runs
-       behind by most of its span, most reinserts go to level 1 through the
-       time RAM, and the pop hold set at a queue total of 19 cost the pacer
-       unit test 3.5% of its pops (0.9653 against 0.98).
+     - With all 16,384 flows in one class, that class pops in every cycle
+       from its own 4 ready-list stripes. Each pop read the link of the
+       popped flow, so a stripe popped at most once per 3 cycles, and a head
+       whose context bank was held by feedback blocked its stripe. With two
+       stripes waiting on their reads and both other heads held, no flow
+       could be popped, and the top-level run reached 0.9636 decisions per
+       cycle. Level 0 was not the limit there (560 to 880 slots behind, no
+       pop hold in the measured window). At full load over 8 classes, the
+       time RAM pop hold set at a total of 19 had cost the pacer unit test
+       3.5% of its pops.
      - medium
-     - The hold is set from the next cycle's total (the total and this
-       cycle's pushes) against 21, the bound of Pacer levels. A second join
-       per cycle would need another link-store write port and is not built.
-       With all 16,384 flows in one class the top-level run still reaches
-       only 0.9636 decisions per cycle (known issue).
-     - test_tx_pacer.test_throughput, test_throughput.test_throughput_one_class.
+     - Each stripe reads the links of its front list ahead of its pops on
+       two read lanes, one for the even and one for the odd link banks, and
+       keeps up to 4 flows after its head. A head can be popped while the
+       read of the next flow is in flight, and no link read sits on the pop
+       path. The hold is set from the next cycle's total against 21. In a
+       run with temporary counters, level 0 still ran about 870 slots behind
+       at this load and sent about 5% of reinserts through level 1, which
+       cost no pops.
+     - test_throughput.test_throughput_one_class, test_tx_pacer.test_throughput.
    * - PS1
      - RTO checks issued on consecutive cycles and then ACKs at one per
        cycle. Each failure reaches the path selector 6 cycles after its own
