@@ -40,8 +40,8 @@ What this build does, each item tested as the Results section says:
 - Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank has an FB write buffer of 16 entries, in which later writes of a flow replace its buffered one, and a TX write buffer of 6 entries, both searched by every read. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
 - Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
 - Reciprocal (seed table and one Newton step, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
-- Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit, and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision.
+- Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit (its credit test cuts the packet at grant_end as a pass does), and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision.
 - Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
 - Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
 - AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The C header is sw/rcc_regs.h.
@@ -51,9 +51,9 @@ What this build does, each item tested as the Results section says:
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog; file lists rcc.f (full build, top rcc_top) and rcc_layout.f (1,024 flows and 256 destinations, top rcc_top_layout) |
-| dv/ | cocotb testbench library (tb/), top-level tests (tests/), unit testbenches (unit/), proofs with their simulation harnesses (formal/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
+| dv/ | cocotb testbench library (tb/), top-level tests (tests/), unit testbenches (unit/), proofs with their simulation harnesses (formal/), the gate-level test (gates/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
 | doc/ | interface.rst (the specification), design_review.rst |
-| syn/ | timing constraints |
+| syn/ | timing constraints (rcc.sdc), and the layout flow's settings (layout.mk), hooks (layout_hold.tcl, layout_signoff.tcl) and result table (layout_report.py) |
 | sw/ | rcc_regs.h |
 | tools/ | everything specific to the team's tools, see tools/README.rst |
 
@@ -70,6 +70,9 @@ On a clean clone with 8 cores, lint, elab, the tests, the proofs and the coverag
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
+- `make eqcheck` synthesizes each unit of the layout build alone at the layout configuration and proves its netlist equal to its RTL, with the memory macros compared at their pins. Only a proof passes. `make eqcheck-netlist EQ_UNIT=<unit> EQ_NETLIST=<file> [EQ_STAGES=<folder>]` proves a netlist made elsewhere, such as a routed one, in the same way.
+- `make gatesim` synthesizes the layout build and runs dv/gates/test_gates.py on the netlist from unknown register values, with the ASAP7 cell models and the macro models and no timing checks. Every control output (each stream's tvalid and tready, the AXI4-Lite valid and ready signals, irq) must be known in every cycle after reset, and test_smoke.test_reset_values and test_pull.test_grant_cut must pass against the model. The run needs about 11 GB and more than an hour.
+- `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup and hold slack are not negative at the slow (WC) and fast (BC) corners after extraction, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are the ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler and timer, the last two at the full layout size although they are past 40,000 cells. The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
 
 Which tool runs each step is in tools/README.rst.
 
@@ -79,50 +82,63 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 | Figure | Measured | Target | Run |
 |---|---|---|---|
-| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9949 | 0.98 | `make test`, test_throughput.test_throughput |
-| Feedback events per cycle, same run | 0.9968 | 0.98 | `make test`, test_throughput.test_throughput |
-| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9636 (missed, see Known issues) | 0.98 | `make test`, test_throughput.test_throughput_one_class |
-| Worst feedback latency, transfer to FB write (FB_LAT_MAX), same run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
-| Worst wait of a due flow against its service bound, same run | 47,063 against 72,919 cycles | within the bound | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9958 | 0.98 | `make test`, test_throughput.test_throughput |
+| Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9964 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Worst feedback latency, transfer to FB write (FB_LAT_MAX), 8-class run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
+| Worst wait of a due flow against its service bound, same run | 43,490 against 72,433 cycles | within the bound | `make test`, test_throughput.test_throughput |
 | Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
 | Worst feedback latency, runs of 48 distinct flows of one bank | 12 cycles | 16 cycles | `make test`, test_bank_runs.test_bank_run_long |
 | Decisions before their eligible time | 0 | 0 | `make test`, every top-level test |
 | Worst rate error of 64 paced flows over 1,000 packets, one flow per slot | 0.009% | 0.5% | `make test`, test_throughput.test_pacing |
-| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.057% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
-| Same, 64 flows of one context bank with their ACKs | 0.091% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
-| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.187% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
+| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.053% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
+| Same, 64 flows of one context bank with their ACKs | 0.110% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
+| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.312% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
+| Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
+| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 398,692 and 754 cycles | 2^21 cycles | `make test`, test_pacer_rules.test_far_times |
+| Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Reciprocal worst relative error, 128,316 rates | 2^-16.99 | 2^-16 | `make test`, test_rate_unit |
-| Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (439 decisions), first 100-decision window below 5% at event 94 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
-| Latest RTO check after its time, 512 flows timing out together | 3,619 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
+| Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (439 decisions), first 100-decision window below 5% at event 95 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
+| Latest RTO check after its time, 512 flows timing out together, measured to the decision that shows it | 6,718 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
+| Same 512 flows with a feedback beat on every cycle | 252,625 cycles | 270,080 (8,192 + 256 x 1,023) | `make test`, test_timeout.test_incast_timeouts_loaded |
 | RTO backoff, RTO_MIN 2,000 and RTO_MAX 16,000 | 4,000, 8,000, 16,000, 16,000, 16,000 | doubling up to RTO_MAX | `make test`, test_timeout.test_rto_backoff |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
-| Grant rate with grants looped back to the senders of the same engine | 132.52 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -584.7 ps ideal clock, -233 ps layout estimate (before the merge of this tree, see Known issues) | 0 | `make synth` |
-| Full build size, same run | 1,410,869 cells, 309,209 registers, 1,260,028 um2 | | `make synth` |
-| Murphi credit model (before the timer was connected) | 1,035,744 states, no error | | `make model` |
-| Murphi pipeline model (no timed flow, before the timer was connected) | 980,748 states, no error | | `make model` |
-| Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes, all full proofs (abc pdr) | | `make formal` |
-| Line and branch coverage of rtl/ | 99.5% of lines and 98.4% of branches, every file at 90% or more (lowest rcc_grant_merge.sv, 90.3% of branches), 16 of 16 cover points; the CI run of this tree with the grant unit module run again after its last case was added | 90%, every cover point | `make coverage` |
-| Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent, 1 waived (row 18); row 22 is killed by the ingress unit test, run alone after the full run found that test_pull no longer kills it | every row killed or proved, at most two waived | `make mutants` |
-
-The unit table of the previous full synthesis is not repeated here, because the tree has changed since. Synthesized alone, the units meet or miss the clock as Known issues says.
+| Grant rate with grants looped back to the senders of the same engine | 135.26 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -176.9 ps ideal clock, +28 ps layout estimate | 0 | `make synth` |
+| Full build size, same run | 1,522,629 cells, 336,667 registers, 1,277,847 um2 | | `make synth` |
+| Layout of the units of the layout build at 450 MHz, on the RTL before this tree's timing changes: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.5 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +172.9/+9.8 (22,776), grant pacer +5.5/+10.2 (45,232), path selector +27.6/+5.7 (52,807, 10 macros), transmit arbiter +7.6/+5.5 (91,713), registers +197.5/+8.5 (108,111), grant scheduler +3.9/+8.0 (149,112, 8 macros), timer +2.6/+10.1 (214,675) | no negative slack, no violation, proved | `make pnr` |
+| Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins, same RTL as the layout row | all 9 units proved (rcc_ctx_store, 723,088 cells, in 1,740 s; rcc_tx_pacer, 307,649 cells, in 3,452 s; the others in 6 to 154 s) | every unit proved | `make eqcheck` |
+| Gate-level run of the layout netlist (1,509,806 cells) from unknown state, same RTL as the layout row | control outputs known in all 1,023 cycles after reset, test_smoke.test_reset_values passes | pass | `make gatesim` (first case) |
+| Murphi credit model | 1,035,744 states, no error | | `make model` |
+| Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
+| Proofs of the FIFOs, the skid buffer and the context write buffer | @FORMAL@ | | `make formal` |
+| Line and branch coverage of rtl/ | @COV@ | 90%, every cover point | `make coverage` |
+| Mutant table (30 rows of deliberate test bugs) | @MUT@ | every row killed or proved, at most two waived | `make mutants` |
 
 ## Known issues
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
-- With all 16,384 flows in one class, decisions reach 0.9636 per cycle against the 0.98 target (test_throughput.test_throughput_one_class; feedback 0.9973 and FB_LAT_MAX 14 in the same run). The cause was not traced. The suspect is the class's level-0 wheel, which at full load joins one slot per cycle and sends most reinserts through level 1 (design review RL19).
-- Timing is not met. The last full-build synthesis (`make synth`), run on the re-pipelined level-0 wheel before it was merged with the other changes of this tree, missed 450 MHz by 584.7 ps on ideal clocks (233 ps by the layout estimate), with 1,410,869 cells and 309,209 registers. It was not re-run on this tree. The worst paths are in the transmit pacer: the level-1 insert queue entries from the time RAM queue read pointers (-584.7 ps), the level-1 walkers (-495.8 to -365 ps) and the ready-list pop (-412 ps). The arbiter still picks from readiness formed in the same cycle. Synthesized alone, the level-0 wheel meets the clock (+80.2 ps ideal, `make synth SYNTH_TOP=rcc_wheel_l0`), as do the registers, the timer (+98.3 ps, with the grant-slot timers) and the feedback rules (+18.3 ps). The transmit pipeline (-24.5 ps), the path selector (-7.3 ps) and the grant scheduler (-182.6 ps) miss on ideal clocks and meet by the layout estimate. The whole pacer alone misses by 871.6 ps. `make pnr` and the equivalence and gate-level checks do not exist yet.
-- The full build is about 1.41 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
-- RTO checks can act later than the specification allows. In test_paths_fail.test_all_paths_fail the first checks of 16 flows whose ACKs are held show in bursts about 17,000 cycles after their time is reached, beyond 8,192 cycles plus 256 per check ahead, and test_paths_fail.test_ack_clears_count shows the same for two flows by 200 to 450 cycles. The cause has not been found from the ports, so a fault in the timer unit's scan is not ruled out. The checks do act, so no flow is left without its retransmission.
-- Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,929 cycles. test_timeout.test_incast_timeouts_loaded fails on its model, which counts fewer checks ahead than the rule allows.
-- A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO, which is what loads the check share in the throughput run.
-- The check's credit test takes a flow as credited only when a whole packet (min(MTU, backlog)) fits below grant_end, while a pass may send a packet cut at grant_end. A check on a flow with less than a packet of credit then resends the RTS, which repeats the demand and is harmless.
-- test_mode_race.test_modify_inside_burst fails with RTO checks acting in it. Its order replays do not carry the timer model, so a READ that shows 15 rewinds cannot be judged. The cover point of a MODIFY inside a burst rests on this test and is reported as a known miss by `make coverage`.
+- test_pacing_bank.test_crowded_slot_one_bank_flood passed before the pacer's re-pipelining and fails since. Three flows of the held bank wait 508 to 524 cycles against the scoreboard's service bound of 506 to 507 cycles. The scoreboard counts as 0 the cycles in which the flow's bank is held, while the specification's bound adds them (the term H), and this test holds the bank with duplicate GRANTs in every free feedback cycle. Whether the waits stay within the specification's bound was not decided. The same change alone, merged on the earlier tree, gives the same three waits. Its rate error is 0.312%, within the 0.5% target.
+
+- Timing is not met on ideal clocks. The full-build synthesis of this tree (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone on this tree, the transmit pacer misses by 258.9 ps (`make synth SYNTH_TOP=rcc_tx_pacer`). On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
+- `make pnr`, `make eqcheck` and `make gatesim` were run on the RTL before this tree's timing, throughput and lag changes, not on this tree. There, seven units passed `make pnr`, and the nine units' netlists were proved equal to their RTL.
+- `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists.
+- Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,727 cells synthesized to 22,776 after layout.
+- The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
+- The gate-level pull-mode case (test_pull.test_grant_cut in dv/gates/test_gates.py, 4,470 cycles) has not been run to the end on the netlist, which simulates at about one cycle per second. The same module passes on the RTL of the layout build (`make gatesim GATE_SOURCES=rtl`).
+- `make eqcheck` proves the nine units, not the wiring of rcc_top between them (one AND of the init flags and a loop that copies grant timeouts). The gate-level run goes through that wiring.
+- The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
+- At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
+- An untraced weakness of the level-1 wheel: on an intermediate version of the pacer's re-pipelining, test_tx_pacer_long.test_time_base_forward saw a level-1 walker load a head RAM entry that was never written, about 1,400 cycles after init, and the assertion that a walker step and an insert write never meet in one link bank fired. The test passes on this tree, alone and after test_random_traffic. The likely cause, an occupancy bit set before its head write lands, was not ruled out.
+- Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,932 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile (each flow's first check and its disarming check, up to 1,023), which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
+- The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
+- A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
+- The specification does not say in which cycle a write to a class register, MTU, HYSTERESIS or the grant pacer's registers (GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST) reaches the pipelines. The tests write them while the affected traffic is quiet. The timing changes of this tree take those writes into flops, so they reach the pipelines one cycle later than before.
 - An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come. While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
-- At full load every level-0 expiry is a join, and one class joins per cycle, so level 0 runs behind and most reinserts go through level 1. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
-- The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Neither model was re-run after the timer was connected.
+- The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built.
 - No counter test takes a counter past 2^32, so the latched high word is seen holding 0 only.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- rcc_ctx_store.sv is at the 600-line split point.
+- On a clean clone with 8 cores, CI takes about an hour, above the half hour that it aims at.
