@@ -82,7 +82,7 @@ run_dir = $(TEST_OUT)/$(call test_path,$(1))
 # results go to the module's run folder with a dot and the part appended, and
 # its cases keep their module.case names.
 TEST_PARTS_test_throughput := test_pacing+test_mark_latency test_throughput_one_class
-TEST_PARTS_test_tx_pacer := test_stamp_alias test_all_flows_level1+test_one_time_bank
+TEST_PARTS_test_tx_pacer := test_stamp_alias test_one_link_bank test_all_flows_level1+test_one_time_bank
 TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_level1+test_setup_burst
 TEST_PARTS_test_pacing_bank := test_crowded_slot_one_bank_flood
 TEST_PARTS_test_alias := test_spacing_clamp test_wake_after_alias
