@@ -114,7 +114,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes (19 tasks), the full proofs by abc pdr | | `make formal` |
 | Line and branch coverage of rtl/ | 99.3% of lines and 98.1% of branches, every file at 90% or more (lowest rcc_tx_arbiter.sv, 90.4% of lines and 90.3% of branches), 18 of 18 cover points | 90%, every cover point | `make coverage` |
-| Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18); row 39 was killed only by two cases whose run then stopped at the wall-clock limit, and the unit test now runs its later cases in parts of their own (see Known issues) | every row killed or proved, at most two waived | every row killed or proved, at most two waived | `make mutants` |
+| Mutant table (30 rows of deliberate test bugs) | 27 killed, 1 proved equivalent (row 13), 1 waived (row 18), and row 39 timed out (two cases failed by their checks before the run stopped at the wall-clock limit, see Known issues) | every row killed or proved, at most two waived | every row killed or proved, at most two waived | `make mutants` |
 
 ## Known issues
 
