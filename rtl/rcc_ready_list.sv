@@ -272,9 +272,6 @@ module rcc_ready_list
   // is not the tail of the front list and a known place is free. Each lane
   // grants one stripe per cycle in rotation.
   logic [NumClasses-1:0][Stripes-1:0] chase_want;
-  logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] chase_flow;
-  logic [NumClasses-1:0][Stripes-1:0][LinkBankW-1:0] chase_bank;
-  logic [LinkBanks-1:0] link_read_ok;
   logic [ReadLanes-1:0] lane_valid;
   logic [ReadLanes-1:0][UserW-1:0] lane_user;
   logic [ReadLanes-1:0][Users-1:0] lane_grant;
@@ -283,18 +280,12 @@ module rcc_ready_list
   logic [ReadLanes-1:0][FlowW-1:0] lane_flow;
   logic [ReadLanes-1:0][LinkBankW-1:0] lane_bank;
 
-
   always_comb begin
-    for (int k = 0; k < LinkBanks; k++) begin
-      link_read_ok[k] = read_ok_q[k];
-    end
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
-        chase_flow[c][s] = last_flow_q[c][s];
-        chase_bank[c][s] = last_link_bank_q[c][s];
         chase_want[c][s] = (seg_count_q[c][s] != '0) && !chase_busy_q[c][s]
             && (known_count_q[c][s] != KnownCountW'(KnownDepth)) && !last_at_tail_q[c][s]
-            && link_read_ok[chase_bank[c][s]];
+            && read_ok_q[last_link_bank_q[c][s]];
       end
     end
   end
@@ -309,7 +300,7 @@ module rcc_ready_list
     always_comb begin
       for (int u = 0; u < Users; u++) begin
         wants[u] = chase_want[u/Stripes][u%Stripes]
-            && (32'(chase_bank[u/Stripes][u%Stripes] & LinkBankW'(ReadLanes - 1)) == l);
+            && (32'(last_link_bank_q[u/Stripes][u%Stripes] & LinkBankW'(ReadLanes - 1)) == l);
       end
       after = wants & lane_after_q[l];
       grant = (after != '0) ? (after & (~after + 1'b1)) : (wants & (~wants + 1'b1));
@@ -318,8 +309,8 @@ module rcc_ready_list
       lane_bank[l] = '0;
       lane_user[l] = '0;
       for (int u = 0; u < Users; u++) begin
-        lane_flow[l] = lane_flow[l] | (grant[u] ? chase_flow[u/Stripes][u%Stripes] : '0);
-        lane_bank[l] = lane_bank[l] | (grant[u] ? chase_bank[u/Stripes][u%Stripes] : '0);
+        lane_flow[l] = lane_flow[l] | (grant[u] ? last_flow_q[u/Stripes][u%Stripes] : '0);
+        lane_bank[l] = lane_bank[l] | (grant[u] ? last_link_bank_q[u/Stripes][u%Stripes] : '0);
         lane_user[l] = lane_user[l] | (grant[u] ? UserW'(u) : '0);
       end
     end
