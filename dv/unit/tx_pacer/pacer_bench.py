@@ -303,13 +303,20 @@ class Bench:
         return None
 
     async def drain(self, limit, chooser=None):
-        """Finish every flow with Sleep and pop until nothing is listed."""
+        """Finish every flow with Sleep and pop until nothing is listed.
+
+        The limit counts every cycle, skipped ones included, from the latest
+        earliest time listed when the drain starts, so that a pacer that never
+        turns ready fails here instead of skipping time without end.
+        """
         chooser = chooser or (lambda flow, cls: (SLEEP, self.now + 50))
-        for _ in range(limit):
+        latest = max((entry["earliest"] for entry in self.model.listed.values()), default=self.now)
+        end = max(self.now, latest) + limit
+        while self.now < end:
             if not self.model.listed and not self.in_flight:
                 return
             if not self.in_flight and not self.last_ready:
-                await self.skip(200000)
+                await self.skip(end - self.now)
             await self.step(done=self.next_done(chooser))
         waiting = sorted(self.model.listed.items())[:8]
         self.model.error(f"{len(self.model.listed)} flows still listed after {limit} cycles: {waiting}")
