@@ -13,6 +13,7 @@ import csv
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -21,6 +22,8 @@ import xml.etree.ElementTree as ElementTree
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 GOOD = {"killed", "waived", "equivalent"}
 PROOFS = ROOT / "dv/mutants/eqy"
+# Simulator runs of the module with the most parts, its own run included
+MAX_RUNS = 6
 
 
 def read_added(path):
@@ -109,15 +112,24 @@ def run_test(folder, test, timeout):
     log = folder / f"{test.replace('/', '_')}.make.log"
     command = ["make", "--no-print-directory", "test-run", f"TESTS={test}",
                f"RTL_DIR={folder / 'rtl'}", f"BUILD={build}", f"TEST_TIMEOUT={timeout}"]
+    # Each simulator run has its own limit, and the parts of a module run one
+    # after another, so make's own limit allows for the most parts a module has
+    stopped = None
     with log.open("w") as handle:
-        subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                       timeout=timeout + 600)
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=timeout * MAX_RUNS + 600)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            stopped = f"timeout: make stopped after {timeout * MAX_RUNS + 600} s, see {log}"
     module_run = build / "test" / test
     if not module_run.is_dir():
-        return {}, f"error: no run folder for {test}, see {log}"
+        return {}, stopped or f"error: no run folder for {test}, see {log}"
     # A module that runs in parts has a folder for each part beside its own
     runs = [module_run] + sorted(module_run.parent.glob(f"{module_run.name}.*"))
-    cases, outcome = {}, "ran"
+    cases, outcome = {}, stopped or "ran"
     for run in runs:
         part_cases, status = read_run(run, timeout)
         cases.update(part_cases)
