@@ -1364,8 +1364,11 @@ The terms are as follows:
 - Z counts the RTS decisions and passes without a decision in the window,
   of all classes. Each takes one pop and no deficit.
 - H counts the cycles in which f's context bank is not ok or the pacer
-  holds pops. H is not seen at the ports, and the bound assumes it is 0 when
-  no bank is held.
+  holds pops. A bank is not ok while ingress holds an event of it, while
+  four FB writes wait in its write buffer, or while the passes in flight and
+  the TX writes not yet in the RAM take all six entries of its TX write
+  buffer. H is not seen at the ports, and the bound assumes it is 0 when no
+  bank is held.
 
 With 8 classes of 2,048 flows, QUANTUM = MTU and len = MTU in every class,
 the bound is 64 + 16 + 8,191 + 8,191 x 7 x 9 = 524,304 cycles. When a
@@ -1591,7 +1594,9 @@ Events of distinct flows on one context bank
    order as usual.
 An event and a transmit pop on one context bank
    The event has the bank. A pop avoids a bank while ingress holds an event
-   of it or four FB writes wait in its write buffer. A bank kept from the
+   of it or four FB writes wait in its write buffer, and while the passes in
+   flight and unwritten TX writes take all six entries of its TX write
+   buffer. A bank kept from the
    pops for 32 cycles in a row, or about 8 while pops wait, makes the ports
    space their events for 64 cycles, so the pops get one cycle in three of
    every bank (see Admission).
