@@ -4,7 +4,6 @@ from tb.bench import bank_flows, bench, rate_raw
 from tb.desc import DecKind, Mode
 from tb.env import figure
 from tb.model import TX_PIPE_DEPTH
-from tb.scoreboard import SILENT_PASS_LEAD
 from test_pull import end_checks, wait_for
 
 MTU = 4096
@@ -14,32 +13,26 @@ SLOW_QUANTUM = 64
 # Every flow of the holding class sits in this context bank
 BANK = 3
 HOLDER_FLOWS = 32
-HOLDER_PACKETS = 24
+HOLDER_PACKETS = 48
 SLOW_FLOWS = 8
-SLOW_PACKETS = 8
+SLOW_PACKETS = 16
 
 
-def deficit_limit(decisions, refunded):
-    """Worst excess of the slow class's pops over what its QUANTUM can pay for.
+def slow_class_excess(stamps):
+    """Largest excess of the slow class's pops over what its QUANTUM pays for.
 
-    Its deficit grows by at most one QUANTUM per cycle (at its turn or when
-    the turn passes over it), is at most one QUANTUM before a pop, and each
-    pop costs one MTU less what comes back. Between pops i and j, (j - i) MTU
-    is therefore covered by QUANTUM x (cycles + 1) and the refunds of the
-    span. A pass time lies between the pop and the end of the pass, so the
-    pops may be up to TX_PIPE_DEPTH cycles further apart than the stamps.
-    Every event that can cost a pass with no decision, in any class, counts
-    as a full refund. Returns the largest uncovered amount, 0 or less when
-    the rule holds.
+    Its deficit grows by at most one QUANTUM per cycle, at its turn or when
+    the turn passes over it, holds at most one QUANTUM before a pop, and each
+    pop of a full MTU costs all of it. Between pops i and j, (j - i) MTU must
+    therefore be covered by QUANTUM x (cycles + 1). A pass time lies between
+    the pop and the end of the pass, so the pops may be up to TX_PIPE_DEPTH
+    cycles further apart than the stamps. The stamps must come from passes
+    that all make a full data decision, so that nothing is refunded.
     """
     worst = None
-    for i, (first_ts, _) in enumerate(decisions):
-        for j in range(i + 1, len(decisions)):
-            last_ts = decisions[j][0]
-            paid = SLOW_QUANTUM * (last_ts - first_ts + TX_PIPE_DEPTH + 1)
-            paid += sum(MTU - length for _, length in decisions[i:j])
-            lead = first_ts - TX_PIPE_DEPTH - SILENT_PASS_LEAD
-            paid += MTU * sum(1 for ts in refunded if lead <= ts <= last_ts)
+    for i, first in enumerate(stamps):
+        for j in range(i + 1, len(stamps)):
+            paid = SLOW_QUANTUM * (stamps[j] - first + TX_PIPE_DEPTH + 1)
             excess = (j - i) * MTU - paid
             worst = excess if worst is None else max(worst, excess)
     return worst
@@ -49,7 +42,7 @@ def deficit_limit(decisions, refunded):
 async def test_turn_back_to_impatient_holder(dut):
     """A class holds the turn with no poppable head while the only other class can pop but lacks
     deficit; after the patience the turn passes and comes back to the holder."""
-    env, datapath, rx, host = await bench(dut, seed=911, budget=40000)
+    env, datapath, rx, host = await bench(dut, seed=911, budget=60000)
     # QUANTUM is checked against the MTU of its write, so a lower MTU lets the
     # slow class keep a QUANTUM far below the MTU that follows
     await env.regs.set_mtu(SLOW_QUANTUM)
@@ -71,7 +64,7 @@ async def test_turn_back_to_impatient_holder(dut):
 
     def listen(dec, ts, state):
         if dec.kind == DecKind.DATA and dec.cls in data:
-            data[dec.cls].append((ts, dec.len))
+            data[dec.cls].append((ts, dec.len, dec.seq + dec.len))
             order.append((dec.cls, dec.len))
 
     env.scoreboard.listeners.append(listen)
@@ -80,7 +73,7 @@ async def test_turn_back_to_impatient_holder(dut):
     for flow in slow:
         host.post(flow, SLOW_PACKETS * MTU)
     total = HOLDER_FLOWS * HOLDER_PACKETS + SLOW_FLOWS * SLOW_PACKETS
-    if not await wait_for(env, lambda: len(order) >= total, 30000, step=100):
+    if not await wait_for(env, lambda: len(order) >= total, 50000, step=100):
         env.scoreboard.error(f"only {len(order)} of {total} packets sent")
 
     # Byte bound for the holder, whose QUANTUM covers an MTU, while it is backlogged
@@ -103,15 +96,24 @@ async def test_turn_back_to_impatient_holder(dut):
             break
     figure("arbiter_holder_wait_bytes", worst, f"<={bound}")
 
-    # The slow class pops no faster than its QUANTUM pays for
-    refunded = env.model.silent_pass_times + env.model.rts_times
-    excess = deficit_limit(data[SLOW], refunded)
+    # The slow class pops no faster than its QUANTUM pays for, checked while
+    # every one of its flows is backlogged so that no pass goes without a decision
+    slow_bytes = SLOW_PACKETS * MTU
+    stamps = []
+    for ts, length, end in data[SLOW]:
+        if end >= slow_bytes or length != MTU:
+            break
+        stamps.append(ts)
     figure("arbiter_slow_class_decisions", len(data[SLOW]), SLOW_FLOWS * SLOW_PACKETS)
-    figure("arbiter_slow_class_excess_bytes", excess, "<=0")
-    if excess is None:
-        env.scoreboard.error(f"class {SLOW} made {len(data[SLOW])} data decisions")
-    elif excess > 0:
-        env.scoreboard.error(f"class {SLOW} popped {excess} bytes beyond its QUANTUM of "
-                             f"{SLOW_QUANTUM} per cycle")
+    figure("arbiter_slow_class_checked", len(stamps))
+    if len(stamps) < SLOW_FLOWS * SLOW_PACKETS // 2:
+        env.scoreboard.error(f"class {SLOW} made {len(stamps)} data decisions before its first "
+                             f"flow ran out")
+    else:
+        excess = slow_class_excess(stamps)
+        figure("arbiter_slow_class_excess_bytes", excess, "<=0")
+        if excess > 0:
+            env.scoreboard.error(f"class {SLOW} sent {excess} bytes beyond its QUANTUM of "
+                                 f"{SLOW_QUANTUM} per cycle")
     await end_checks(env, holders + slow, drain_limit=20000)
     env.finish()
