@@ -4,6 +4,7 @@ from tb.bench import bank_flows, bench, rate_raw
 from tb.desc import DecKind, Mode
 from tb.env import figure
 from tb.model import TX_PIPE_DEPTH
+from tb.scoreboard import REFUND_DELAY
 from test_pull import end_checks, wait_for
 
 MTU = 4096
@@ -22,17 +23,19 @@ def slow_class_excess(stamps):
     """Largest excess of the slow class's pops over what its QUANTUM pays for.
 
     Its deficit grows by at most one QUANTUM per cycle, at its turn or when
-    the turn passes over it, holds at most one QUANTUM before a pop, and each
-    pop of a full MTU costs all of it. Between pops i and j, (j - i) MTU must
-    therefore be covered by QUANTUM x (cycles + 1). A pass time lies between
-    the pop and the end of the pass, so the pops may be up to TX_PIPE_DEPTH
-    cycles further apart than the stamps. The stamps must come from passes
-    that all make a full data decision, so that nothing is refunded.
+    the turn passes over it, and each pop of a full MTU costs all of it.
+    Before a pop it holds at most one QUANTUM, plus what it gained while the
+    refund of an earlier pass without a decision (a SETUP pass) was in
+    flight. Between pops i and j, (j - i) MTU must therefore be covered by
+    QUANTUM x (cycles + 1 + REFUND_DELAY). A pass time lies between the pop
+    and the end of the pass, so the pops may be up to TX_PIPE_DEPTH cycles
+    further apart than the stamps. The stamps must come from passes that all
+    make a full data decision, so that nothing is refunded between them.
     """
     worst = None
     for i, first in enumerate(stamps):
         for j in range(i + 1, len(stamps)):
-            paid = SLOW_QUANTUM * (stamps[j] - first + TX_PIPE_DEPTH + 1)
+            paid = SLOW_QUANTUM * (stamps[j] - first + TX_PIPE_DEPTH + 1 + REFUND_DELAY)
             excess = (j - i) * MTU - paid
             worst = excess if worst is None else max(worst, excess)
     return worst
