@@ -701,3 +701,16 @@ the README's known issues.
        flags meet, the transmit pipeline misses by about 20 ps), test_smoke,
        test_pull, test_throughput.test_throughput (service bound on every
        decision).
+   * - TX3
+     - The byte bound of Class scheduling cannot hold for a class whose
+       QUANTUM is below MTU, which a later MTU write can leave. Such a class
+       needs up to ceil(MTU / QUANTUM) turns for one decision, and another
+       class sent about 63 MTU between two of its decisions.
+     - low
+     - The specification states the byte bound for a QUANTUM of at least
+       MTU only. The arbiter is unchanged.
+     - test_arbiter_corners.test_turn_back_to_impatient_holder (a class with
+       QUANTUM 64 under MTU 4096 beside a class whose turn holder runs out
+       of patience, judged by the scoreboard, the model's READ and counters,
+       the byte bound for the class with the larger quantum and the slow
+       class's pace).

@@ -1283,8 +1283,11 @@ A pass ends TxPipeDepth = 14 cycles after its pop, so up to TxPipeDepth + 1
 = 15 passes are in flight at once. The byte bound below, which tests check,
 follows from it, and the wait of one due flow is given under Service bound.
 Between two consecutive data decisions of a class c that
-has a due, credited flow throughout, every other class k sends at most
-QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes.
+has a due, credited flow throughout and QUANTUM[c] of at least MTU, every
+other class k sends at most QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes. A
+class whose QUANTUM is below MTU (left so by a later MTU write, for example)
+needs up to ceil(MTU / QUANTUM[c]) turns for one decision, and the other
+classes take their turns in between, so no such bound is given for it.
 
 Output queue
 ------------
