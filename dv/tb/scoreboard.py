@@ -1,7 +1,7 @@
 from bisect import bisect_left, bisect_right
 from fractions import Fraction
 
-from .desc import DecKind, Mode, Policy, seq_add, seq_ge, seq_gt, seq_max
+from .desc import DecKind, Mode, Policy, bank_of, seq_add, seq_ge, seq_gt, seq_max
 from .model import FRAC, TX_PIPE_DEPTH, TimeBase
 
 # A decision leaves the port at most this many cycles after its stamp when
@@ -21,6 +21,16 @@ LEVEL0_SPAN = 1020
 LEVEL1_FIRST_PASS = 1 << 21
 # Events this long before the due time can still cost a pass inside the wait
 SILENT_PASS_LEAD = 64
+
+# HELD BANK
+# Last cycle after an event's transfer in which it can keep its bank from the
+# pops: issue by 6, FB write 10 later, one more before its flow's write may
+# leave, then 13 RAM writes, one after a pop read, to bring 16 below four.
+BANK_KEPT_AFTER = 30
+# An event's wake reaches the pacer this long after its transfer
+WAKE_AFTER = 6 + 11
+PACER_QUEUE_MAX = 42
+PACER_PASSES_OPEN = 20
 
 
 def ceil_div(a, b):
@@ -54,6 +64,11 @@ class Scoreboard:
         self.service_checks = 0
         self.service_worst = None  # (wait, bound, flow)
         self.len_min = [None] * 8
+        self.flooded_banks = {}  # bank -> time from which its events are recorded
+        self.bank_transfers = [[] for _ in range(16)]
+        self.transfers = []
+        self.commands = []  # [bank, CMD_OP time, done time or None]
+        self.held = 0
         # A path selector model that checks paths and takes probe decisions
         self.path_checker = None
 
@@ -234,6 +249,104 @@ class Scoreboard:
         for listener in self.listeners:
             listener(dec, ts, state)
 
+    # HELD BANK
+    def flood_bank(self, bank):
+        """The test keeps this context bank busy with events, so H of its flows is counted."""
+        if not self.flooded_banks:
+            env = self.env
+            env.fb_listeners.append(self._on_transfer)
+            env.req_listeners.append(self._on_transfer)
+            self._watch_commands()
+        self.flooded_banks.setdefault(bank, self.model.time.now(self.env.cycle))
+
+    def _on_transfer(self, desc, reason, cycle):
+        now = self.model.time.now(cycle)
+        self.transfers.append(now)
+        self.bank_transfers[bank_of(desc.flow)].append(now)
+
+    def _watch_commands(self):
+        # Commands reach the scoreboard only through the model, so its two
+        # command calls are wrapped to note the CMD_OP write and the done read.
+        model = self.model
+        command, command_done = model.command, model.command_done
+
+        def noted(op, flow, args, now):
+            self.commands.append([bank_of(flow), now, None])
+            return command(op, flow, args, now)
+
+        def noted_done(op, flow, done_now):
+            for entry in reversed(self.commands):
+                if entry[0] == bank_of(flow) and entry[2] is None:
+                    entry[2] = done_now
+                    break
+            return command_done(op, flow, done_now)
+
+        model.command, model.command_done = noted, noted_done
+
+    def held_bound(self, bank, start, end):
+        """Most cycles from start to end in which the bank is not ok or the pacer holds pops.
+
+        Every event keeps its bank for at most BANK_KEPT_AFTER cycles after its
+        transfer, a command from its CMD_OP write to the same time after its
+        done, and an RTO check, which the ports do not show, the same after
+        it joins. Checks join any cycle in which no beat waits, and at most
+        one per 256 cycles while one does. The pacer holds pops only while
+        its time RAM queues hold 21 ops or more, and then issues at least one
+        op a cycle, so it holds for at most its 42 queued ops plus one op for
+        every wake and every done in the window.
+        """
+        timer = self.model.timer
+        length = end - start + 1
+        lead = BANK_KEPT_AFTER
+        spans = []
+        since = self.flooded_banks[bank]
+        if start <= since + lead:
+            spans.append((start, since + lead))
+        times = self.bank_transfers[bank]
+        for index in range(bisect_left(times, start - lead), bisect_left(times, end)):
+            spans.append((times[index] + 1, times[index] + lead))
+        commands = 0
+        for entry_bank, issued, done in self.commands:
+            if done is not None and done + lead < start or issued > end:
+                continue
+            commands += 1
+            if entry_bank == bank:
+                spans.append((issued + 1, end if done is None else done + lead))
+        # Cycles without a waiting beat, taken one cycle wider for the sampling
+        idle_from = start - lead
+        idle = 0
+        first = bisect_left(timer.stream_ends, idle_from)
+        for index in range(first, len(timer.stream_starts)):
+            busy_from, busy_to = timer.stream_starts[index], timer.stream_ends[index]
+            if busy_from >= end:
+                break
+            if busy_from >= idle_from:
+                spans.append((idle_from + 1, busy_from + lead))
+                idle += busy_from - idle_from + 1
+            idle_from = max(idle_from, busy_to)
+        if idle_from < end:
+            spans.append((idle_from + 1, end - 1 + lead))
+            idle += end - idle_from
+        checks = timer.stream_checks(start - lead, end)
+        if checks is None:
+            return length
+
+        spans.sort()
+        kept = 0
+        reach = start - 1
+        for low, high in spans:
+            low, high = max(low, reach + 1), min(high, end)
+            if high >= low:
+                kept += high - low + 1
+                reach = high
+        kept += checks * lead
+
+        wakes = count_between(self.transfers, start - WAKE_AFTER, end) + commands + checks + idle
+        dones = count_between(self.model.decision_times, start, end) + \
+            count_between(self.model.silent_pass_times, start - SILENT_PASS_LEAD, end)
+        pacer = PACER_QUEUE_MAX + PACER_PASSES_OPEN + wakes + dones
+        return min(length, kept + pacer)
+
     # SERVICE OF A DUE FLOW
     def service_bound(self, state, start, end):
         """Longest wait of a due flow from start to its decision at end.
@@ -244,7 +357,8 @@ class Scoreboard:
         (with refunds in flight) and a turn hold, which is never more than the
         cycles of the wait without a decision. Passes with no decision,
         RTS decisions and stalled output cycles add one cycle each. Cycles in
-        which the flow's bank is held are not visible at the ports and count 0.
+        which the flow's bank is held are not visible at the ports and count 0,
+        unless the test floods that bank (held_bound).
         """
         model = self.model
         mtu = model.mtu
@@ -282,6 +396,10 @@ class Scoreboard:
             bound += LEVEL0_SPAN + ceil_div(model.spacing_bounds(state)[1], FRAC)
         if not state.tx_written and state.old_gen:
             bound += LEVEL1_FIRST_PASS
+        self.held = 0
+        if bank_of(state.flow) in self.flooded_banks:
+            self.held = self.held_bound(bank_of(state.flow), start, end)
+            bound += self.held
         return bound
 
     def _check_service(self, state, ts):
@@ -301,6 +419,9 @@ class Scoreboard:
         if self.service_worst is None or wait / bound > self.service_worst[0] / \
                 self.service_worst[1]:
             self.service_worst = (wait, bound, state.flow)
+        if self.held and wait > bound - self.held:
+            self.env.log.info("flow %d: due from %d, decided at %d, %d cycles, service bound %d "
+                              "with %d held cycles", state.flow, start, ts, wait, bound, self.held)
         if wait > bound:
             self.error(f"flow {state.flow} of class {state.cls}: due from {start}, decided at "
                        f"{ts}, {wait} cycles, service bound {bound}")

@@ -20,6 +20,7 @@ async def test_crowded_slot_one_bank(dut):
 async def duplicate_grants(env, flows, done):
     """A GRANT of one of the flows in every cycle that s_axis_fb takes one, each at the flow's
     own grant_end, so that it is read and dropped as a duplicate."""
+    env.scoreboard.flood_bank(BANK)
     index = 0
     while not done():
         await RisingEdge(env.dut.clk)
