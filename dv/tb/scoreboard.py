@@ -69,6 +69,7 @@ class Scoreboard:
         self.transfers = []
         self.commands = []  # [bank, CMD_OP time, done time or None]
         self.held = 0
+        self.held_least = 0
         # A path selector model that checks paths and takes probe decisions
         self.path_checker = None
 
@@ -305,6 +306,12 @@ class Scoreboard:
         times = self.bank_transfers[bank]
         for index in range(bisect_left(times, start - lead), bisect_left(times, end)):
             spans.append((times[index] + 1, times[index] + lead))
+        # For the log only: an event issues 2 cycles after its transfer at the earliest
+        least = set()
+        for index in range(bisect_left(times, start - 2), bisect_left(times, end)):
+            least.update(cycle for cycle in (times[index] + 1, times[index] + 2)
+                         if start <= cycle <= end)
+        self.held_least = len(least)
         commands = 0
         for entry_bank, issued, done in self.commands:
             if done is not None and done + lead < start or issued > end:
@@ -421,7 +428,8 @@ class Scoreboard:
             self.service_worst = (wait, bound, state.flow)
         if self.held and wait > bound - self.held:
             self.env.log.info("flow %d: due from %d, decided at %d, %d cycles, service bound %d "
-                              "with %d held cycles", state.flow, start, ts, wait, bound, self.held)
+                              "with %d held cycles (at least %d by the bank hold)", state.flow,
+                              start, ts, wait, bound, self.held, self.held_least)
         if wait > bound:
             self.error(f"flow {state.flow} of class {state.cls}: due from {start}, decided at "
                        f"{ts}, {wait} cycles, service bound {bound}")
