@@ -29,6 +29,7 @@ SILENT_PASS_LEAD = 64
 BANK_KEPT_AFTER = 30
 # An event's wake reaches the pacer this long after its transfer
 WAKE_AFTER = 6 + 11
+# Pacer hold: time RAM ops queued at most, and passes between pop and done
 PACER_QUEUE_MAX = 42
 PACER_PASSES_OPEN = 20
 
@@ -303,9 +304,10 @@ class Scoreboard:
         since = self.flooded_banks[bank]
         if start <= since + lead:
             spans.append((start, since + lead))
+        # A transfer is sampled at the clock edge, one cycle either way
         times = self.bank_transfers[bank]
-        for index in range(bisect_left(times, start - lead), bisect_left(times, end)):
-            spans.append((times[index] + 1, times[index] + lead))
+        for index in range(bisect_left(times, start - lead - 1), bisect_left(times, end + 1)):
+            spans.append((times[index], times[index] + lead + 1))
         # For the log only: an event issues 2 cycles after its transfer at the earliest
         least = set()
         for index in range(bisect_left(times, start - 2), bisect_left(times, end)):
@@ -348,7 +350,8 @@ class Scoreboard:
                 reach = high
         kept += checks * lead
 
-        wakes = count_between(self.transfers, start - WAKE_AFTER, end) + commands + checks + idle
+        wakes = count_between(self.transfers, start - WAKE_AFTER - 1, end + 1)
+        wakes += commands + checks + idle
         dones = count_between(self.model.decision_times, start, end) + \
             count_between(self.model.silent_pass_times, start - SILENT_PASS_LEAD, end)
         pacer = PACER_QUEUE_MAX + PACER_PASSES_OPEN + wakes + dones
