@@ -701,6 +701,21 @@ the README's known issues.
        flags meet, the transmit pipeline misses by about 20 ps), test_smoke,
        test_pull, test_throughput.test_throughput (service bound on every
        decision).
+   * - RL21
+     - 64 flows of one context bank meet in one slot while duplicate GRANTs
+       fill every free feedback cycle of that bank. After the pacer's
+       re-pipelining moved the slot's phase against the flood, three flows
+       waited 508 to 524 cycles against a scoreboard bound of 506 to 507
+       that counted the bank's held cycles (H) as 0.
+     - low
+     - No design change. A trace found the bank not ok in 363 to 374 cycles
+       of each wait and a pop in every other cycle, so the waits are within
+       the specification's bound. The specification now names the third
+       cause of a bank not ok for pops (a TX write buffer taken by passes in
+       flight). A test that floods a bank tells the scoreboard, which adds
+       an upper bound of H from the events, commands and checks that the
+       ports show.
+     - test_pacing_bank.test_crowded_slot_one_bank_flood
    * - TX3
      - The byte bound of Class scheduling cannot hold for a class whose
        QUANTUM is below MTU, which a later MTU write can leave. Such a class
