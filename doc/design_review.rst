@@ -552,7 +552,7 @@ the README's known issues.
      - medium
      - Hold repair may add buffers up to the cell count. The constraints
        are unchanged, so hold is met by buffers (the ingress grows from
-       10,727 cells synthesized to 22,776 after layout).
+       10,946 cells synthesized to 21,614 after layout).
      - ``make pnr``, every unit.
    * - LY2
      - Hold into a memory macro's address pin, repaired on placement

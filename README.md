@@ -107,7 +107,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with grants looped back to the senders of the same engine | 135.26 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | Worst slack at the ASAP7 slow corner, full build, 450 MHz | -176.9 ps ideal clock, +28 ps layout estimate | 0 | `make synth` |
 | Full build size, same run | 1,522,629 cells, 336,667 registers, 1,277,847 um2 | | `make synth` |
-| Layout of the units of the layout build at 450 MHz, on the RTL before this tree's timing changes: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.5 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +172.9/+9.8 (22,776), grant pacer +5.5/+10.2 (45,232), path selector +27.6/+5.7 (52,807, 10 macros), transmit arbiter +7.6/+5.5 (91,713), registers +197.5/+8.5 (108,111), grant scheduler +3.9/+8.0 (149,112, 8 macros), timer +2.6/+10.1 (214,675) | no negative slack, no violation, proved | `make pnr` |
+| Layout of the units of the layout build at 450 MHz: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass on this tree: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.8 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +88.0/+10.0 (21,614), grant pacer +32.3/+7.2 (45,761), path selector +62.5/+10.1 (53,040, 10 macros), transmit arbiter +34.1/+5.8 (102,145), registers +197.5/+8.5 (108,111), grant scheduler +10.6/+7.5 (153,217, 8 macros), timer +2.6/+10.1 (214,675). The transmit pacer and the context store were not run on this tree | no negative slack, no violation, proved | `make pnr` |
 | Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins, same RTL as the layout row | all 9 units proved (rcc_ctx_store, 723,088 cells, in 1,740 s; rcc_tx_pacer, 307,649 cells, in 3,452 s; the others in 6 to 154 s) | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist (1,509,806 cells) from unknown state, same RTL as the layout row | control outputs known in all 1,023 cycles after reset, test_smoke.test_reset_values passes | pass | `make gatesim` (first case) |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
@@ -124,8 +124,8 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 
 - Timing is not met on ideal clocks. The full-build synthesis of this tree (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone on this tree, the transmit pacer misses by 258.9 ps (`make synth SYNTH_TOP=rcc_tx_pacer`). On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
 - `make pnr`, `make eqcheck` and `make gatesim` were run on the RTL before this tree's timing, throughput and lag changes, not on this tree. There, seven units passed `make pnr`, and the nine units' netlists were proved equal to their RTL.
-- `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists.
-- Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,727 cells synthesized to 22,776 after layout.
+- `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists. Neither unit was run on this tree, for the same reason.
+- Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,946 cells synthesized to 21,614 after layout.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The gate-level pull-mode case (test_pull.test_grant_cut in dv/gates/test_gates.py, 4,470 cycles) has not been run to the end on the netlist, which simulates at about one cycle per second. The same module passes on the RTL of the layout build (`make gatesim GATE_SOURCES=rtl`).
 - `make eqcheck` proves the nine units, not the wiring of rcc_top between them (one AND of the init flags and a loop that copies grant timeouts). The gate-level run goes through that wiring.
