@@ -206,8 +206,10 @@ module rcc_wheel_l1
   // cascade then restarts at the current slot, and a sweep starts every slot
   // once more, whatever its time, in cycles in which no slot is due. Each
   // listed flow is so read against the new time base and goes to level 0 or
-  // back to the slot of its time. A sweep start needs no fence, because a
-  // near time never goes to the slot it starts.
+  // back to the slot of its time. A sweep start needs no fence, because an
+  // insert that misses it is cascaded when its slot comes due. It waits only
+  // for an insert into its slot issued last cycle, whose occupancy bit is set
+  // a cycle before its head write lands.
   logic [StampW-1:0] stamp_next_q;
   logic jump_q;  // the time stepped other than by one last cycle
   logic sweep_q;
@@ -235,11 +237,15 @@ module rcc_wheel_l1
   logic [SlotW-1:0] near_slot;
 
   // An insert issued last cycle writes its head a cycle from now.
+  logic insert_open;
+
+  assign insert_open = ip_valid_q[0] && !ip_over_q[0];
   assign drained = fence_q && (fence_left_q == '0)
-      && !(ip_valid_q[0] && !ip_over_q[0] && (ip_slot_q[0] == next_slot_q));
+      && !(insert_open && (ip_slot_q[0] == next_slot_q));
   assign start_due = init_done_i && time_ok_q && stripes_idle && !jump_q;
   assign due_start = start_due && drained;
-  assign sweep_start = init_done_i && sweep_q && stripes_idle && !jump_q && !start_due;
+  assign sweep_start = init_done_i && sweep_q && stripes_idle && !jump_q && !start_due
+      && !(insert_open && (ip_slot_q[0] == sweep_slot_q));
   assign start = due_start || sweep_start;
   assign started_slot = due_start ? next_slot_q : sweep_slot_q;
   assign over_start = start && (started_slot == '0) && over_valid_q && !walk_busy[Stripes]
