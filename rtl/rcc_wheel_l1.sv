@@ -668,6 +668,83 @@ module rcc_wheel_l1
   assert property (link_port_p)
   else $error("rcc_wheel_l1: walker step and insert write in one link bank");
 
+  // Head RAM shadow: entries written since the start that last read them,
+  // and per entry the insert writes still to land
+  logic [Slots-1:0][Stripes-1:0] head_written_q;
+  logic [Slots-1:0][Stripes-1:0][1:0] head_pending_q;
+  logic [Stripes-1:0] head_writing;
+  logic [Stripes-1:0] insert_issuing;
+  logic start_pending;
+
+  always_comb begin
+    start_pending = 1'b0;
+    for (int p = 0; p < Stripes; p++) begin
+      head_writing[p]   = head_req[p] && head_we[p];
+      insert_issuing[p] = queue_pop && !queue_head.over && (issue_stripe == StripeW'(p));
+      if (head_pending_q[started_slot][p]
+          > 2'(head_writing[p] && (head_addr[p] == started_slot))) begin
+        start_pending = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < Slots; k++) begin
+        head_written_q[k] <= '0;
+        head_pending_q[k] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < Stripes; p++) begin
+        if (start_read[p]) head_written_q[start_slot][p] <= 1'b0;
+        if (head_writing[p]) begin
+          head_written_q[head_addr[p]][p] <= 1'b1;
+          head_pending_q[head_addr[p]][p] <= head_pending_q[head_addr[p]][p] - 1'b1;
+        end
+        if (insert_issuing[p]) begin
+          head_pending_q[queue_head.slot][p] <= head_pending_q[queue_head.slot][p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every head read is of an occupied stripe, so it must find a head
+  // written since that entry was last started.
+  for (genvar p = 0; p < Stripes; p++) begin : g_head_checks
+    property head_read_written_p;
+      @(posedge clk) disable iff (!rst_n)
+        (head_req[p] && !head_we[p]) |-> head_written_q[head_addr[p]][p];
+    endproperty
+    assert property (head_read_written_p)
+    else $error("rcc_wheel_l1: stripe %0d head read before its write", p);
+
+    // Each head write lands for an insert, and at most three are open on
+    // one entry, so the shadow count holds them.
+    property head_write_counted_p;
+      @(posedge clk) disable iff (!rst_n)
+        (head_writing[p] |-> (head_pending_q[head_addr[p]][p] != '0))
+        and (insert_issuing[p] |-> (head_pending_q[queue_head.slot][p] != 2'b11));
+    endproperty
+    assert property (head_write_counted_p)
+    else $error("rcc_wheel_l1: stripe %0d head write without its insert", p);
+
+    // The issue never picks the stripe written this cycle.
+    property issue_write_apart_p;
+      @(posedge clk) disable iff (!rst_n) !(insert_issuing[p] && head_writing[p]);
+    endproperty
+    assert property (issue_write_apart_p)
+    else $error("rcc_wheel_l1: insert issue on stripe %0d beside its head write", p);
+  end
+
+  // A start never clears the occupancy of an insert whose head write lands
+  // after this cycle, or the start would read an older head and leave the
+  // new flow out of every list.
+  property start_after_writes_p;
+    @(posedge clk) disable iff (!rst_n) start |-> !start_pending;
+  endproperty
+  assert property (start_after_writes_p)
+  else $error("rcc_wheel_l1: slot started before an insert into it writes its head");
+
   // Outside a sweep, a slot insert never targets a slot whose cascade has
   // started.
   property slot_open_p;
