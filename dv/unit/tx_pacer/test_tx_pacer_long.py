@@ -7,6 +7,8 @@ from pacer_bench import (DISCARD, L1_SPAN, REACH, REINSERT, SLEEP, TIME_WRITE_BO
                          all_flows_level1, check_far_lateness, list_at, random_bank_ok,
                          run_until_empty)
 
+L1_SLOT = L1_SPAN // 2048
+
 
 @cocotb.test()
 async def test_random_traffic(dut):
@@ -225,4 +227,71 @@ async def test_time_base_backward(dut):
         bench.model.error(f"{len(flows) - len(last)} flows never left after the write")
     if worst > 16:
         bench.model.error(f"a flow left {worst} cycles after its stored time")
+    bench.finish()
+
+
+async def sweep_rounds(bench, probe, others, offsets):
+    """A reinsert into the slot some offset ahead of the sweep after each time-base write.
+
+    The offsets run that slot along the sweep, so that in one round the
+    probe's level-1 insert issues in the cycle before the sweep starts its
+    slot. The other flows are listed in that slot before the write, so its
+    lists hold flows when the probe is inserted. Their times lie before the
+    write, so they leave once the sweep reaches them.
+    """
+    rounds = 0
+    for ahead in offsets:
+        flows = others + [probe]
+        for flow in flows:
+            await bench.step(wake=(flow, flow % 8, True))
+        while len(bench.in_flight) < len(flows):
+            await bench.step()
+        held = {flow: cls for _, flow, cls in bench.in_flight}
+        bench.in_flight.clear()
+
+        # Eight cycles into a slot, so no slot comes due in the first 56
+        # cycles of the sweep
+        base = (bench.now // L1_SLOT + 3000) * L1_SLOT + 8
+        target = base // L1_SLOT + ahead
+        early = (target - 2048) * L1_SLOT + L1_SLOT // 2
+        for flow in others:
+            await bench.step(done=(flow, REINSERT, held[flow], early))
+        for _ in range(40):
+            await bench.step()
+
+        await bench.write_time(base - bench.now)
+        for _ in range(4):
+            await bench.step()
+        await bench.step(done=(probe, REINSERT, held[probe], target * L1_SLOT + L1_SLOT // 2))
+        await run_until_empty(bench, lambda f, c: (SLEEP, bench.now + 50), 30 * L1_SLOT,
+                              skip_limit=4 * L1_SLOT)
+        rounds += 1
+        if bench.model.errors:
+            break
+
+    released = [entry for entry in bench.model.far_lateness if entry[1] == probe]
+    late = [entry for entry in released if entry[0] > 16]
+    cocotb.log.info(f"sweep inserts: {len(released)} of {rounds} probe reinserts left, "
+                    f"lateness max {max((entry[0] for entry in released), default=0)}")
+    if len(released) != rounds:
+        bench.model.error(f"{rounds - len(released)} probe reinserts never left")
+    if late:
+        bench.model.error(f"{len(late)} probe releases late by more than 16, first {late[0]}")
+
+
+@cocotb.test()
+async def test_time_base_sweep_insert(dut):
+    """A level-1 insert into an empty list in the cycle before the sweep starts its slot."""
+    bench = Bench(dut, seed=47, budget=200000)
+    await bench.reset()
+    await sweep_rounds(bench, 777, [], range(2, 26))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_time_base_sweep_insert_listed(dut):
+    """The same insert onto lists that hold flows, where it must not be lost."""
+    bench = Bench(dut, seed=53, budget=200000)
+    await bench.reset()
+    await sweep_rounds(bench, 777, [300 + 41 * n for n in range(8)], range(2, 26))
     bench.finish()
