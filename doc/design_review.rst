@@ -716,6 +716,25 @@ the README's known issues.
        an upper bound of H from the events, commands and checks that the
        ports show.
      - test_pacing_bank.test_crowded_slot_one_bank_flood
+   * - RL22
+     - After a write of the time base, the sweep starts empty level-1 slots
+       at about one per cycle. A far store or put-back into slot k that
+       issues from the level-1 insert queue in the cycle before the sweep
+       starts slot k sets the slot's occupancy bit, but its head write lands
+       after the start reads the heads. On an empty list the walker takes a
+       head that was never written, or one from an earlier turn. On a list
+       that holds flows the start clears the bit, so the new flow is in no
+       list and is never released.
+     - high
+     - A sweep start waits while the insert issued in the cycle before
+       targets its slot, as a due start already did. Assertions check that
+       every head read finds an entry written since that entry was last
+       started, and that no start clears an insert whose head write is
+       still to land.
+     - test_tx_pacer_long.test_time_base_sweep_insert and
+       test_time_base_sweep_insert_listed (24 rounds of time-base writes and
+       insert timings each, on empty lists and on lists of 8 flows),
+       test_tx_pacer_long.test_time_base_forward
    * - TX3
      - The byte bound of Class scheduling cannot hold for a class whose
        QUANTUM is below MTU, which a later MTU write can leave. Such a class

@@ -131,7 +131,6 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - `make eqcheck` proves the nine units, not the wiring of rcc_top between them (one AND of the init flags and a loop that copies grant timeouts). The gate-level run goes through that wiring.
 - The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
-- An untraced weakness of the level-1 wheel: on an intermediate version of the pacer's re-pipelining, test_tx_pacer_long.test_time_base_forward saw a level-1 walker load a head RAM entry that was never written, about 1,400 cycles after init, and the assertion that a walker step and an insert write never meet in one link bank fired. The test passes on this tree, alone and after test_random_traffic. The likely cause, an occupancy bit set before its head write lands, was not ruled out.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,932 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile (each flow's first check and its disarming check, up to 1,023), which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
 - The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
