@@ -4,7 +4,7 @@ set -euo pipefail
 usage() {
   echo "usage: eqcheck.sh --top MODULE --netlist FILE --out DIR --files LIST --macros LIST" >&2
   echo "  [--parameter NAME=VALUE] [--netlist-top MODULE] [--stages DIR] [--threads N]" >&2
-  echo "  [--budget SECONDS] [--ignore-cell PATTERN ..]" >&2
+  echo "  [--budget SECONDS] [--ignore-cell PATTERN ..] [--box MODULE ..]" >&2
   exit 2
 }
 
@@ -19,6 +19,7 @@ stages=""
 threads=2
 budget=3600
 ignored=()
+boxes=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --top) top=$2; shift 2 ;;
@@ -32,6 +33,7 @@ while [ $# -gt 0 ]; do
     --threads) threads=$2; shift 2 ;;
     --budget) budget=$2; shift 2 ;;
     --ignore-cell) ignored+=("$2"); shift 2 ;;
+    --box) boxes+=("$2"); shift 2 ;;
     *) usage ;;
   esac
 done
@@ -113,12 +115,24 @@ for file in $(cat "$macros"); do
     fakeram*) blackboxes+=(--blackbox "$name") ;;
   esac
 done
+# Modules given by --box stay black boxes in both designs, one for each set
+# of parameters, and the ports of each are read from the boxes file.
+boxes_file=""
+for box in "${boxes[@]}"; do
+  blackboxes+=(--blackbox "$box")
+done
+[ ${#boxes[@]} -eq 0 ] || blackboxes+=(--boxes-by-parameters)
 parameters=()
 [ -z "$parameter" ] || parameters=(-G "$parameter")
+rm -f "$out/ref/ref.v.boxes"
 gatesyn ref --top "$top" "${parameters[@]}" "${blackboxes[@]}" --threads "$threads" \
   -o "$out/ref/ref.v" --findings "$out/ref/findings.txt" -f "$files" -f "$macros" \
   > "$out/ref.log" 2>&1 || fail "the reference of $top was not written (ref.log)"
 [ -f "$out/ref/ref.v" ] || fail "no reference written for $top"
+if [ ${#boxes[@]} -gt 0 ]; then
+  [ -f "$out/ref/ref.v.boxes" ] || fail "no boxes file written for $top"
+  boxes_file=", 'ref/ref.v.boxes'"
+fi
 if grep -q '^stop' "$out/ref/findings.txt"; then
   fail "the reference of $top stopped (ref/findings.txt)"
 fi
@@ -146,8 +160,8 @@ quote_list() {
 }
 {
   echo "input_paths:"
-  echo "  - ['ref/ref.v']"
-  echo "  - ['net/$netlist_name']"
+  echo "  - ['ref/ref.v'$boxes_file]"
+  echo "  - ['net/$netlist_name'$boxes_file]"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$netlist_top'"
   echo "liberty_files: $(quote_list "${libs[@]}")"

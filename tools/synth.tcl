@@ -1,9 +1,10 @@
 # Synthesis and timing of one top module on the ASAP7 slow corner.
 # Words: top module, file list, constraints, output folder, threads, then
-# optional -parameter NAME=VALUE (repeatable), -stages DIR and -netlist_only.
+# optional -parameter NAME=VALUE (repeatable), -blackbox MODULE (repeatable),
+# -stages DIR and -netlist_only.
 
 set usage "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS\
-  ?-parameter NAME=VALUE ..? ?-stages DIR? ?-netlist_only?"
+  ?-parameter NAME=VALUE ..? ?-blackbox MODULE ..? ?-stages DIR? ?-netlist_only?"
 if {[llength $argv] < 5} {
   puts stderr $usage
   exit 2
@@ -14,6 +15,7 @@ lassign $argv top file_list sdc out_dir threads
 # A netlist for an equivalence check or a gate-level run is written with its
 # stages, and the timing reports and the verdict on the clock are left out.
 set parameters {}
+set boxes {}
 set stages_dir ""
 set netlist_only 0
 set options [lrange $argv 5 end]
@@ -23,6 +25,10 @@ while {[llength $options] > 0} {
     -parameter {
       set options [lassign $options value]
       lappend parameters -parameter $value
+    }
+    -blackbox {
+      set options [lassign $options value]
+      lappend boxes -blackbox $value
     }
     -stages {
       set options [lassign $options stages_dir]
@@ -121,7 +127,12 @@ set_memory_limit 8192
 set_keep_hierarchy {*}[lmap unit $units {string cat [string range $unit 0 end-1] ?}]
 set_design_rules -same_polarity
 set_reset_inputs rst_n
-read_rtl -top $top {*}$parameters {*}$sources
+# A black box is named by its parameters, so that one with several sets of
+# values becomes several boxes, as in the reference of the equivalence check.
+if {[llength $boxes] > 0} {
+  lappend boxes -boxes_by_parameters
+}
+read_rtl -top $top {*}$parameters {*}$boxes {*}$sources
 read_sdc $sdc
 
 file mkdir $out_dir

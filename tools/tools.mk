@@ -33,11 +33,13 @@ SYNTH_CMD = mkdir -p $(4) && \
 # NETLISTS FOR EQUIVALENCE AND GATE-LEVEL SIMULATION
 # $(1) top module, $(2) file list, $(3) constraints, $(4) output folder,
 # $(5) parameter NAME=VALUE of the top module (may be empty), $(6) folder of
-# the synthesis stages, which guide the equivalence checker (may be empty).
-# The run writes no timing reports.
+# the synthesis stages, which guide the equivalence checker (may be empty),
+# $(7) module kept as a black box (may be empty). The run writes no timing
+# reports.
 NETLIST_CMD = mkdir -p $(4) && \
 	gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) \
-		$(if $(5),-parameter $(5)) $(if $(6),-stages $(6)) -netlist_only > $(4)/synth.log 2>&1 && \
+		$(if $(5),-parameter $(5)) $(if $(7),-blackbox $(7)) $(if $(6),-stages $(6)) \
+		-netlist_only > $(4)/synth.log 2>&1 && \
 	! grep -n 'SDC-002' $(4)/synth.log
 
 # EQUIVALENCE
@@ -51,6 +53,12 @@ EQ_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_
 EQCHECK_CMD = tools/eqcheck.sh --top $(1) --netlist $(2) --out $(3) \
 	--files $(LAYOUT_F) --macros $(MACROS_F) --parameter $(EQ_PARAMETER) \
 	--threads $(EQ_THREADS) --budget $(EQ_BUDGET) $(4)
+# $(1) top module, $(2) netlist, $(3) run folder, $(4) file list, $(5) module
+# that stays a black box in both designs, $(6) further words. The top takes
+# no parameter.
+EQCHECK_BOXES_CMD = tools/eqcheck.sh --top $(1) --netlist $(2) --out $(3) \
+	--files $(4) --macros $(MACROS_F) --box $(5) \
+	--threads $(EQ_THREADS) --budget $(EQ_BUDGET) $(6)
 EQCHECK_PHYSICAL_ARGS = $(foreach cell,$(EQ_PHYSICAL_CELLS),--ignore-cell $(cell))
 
 # GATE-LEVEL SIMULATION
