@@ -274,6 +274,10 @@ synth:
 # result is a failure. eqcheck-netlist proves a netlist made elsewhere, such
 # as a routed one, against its unit (EQ_UNIT, EQ_NETLIST, and optionally
 # EQ_STAGES, the synthesis stages of that netlist, and EQ_NETLIST_TOP).
+# The logic of the top between the units is proved as well, with every unit
+# a black box in the reference and in the netlist alike. syn/unit_boxes.py
+# writes the units' stand-ins and a file list that holds them. EQ_WIRING=
+# leaves this run out.
 EQ_UNITS ?= rcc_csr rcc_ingress rcc_ctx_store rcc_tx_pacer rcc_tx_arbiter rcc_grant_sched \
 	rcc_grant_pacer rcc_path_sel rcc_timer
 EQ_PARAMETER := Cfg=rcc_pkg::RccCfgLayout
@@ -284,6 +288,11 @@ EQ_NETLIST ?=
 EQ_STAGES ?=
 EQ_NETLIST_TOP ?=
 EQ_DIR ?= $(EQ_OUT)/netlist/$(EQ_UNIT)
+EQ_WIRING ?= rcc_top_layout
+EQ_WIRING_RUNS := $(addprefix $(EQ_OUT)/,$(EQ_WIRING))
+EQ_BOX := rcc_unit_box
+EQ_BOXED_UNITS := rcc_csr rcc_ingress rcc_ctx_store rcc_tx_pacer rcc_tx_arbiter rcc_grant_sched \
+	rcc_grant_pacer rcc_path_sel rcc_timer
 
 .PHONY: $(EQ_RUNS)
 $(EQ_RUNS): $(EQ_OUT)/%:
@@ -296,9 +305,21 @@ $(EQ_RUNS): $(EQ_OUT)/%:
 	@echo "prove $*"
 	@$(call EQCHECK_CMD,$*,$@/net/$*.v,$@,--stages $@/net/stages) || true
 
-eqcheck: $(EQ_RUNS)
+.PHONY: $(EQ_WIRING_RUNS)
+$(EQ_WIRING_RUNS): $(EQ_OUT)/%:
+	@rm -rf $@ && mkdir -p $@
+	@echo "synthesize $* with the units as black boxes"
+	@start=$$(date +%s); \
+	{ $(PYTHON) syn/unit_boxes.py --files $(LAYOUT_F) --out $@/boxes $(EQ_BOXED_UNITS) && \
+		$(call NETLIST_CMD,$*,$@/boxes/boxes.f,$(SYNTH_SDC),$@/net,,$@/net/stages,$(EQ_BOX)); } || \
+		{ echo "synthesis of $* failed ($@/net/synth.log)"; rm -f $@/net/$*.v; }; \
+	echo $$(($$(date +%s) - start)) > $@/synth_seconds.txt
+	@echo "prove $*"
+	@$(call EQCHECK_BOXES_CMD,$*,$@/net/$*.v,$@,$@/boxes/boxes.f,$(EQ_BOX),--stages $@/net/stages) || true
+
+eqcheck: $(EQ_RUNS) $(EQ_WIRING_RUNS)
 	@status=0; \
-	for run in $(EQ_RUNS); do \
+	for run in $(EQ_RUNS) $(EQ_WIRING_RUNS); do \
 		unit=$$(basename $$run); \
 		result=$$(cat $$run/result.txt 2>/dev/null || echo "$$unit FAIL no result"); \
 		echo "$$result synthesis=$$(cat $$run/synth_seconds.txt 2>/dev/null || echo ?)s"; \
