@@ -58,7 +58,7 @@ def stand_in(path, unit):
         match = PORT.match(line)
         if match:
             ports[match.group(1)].append(match.group(2))
-        elif re.match(r"^\s*(inout|interface)\b", line):
+        elif re.match(r"^\s*(input|output|inout|interface|ref)\b", line):
             fail(f"{unit}: port not handled: {line.strip()}")
     if not ports["input"] or not ports["output"]:
         fail(f"{unit}: no ports read")
