@@ -53,7 +53,7 @@ What this build does, each item tested as the Results section says:
 | rtl/ | SystemVerilog; file lists rcc.f (full build, top rcc_top) and rcc_layout.f (1,024 flows and 256 destinations, top rcc_top_layout) |
 | dv/ | cocotb testbench library (tb/), top-level tests (tests/), unit testbenches (unit/), proofs with their simulation harnesses (formal/), the gate-level test (gates/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
 | doc/ | interface.rst (the specification), design_review.rst |
-| syn/ | timing constraints (rcc.sdc), and the layout flow's settings (layout.mk), hooks (layout_hold.tcl, layout_signoff.tcl) and result table (layout_report.py) |
+| syn/ | timing constraints (rcc.sdc), and the layout flow's settings (layout.mk), hooks (layout_hold.tcl, layout_signoff.tcl) and result table (layout_report.py), and the units' stand-ins for the equivalence check of the top (unit_boxes.py) |
 | sw/ | rcc_regs.h |
 | tools/ | everything specific to the team's tools, see tools/README.rst |
 
@@ -70,7 +70,7 @@ On a clean clone with 8 cores, the whole CI run of this tree took about 85 minut
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
-- `make eqcheck` synthesizes each unit of the layout build alone at the layout configuration and proves its netlist equal to its RTL, with the memory macros compared at their pins. Only a proof passes. `make eqcheck-netlist EQ_UNIT=<unit> EQ_NETLIST=<file> [EQ_STAGES=<folder>]` proves a netlist made elsewhere, such as a routed one, in the same way.
+- `make eqcheck` synthesizes each unit of the layout build alone at the layout configuration and proves its netlist equal to its RTL, with the memory macros compared at their pins. It then proves the logic of the layout top between the units, with every unit a black box in both designs (syn/unit_boxes.py writes a stand-in for each unit that holds one black box with all its pins). Only a proof passes. `make eqcheck-netlist EQ_UNIT=<unit> EQ_NETLIST=<file> [EQ_STAGES=<folder>]` proves a netlist made elsewhere, such as a routed one, in the same way. The context store's proof needs about 12 GB.
 - `make gatesim` synthesizes the layout build and runs dv/gates/test_gates.py on the netlist from unknown register values, with the ASAP7 cell models and the macro models and no timing checks. Every control output (each stream's tvalid and tready, the AXI4-Lite valid and ready signals, irq) must be known in every cycle after reset, and test_smoke.test_reset_values and test_pull.test_grant_cut must pass against the model. The run needs about 11 GB and more than an hour.
 - `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup and hold slack are not negative at the slow (WC) and fast (BC) corners after extraction, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are the ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler and timer, the last two at the full layout size although they are past 40,000 cells. The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
 
@@ -108,7 +108,8 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Worst slack at the ASAP7 slow corner, full build, 450 MHz | -176.9 ps ideal clock, +28 ps layout estimate | 0 | `make synth` |
 | Full build size, same run | 1,522,629 cells, 336,667 registers, 1,277,847 um2 | | `make synth` |
 | Layout of the units of the layout build at 450 MHz: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass on this tree: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.8 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +88.0/+10.0 (21,614), grant pacer +32.3/+7.2 (45,761), path selector +62.5/+10.1 (53,040, 10 macros), transmit arbiter +34.1/+5.8 (102,145), registers +197.5/+8.5 (108,111), grant scheduler +10.6/+7.5 (153,217, 8 macros), timer +2.6/+10.1 (214,675). The transmit pacer and the context store were not run on this tree | no negative slack, no violation, proved | `make pnr` |
-| Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins, same RTL as the layout row | all 9 units proved (rcc_ctx_store, 723,088 cells, in 1,740 s; rcc_tx_pacer, 307,649 cells, in 3,452 s; the others in 6 to 154 s) | every unit proved | `make eqcheck` |
+| Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins | all 9 units proved (rcc_ctx_store, 722,603 cells, in 1,975 s; rcc_tx_pacer, 324,346 cells, in 4,097 s, on its RTL before the level-1 sweep fix of design review RL22; the others in 8 to 249 s) | every unit proved | `make eqcheck` |
+| Equivalence of the layout top's own logic, units as black boxes | proved (13 cells, 9 boxes compared at their pins) | proved | `make eqcheck` |
 | Gate-level run of the layout netlist (1,509,806 cells) from unknown state, same RTL as the layout row | control outputs known in all 1,023 cycles after reset, test_smoke.test_reset_values passes | pass | `make gatesim` (first case) |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
@@ -128,7 +129,6 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,946 cells synthesized to 21,614 after layout.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The gate-level pull-mode case (test_pull.test_grant_cut in dv/gates/test_gates.py, 4,470 cycles) has not been run to the end on the netlist, which simulates at about one cycle per second. The same module passes on the RTL of the layout build (`make gatesim GATE_SOURCES=rtl`).
-- `make eqcheck` proves the nine units, not the wiring of rcc_top between them (one AND of the init flags and a loop that copies grant timeouts). The gate-level run goes through that wiring.
 - The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,932 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile (each flow's first check and its disarming check, up to 1,023), which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
