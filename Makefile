@@ -24,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run coverage coverage-run mutants model formal synth \
+.PHONY: all lint lint-verilator lint-slang elab test test-run test-order coverage coverage-run mutants model formal synth \
 	pnr eqcheck eqcheck-netlist gatesim clean
 all: lint elab test
 
@@ -100,12 +100,20 @@ rest_filter = $(if $(1),^(?!.*\.$(call case_pattern,$(1))$$$$))
 # $(1) test file, $(2) output folder
 module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1)),$(2)/$(call test_path,$(1)).$(part))
 
-# Long runs start first, so that a parallel make ends sooner.
-TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer_long tests/test_alias tests/test_loopback \
-	tests/test_timeout_narrow tests/test_pacer_rules \
-	tests/test_pacing_slot tests/test_pacing_bank unit/tx_pacer/test_tx_pacer
-long_first = $(filter $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1)) \
-	$(filter-out $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1))
+# Long runs start first, so that a parallel make ends sooner. TEST_LONG names
+# the runs (module, or module.part) that took 100 s or more in the simulator
+# or under coverage, longest first, and long_first keeps that order. Other
+# runs follow in the order of their files.
+TEST_LONG := tests/test_throughput tests/test_throughput.test_throughput_one_class \
+	tests/test_pacer_rules.test_far_times tests/test_alias tests/test_alias.test_wake_after_alias \
+	tests/test_timeout_narrow tests/test_loopback unit/tx_pacer/test_tx_pacer_long.test_overflow \
+	tests/test_pacing_slot unit/tx_pacer/test_tx_pacer_long tests/test_pacing_bank.test_crowded_slot_one_bank_flood \
+	tests/test_pacing_bank tests/test_timeout.test_incast_timeouts_loaded tests/test_sender \
+	unit/tx_pacer/test_tx_pacer_long.test_restart_level1+test_setup_burst tests/test_pacer_rules \
+	tests/test_alias.test_spacing_clamp unit/tx_pacer/test_tx_pacer_long.test_level1_span tests/test_timeout \
+	tests/test_pull unit/timer/test_timer
+# $(1) runs, $(2) output folder
+long_first = $(foreach run,$(TEST_LONG),$(filter $(2)/$(run),$(1))) $(filter-out $(addprefix $(2)/,$(TEST_LONG)),$(1))
 TEST_RUNS := $(call long_first,$(foreach file,$(TEST_FILES),$(call module_runs,$(file),$(TEST_OUT))),$(TEST_OUT))
 
 TOP_full := rcc_top
@@ -150,6 +158,10 @@ module_rules = $(eval $(call sim_rule,$(1),$(2)/$(call test_path,$(1)),$(call re
 $(foreach file,$(TEST_FILES),$(call module_rules,$(file),$(TEST_OUT),test))
 
 test-run: $(TEST_RUNS)
+
+# The runs of TESTS in the order in which make starts them
+test-order:
+	@echo $(TEST_RUNS)
 
 test: test-run
 	$(PYTHON) dv/check_results.py --known dv/known_issues.txt $(TEST_RUNS)
