@@ -220,8 +220,10 @@ MUTANT_TESTS ?= unit/ctx_store/test_ctx_store unit/rate_unit/test_rate_unit unit
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 900
 
+# Under a parallel make the runner takes its slots from make, which the + of
+# the recipe hands on, and MUTANT_JOBS only caps its simulator runs.
 mutants:
-	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	+$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 		--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
 
 # MODEL CHECKING

@@ -12,10 +12,13 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import re
+import select
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 
@@ -24,6 +27,79 @@ GOOD = {"killed", "waived", "equivalent"}
 PROOFS = ROOT / "dv/mutants/eqy"
 # Simulator runs of the module with the most parts, its own run included
 MAX_RUNS = 6
+
+
+class Slots:
+    """Job slots of make's jobserver, shared with the make that started us.
+
+    The runner holds one slot of its own, as every job of make does, and takes
+    a token from the jobserver for every further make it starts. Those makes
+    run the parts of a module side by side on further tokens. Outside a
+    parallel make the runner serves jobs - 1 tokens from a FIFO of its own in
+    folder.
+    """
+
+    def __init__(self, jobs, folder):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            path = match.group(1)
+            self.env = dict(os.environ)
+            self.shared = True
+        else:
+            path = folder / "jobserver"
+            path.unlink(missing_ok=True)
+            os.mkfifo(path)
+            self.env = dict(os.environ, MAKEFLAGS=f"-j{jobs} --jobserver-auth=fifo:{path}")
+            self.shared = False
+        # Opened for reading and writing, so that reads wait for a token and never see an end of file
+        self.fifo = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+        if not self.shared:
+            os.write(self.fifo, b"+" * (jobs - 1))
+        self.own_free = True
+        self.lock = threading.Lock()
+
+    def acquire(self):
+        """Wait for a slot; return the token taken, or None for our own slot."""
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+            ready, _, _ = select.select([self.fifo], [], [], 1.0)
+            if ready:
+                try:
+                    token = os.read(self.fifo, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fifo, token)
+
+
+def start_order(tests):
+    """Rank of each test module by the place of its first run in make's start order.
+
+    make starts the longest runs first (TEST_LONG in the Makefile), so a
+    module of a lower rank is expected to run longer.
+    """
+    result = subprocess.run(["make", "--no-print-directory", "-s", "test-order",
+                             f"TESTS={' '.join(sorted(tests))}"],
+                            cwd=ROOT, capture_output=True, text=True, env=dict(os.environ, MAKEFLAGS=""))
+    if result.returncode != 0:
+        sys.exit(f"make test-order failed: {result.stdout}{result.stderr}")
+    rank = {}
+    for index, run in enumerate(result.stdout.split()):
+        name = run.split("/test/", 1)[-1]
+        for test in tests:
+            if name == test or name.startswith(f"{test}."):
+                rank.setdefault(test, index)
+    return {test: rank.get(test, len(rank)) for test in tests}
 
 
 def read_added(path):
@@ -106,24 +182,29 @@ def make_copy(folder, row=None):
     return place
 
 
-def run_test(folder, test, timeout):
+def run_test(folder, test, timeout, slots):
     """Run one test on the copy in folder; return the cases and the outcome of the run."""
     build = folder / "build"
     log = folder / f"{test.replace('/', '_')}.make.log"
     command = ["make", "--no-print-directory", "test-run", f"TESTS={test}",
                f"RTL_DIR={folder / 'rtl'}", f"BUILD={build}", f"TEST_TIMEOUT={timeout}"]
     # Each simulator run has its own limit, and the parts of a module run one
-    # after another, so make's own limit allows for the most parts a module has
+    # after another when slots are short, so make's own limit allows for the
+    # most parts a module has
     stopped = None
-    with log.open("w") as handle:
-        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout * MAX_RUNS + 600)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            stopped = f"timeout: make stopped after {timeout * MAX_RUNS + 600} s, see {log}"
+    token = slots.acquire()
+    try:
+        with log.open("w") as handle:
+            process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True, env=slots.env)
+            try:
+                process.wait(timeout=timeout * MAX_RUNS + 600)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                stopped = f"timeout: make stopped after {timeout * MAX_RUNS + 600} s, see {log}"
+    finally:
+        slots.release(token)
     module_run = build / "test" / test
     if not module_run.is_dir():
         return {}, stopped or f"error: no run folder for {test}, see {log}"
@@ -186,9 +267,9 @@ def run_proof(row, folder, gold, timeout):
     return "equivalent", f"simulation survived, proof {' '.join(c.name for c in configs)} passed"
 
 
-def run_row(row, folder, timeout, baselines, tests, proof_timeout):
+def run_row(row, folder, timeout, baselines, tests, proof_timeout, slots):
     start = time.time()
-    outcome = run_tests(row, folder, timeout, baselines, tests)
+    outcome = run_tests(row, folder, timeout, baselines, tests, slots)
     if outcome[0] == "survived":
         gold = folder.parent / f"base_{tests[0].replace('/', '_')}"
         proof = run_proof(row, folder, gold, proof_timeout)
@@ -197,9 +278,9 @@ def run_row(row, folder, timeout, baselines, tests, proof_timeout):
     return (*outcome, start)
 
 
-def run_tests(row, folder, timeout, baselines, tests):
+def run_tests(row, folder, timeout, baselines, tests, slots):
     for test in tests:
-        cases, status = run_test(folder, test, timeout)
+        cases, status = run_test(folder, test, timeout, slots)
         base_cases, base_status = baselines[test].result()
         if base_status != "ran" or not any(base_cases.values()):
             return "no-baseline", f"{test} on the unmutated copy: {base_status}"
@@ -280,14 +361,18 @@ def main():
                f"line {row['line']} of {row['file']} no longer holds the old text{where}", 0,
                row_tests(row, added), place)
 
+    # Longest first: the baselines, then the rows by the longest of their tests
+    slots = Slots(args.jobs, out)
+    rank = start_order({test for row in live for test in row_tests(row, added)})
+    live.sort(key=lambda row: (min(rank[test] for test in row_tests(row, added)), int(row["id"])))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = {}
-        for test in sorted({test for row in live for test in row_tests(row, added)}):
+        for test in sorted(rank, key=lambda test: (rank[test], test)):
             folder = out / f"base_{test.replace('/', '_')}"
             make_copy(folder)
-            baselines[test] = pool.submit(run_test, folder, test, args.timeout)
+            baselines[test] = pool.submit(run_test, folder, test, args.timeout, slots)
         futures = {pool.submit(run_row, row, out / row["id"], args.timeout, baselines,
-                               row_tests(row, added), args.proof_timeout): row
+                               row_tests(row, added), args.proof_timeout, slots): row
                    for row in live}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
