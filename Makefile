@@ -226,6 +226,19 @@ mutants:
 	+$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 		--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
 
+# CI
+# CI runs the tests, the proofs, the coverage runs and the mutant rows in one
+# parallel make, so that the cores which one step leaves idle take the runs of
+# another. The long runs of the test and coverage steps start first, in the
+# order of TEST_LONG and each coverage run after its build. Each step keeps
+# its own check, and make -k lets the others finish when one fails.
+CI_LONG := $(foreach run,$(TEST_LONG),$(filter $(COV_OUT)/test/$(run),$(COV_RUNS)) $(filter $(TEST_OUT)/$(run),$(TEST_RUNS)))
+
+.PHONY: ci ci-long
+ci-long: $(CI_LONG)
+
+ci: ci-long formal mutants test coverage
+
 # MODEL CHECKING
 MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
 
