@@ -177,10 +177,16 @@ COV_OUT := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_WAIVERS := dv/coverage_waivers.vlt
 COVERAGE_PLAN := dv/test_plan.rst
-VERILATOR_COV = verilator -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+# The testbench sees the top level (--public-depth 1) and the signals below
+# it that COVERAGE_PUBLIC lists, which a test that reads another must add.
+# With every signal public (--public-flat-rw) Verilator could not optimize the
+# model, and the runs that we compared took 1.2 to 2.9 times longer, with the
+# same points hit.
+COVERAGE_PUBLIC := dv/coverage_public.vlt
+VERILATOR_COV = verilator -cc --exe --vpi --public-depth 1 --public-params --prefix Vtop -o Vtop \
 	--coverage-line --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-LDFLAGS "-Wl,-rpath,$$(cocotb-config --lib-dir) -L$$(cocotb-config --lib-dir) -lcocotbvpi_verilator" \
-	$(COVERAGE_WAIVERS)
+	$(COVERAGE_WAIVERS) $(COVERAGE_PUBLIC)
 cov_build = $(COV_OUT)/build/$(call test_config,$(1))
 
 # $(1) test file, $(2) run folder

@@ -1,0 +1,5 @@
+`verilator_config
+
+// Signals below the top level that a test reads
+public_flat_rw -module "rcc_ctx_store" -var "fb_lat_valid_o"
+public_flat_rw -module "rcc_ctx_store" -var "fb_lat_o"
