@@ -40,6 +40,12 @@ def build_config():
     return BuildConfig()
 
 
+def stimulus_seed(seed):
+    """The test's own seed, moved by the run's SEED so that SEED 1 keeps the suite's stimulus."""
+    run_seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    return seed + 1_000_000 * (run_seed - 1)
+
+
 class CycleBudgetExceeded(Exception):
     pass
 
@@ -52,8 +58,8 @@ class Env:
         self.log.setLevel(logging.INFO)
         for port in ("s_axis_fb", "s_axis_req", "m_axis_tx", "m_axis_grant", "s_axil"):
             logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
-        self.rng = random.Random(seed)
-        self.seed = seed
+        self.seed = stimulus_seed(seed)
+        self.rng = random.Random(self.seed)
         self.cycle = 0
         self.cycle_budget = cycle_budget
         self.in_reset = True

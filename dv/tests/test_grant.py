@@ -81,7 +81,7 @@ def finish(env, rx):
 async def test_incast_many_senders(dut):
     """Three hundred senders of one class: slots, pacing, downlink rate, FIFO promotion."""
     env, rx = await start(dut, seed=101, budget=100000)
-    rng = random.Random(101)
+    rng = random.Random(env.seed)
     await rx.configure(grant_interval=GRANT_INTERVAL)
     cls = 0
     demand = 16384
