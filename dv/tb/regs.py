@@ -358,7 +358,7 @@ class Regs:
                 compare("tx.snd_nxt", tx.snd_nxt, state.snd_nxt)
                 compare("tx.snd_max", tx.snd_max, state.snd_max)
                 compare("tx.demand_sent", tx.demand_sent, state.demand_sent)
-                compare("tx.path", tx.path, state.path)
+                compare("tx.path", tx.path, state.tx_path if state.tx_written else state.path)
                 if state.last_len:
                     compare("tx.last_len", tx.last_len, state.last_len)
                 if state.tx_last_send is not None and state.decisions:
