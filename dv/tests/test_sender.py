@@ -18,6 +18,7 @@ SCRATCH_FLOW = 0x03FF
 SENDER_CLASS = dict(bdp=8 * MTU, target_delay=500, md_shift=3, ai_rate=rate_raw(0.25),
                     ai_window=512, rate_max=rate_raw(150), rate_min=rate_raw(2),
                     window_max=12 * MTU, rto_max=200000, rto_min=1000)
+ARITH_RTO_MIN = 8000
 
 
 async def sender_bench(dut, seed, budget, **kwargs):
@@ -135,6 +136,10 @@ async def test_sender_arithmetic(dut):
     env, datapath, rx, host = await sender_bench(dut, seed=601, budget=200000,
                                                  ack_delay=(60, 900), loss=0.03, cnp=0.03,
                                                  ecn=0.05, tx_stall=0.05)
+    # An ACK gap after a NACK at a low rate can pass an RTO_MIN of 1,000 cycles, and a
+    # check that may have acted leaves R and W undecided.
+    for cls in (2, 3):
+        await env.regs.set_class(cls, rto_min=ARITH_RTO_MIN)
     flows = [0x0100 + 37 * k for k in range(6)]
     for index, flow in enumerate(flows):
         mode = Mode.HYBRID if index == 5 else Mode.SENDER
