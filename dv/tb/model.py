@@ -201,6 +201,7 @@ class FlowState:
     intervals: list = field(default_factory=list)  # Fractions, cycles per byte
     modes: set = field(default_factory=set)
     settle_time: int = None
+    routes: set = None  # (effective policy, path) in force before a MODIFY still settling
     rewind_pending: bool = False
     last_nack_time: int = 0
     una_at_nack: int = 0
@@ -690,6 +691,9 @@ class Model:
                 self.irq_status |= 2
                 return True, state.gen
             old_mode = self.flow_mode(state)
+            old_policy = state.policy if state.policy != Policy.CLASS else \
+                self.classes[state.cls].policy
+            state.routes = set(state.routes or ()) | {(old_policy, state.path)}
             state.mode = mode
             state.policy = policy
             state.path = path

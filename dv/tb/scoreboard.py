@@ -107,13 +107,14 @@ class Scoreboard:
         if dec.cls != state.cls or dec.dest != state.dest:
             self.error(f"flow {dec.flow}: class/dest {dec.cls}/{dec.dest}, "
                        f"expected {state.cls}/{state.dest}")
-        self._check_path(dec, state)
+        self._check_path(dec, state, ts)
         if state.last_ts is not None and ts < state.last_ts:
             self.error(f"flow {dec.flow}: stamps out of order {ts} < {state.last_ts}")
 
         if state.settle_time is not None and ts > state.settle_time + 256 + 4 * TX_PIPE_DEPTH:
             state.intervals = [Fraction(1 << 48, state.rate)]
             state.modes = {model.flow_mode(state)}
+            state.routes = None
             state.settle_time = None
 
         if dec.kind == DecKind.DATA:
@@ -306,20 +307,26 @@ class Scoreboard:
                        f"{ts}, {wait} cycles, service bound {bound}")
 
     # PATHS
-    def _check_path(self, dec, state):
-        """Fixed flows send on FB.path. A spray or flowlet data decision takes the path
-        selector's choice, which this scoreboard does not model, and an RTS decision of such a
-        flow repeats TX.path."""
-        policy = state.policy
-        if policy == Policy.CLASS:
-            policy = self.model.classes[state.cls].policy
-        if policy == Policy.FIXED:
-            if dec.path != state.path:
-                self.error(f"flow {dec.flow}: path {dec.path}, expected fixed path {state.path}")
-        elif dec.kind == DecKind.RTS:
+    def _check_path(self, dec, state, ts):
+        """Fixed flows send data on FB.path, or while a MODIFY settles on the path in force
+        before it, since a pass that read FB before the MODIFY's write follows the old
+        route. A spray or flowlet data decision takes the path selector's choice, which
+        this scoreboard does not model. An RTS decision of any policy repeats TX.path."""
+        if dec.kind == DecKind.RTS:
             tx_path = state.tx_path if state.tx_written else state.path
             if dec.path != tx_path:
                 self.error(f"flow {dec.flow}: RTS on path {dec.path}, expected TX.path {tx_path}")
+            return
+        policy = state.policy
+        if policy == Policy.CLASS:
+            policy = self.model.classes[state.cls].policy
+        routes = {(policy, state.path)}
+        if state.routes and state.settle_time is not None and \
+                ts <= state.settle_time + 256 + 4 * TX_PIPE_DEPTH:
+            routes |= state.routes
+        if any(route_policy != Policy.FIXED or dec.path == path for route_policy, path in routes):
+            return
+        self.error(f"flow {dec.flow}: path {dec.path}, expected fixed path {state.path}")
 
     # TX WORD SHADOW
     def _tx_shadow(self, state, dec, ts):
