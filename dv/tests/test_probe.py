@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
-from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb
+from tb.desc import FB_DESC, REQ_DESC, CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb
 from tb.env import figure
 from tb.readback import quiesce
 from tb.regs import Regs
@@ -208,6 +208,139 @@ async def test_read_under_traffic(dut):
     figure("read_under_traffic_decisions", env.scoreboard.decisions)
     if counts["judged"] < 40 or counts["judged_backlogged"] < 10:
         env.scoreboard.error(f"READs judged {counts}, too few for the rule")
+    env.finish()
+
+
+class FlowGate:
+    """Holds back the stream words of flows that a command is about to meet.
+
+    A command and an event of one flow transferred within 16 cycles of each
+    other may apply in either order, which the model does not follow, so the
+    words of such a flow wait until its command has completed.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.closed = set()
+        self.waiting = []
+        self.pending = {}
+        self.send_fb = env.send_fb
+        self.send_req = env.send_req
+        env.send_fb = lambda word: self._send(word, FB_DESC, self.send_fb)
+        env.send_req = lambda word: self._send(word, REQ_DESC, self.send_req)
+        env.fb_listeners.append(self._taken)
+        env.req_listeners.append(self._taken)
+
+    def _send(self, word, struct, send):
+        flow = struct.unpack(word).flow
+        if flow in self.closed:
+            self.waiting.append((flow, word, struct, send))
+            return
+        self.pending[flow] = self.pending.get(flow, 0) + 1
+        send(word)
+
+    def _taken(self, desc, reason, cycle):
+        if self.pending.get(desc.flow):
+            self.pending[desc.flow] -= 1
+
+    async def close(self, flow, limit=5000):
+        """Hold the flow's words and wait until none is queued and 20 cycles have passed."""
+        self.closed.add(flow)
+        start = self.env.cycle
+        while self.pending.get(flow) and self.env.cycle - start < limit:
+            await ClockCycles(self.env.dut.clk, 4)
+        if self.pending.get(flow):
+            self.env.scoreboard.error(f"words of flow {flow} still queued after {limit} cycles")
+        await ClockCycles(self.env.dut.clk, 20)
+
+    def open(self, flow):
+        self.closed.discard(flow)
+        held = [item for item in self.waiting if item[0] == flow]
+        self.waiting = [item for item in self.waiting if item[0] != flow]
+        for _, word, struct, send in held:
+            self._send(word, struct, send)
+
+
+async def random_setup(env, rng, flow):
+    model = env.model
+    return await env.regs.setup(flow, mode=rng.choice([Mode.PULL, Mode.SENDER, Mode.HYBRID,
+                                                       Mode.CLASS]),
+                                cls=rng.choice(list(CLASSES)),
+                                dest=rng.randrange(model.build.num_dests),
+                                policy=rng.choice(list(Policy)), path=rng.randrange(16),
+                                rate=rate_raw(rng.uniform(12, 120)))
+
+
+@cocotb.test()
+async def test_commands_under_traffic(dut):
+    """MODIFY, TEARDOWN with SETUP again (in another class too) and READ on flows with
+    passes, decisions, grants and ACKs in flight: decisions, counters and final state
+    against the model."""
+    env, datapath, receiver, host = await bench(dut, seed=803, budget=400000, tx_stall=0.05,
+                                                grant_stall=0.05, ack_delay=(60, 400),
+                                                duplicate=0.02, loss=0.02, cnp=0.02, ecn=0.03)
+    model = env.model
+    rng = env.rng
+    for cls, config in CLASSES.items():
+        await env.regs.set_class(cls, **config)
+    await calibrate_time(env, datapath, host, SCRATCH_FLOW, cls=2)
+
+    candidates = [flow for flow in range(model.build.num_flows) if flow != SCRATCH_FLOW]
+    flows = rng.sample(candidates, 16)
+    for flow in flows:
+        await random_setup(env, rng, flow)
+    gate = FlowGate(env)
+    running = [True]
+
+    def post_later(flow):
+        if not running[0]:
+            return
+        if model.flow(flow).valid and flow not in gate.closed:
+            host.post(flow, rng.randint(1, 6 * MTU))
+        env.after(rng.randint(200, 3000), lambda: post_later(flow))
+
+    for flow in flows:
+        env.after(rng.randint(10, 2000), lambda flow=flow: post_later(flow))
+
+    counts = {"modify": 0, "setup_again": 0, "class_change": 0, "read": 0}
+    for _ in range(60):
+        await ClockCycles(dut.clk, rng.randint(50, 1500))
+        flow = rng.choice(flows)
+        state = model.flow(flow)
+        choice = rng.random()
+        await gate.close(flow)
+        if choice < 0.4:
+            await env.regs.modify(flow, mode=rng.choice([Mode.PULL, Mode.SENDER, Mode.HYBRID,
+                                                         Mode.CLASS]),
+                                  policy=rng.choice(list(Policy)), path=rng.randrange(16),
+                                  rate=rate_raw(rng.uniform(12, 120)))
+            counts["modify"] += 1
+        elif choice < 0.7:
+            old_cls = state.cls
+            await env.regs.teardown(flow)
+            await ClockCycles(dut.clk, rng.choice([1, 30, 300, 2000]))
+            await random_setup(env, rng, flow)
+            counts["setup_again"] += 1
+            counts["class_change"] += model.flow(flow).cls != old_cls
+        else:
+            result = await env.regs.read_flow(flow)
+            if result.fb is not None and (result.fb.valid != int(state.valid) or
+                                          result.fb.gen != state.gen):
+                env.scoreboard.error(f"READ flow {flow}: valid {result.fb.valid} gen "
+                                     f"{result.fb.gen}, expected {int(state.valid)} {state.gen}")
+            counts["read"] += 1
+        await ClockCycles(dut.clk, 1)
+        gate.open(flow)
+
+    running[0] = False
+    await quiesce(env, limit=200000)
+    env.scoreboard.check_quiet()
+    for flow in flows:
+        await env.regs.check_flow(flow)
+    await env.regs.check_counters()
+    for name, value in counts.items():
+        figure(f"commands_under_traffic_{name}", value)
+    figure("commands_under_traffic_decisions", env.scoreboard.decisions)
     env.finish()
 
 
