@@ -19,6 +19,7 @@ DOWNLINK_RATE = DOWNLINK_RATE_RESET / FRAC
 RATE_TOLERANCE = 0.02
 # Cycles from an RTS transfer until the scheduler has acted on it
 RTS_LATENCY = 64
+COUNTER_LAG = 4
 
 
 async def start(dut, seed, budget):
@@ -56,8 +57,10 @@ async def wait_until(env, predicate, limit, step=100, what="condition", required
 async def check_counters(env, rx, writeoff=None):
     regs = env.regs
     # Grants may still be leaving, so the counter is compared with the port's
-    # count before and after the read.
-    before = rx.grants_seen
+    # count before and after the read. A counter moves two cycles after its
+    # event, so grants that left in the last COUNTER_LAG cycles may not count yet.
+    recent = sum(1 for cycle, _ in env.grants if cycle > env.cycle - COUNTER_LAG)
+    before = rx.grants_seen - recent
     grants = await regs.read64(CNT_GRANTS)
     if not before <= grants <= rx.grants_seen:
         env.scoreboard.error(f"grants counter {grants}, {before} to {rx.grants_seen} grants "
