@@ -318,7 +318,12 @@ async def test_commands_under_traffic(dut):
         elif choice < 0.7:
             old_cls = state.cls
             await env.regs.teardown(flow)
+            # Words of the old generation in flight meet the invalid flow, and later the
+            # new generation
+            await ClockCycles(dut.clk, 1)
+            gate.open(flow)
             await ClockCycles(dut.clk, rng.choice([1, 30, 300, 2000]))
+            await gate.close(flow)
             await random_setup(env, rng, flow)
             counts["setup_again"] += 1
             counts["class_change"] += model.flow(flow).cls != old_cls
@@ -341,6 +346,8 @@ async def test_commands_under_traffic(dut):
     for name, value in counts.items():
         figure(f"commands_under_traffic_{name}", value)
     figure("commands_under_traffic_decisions", env.scoreboard.decisions)
+    figure("commands_under_traffic_pipeline_drops",
+           sum(model.counters[cls].drops for cls in range(8)))
     env.finish()
 
 
