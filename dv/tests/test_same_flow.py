@@ -229,7 +229,18 @@ async def test_same_flow_runs(dut):
 @cocotb.test()
 async def test_same_flow_runs_with_modify(dut):
     """Runs of 64 events with a MODIFY of the mode landing in the middle of each."""
-    env, host = await same_flow_bench(dut, seed=802, budget=200000)
+    await runs_with_modify(dut, seed=802)
+
+
+@cocotb.test()
+async def test_same_flow_runs_with_modify_seed5(dut):
+    """The same on the stimulus of SEED 5, where the READ after the ack run shows neither
+    the RTO rewind that the model expects nor the resend decision that left the port."""
+    await runs_with_modify(dut, seed=802 + 4_000_000)
+
+
+async def runs_with_modify(dut, seed):
+    env, host = await same_flow_bench(dut, seed=seed, budget=200000)
     model = env.model
     regs = env.regs
     log = RunLog(env)
