@@ -59,7 +59,7 @@ What this build does, each item tested as the Results section says:
 
 ## Running
 
-The test command is `make -j8 test` (any job count works). Long test modules run in parts, each its own simulator run, so a parallel make runs them side by side (`TEST_PARTS_` in the Makefile), and every case keeps its `module.case` name. CI (.ci/run) installs the Python packages, runs `make lint` and `make elab`, and then `make -k -j8 ci` (one job per core), which runs the test command's runs, `make formal`, `make coverage` and `make mutants` side by side in one parallel make, long runs first (`TEST_LONG` in the Makefile), each step with its own check. `make test-order` prints the order in which the runs start.
+The test command is `make -j8 test` (any job count works). Long test modules run in parts, each its own simulator run, so a parallel make runs them side by side (`TEST_PARTS_` in the Makefile), and every case keeps its `module.case` name. CI (.ci/run) installs the Python packages, runs `make lint` and `make elab`, and then `make -k -j8 ci` (one job per core), which runs the test command's runs, `make formal`, `make coverage` and `make mutants` side by side in one parallel make, long runs first (`TEST_LONG` in the Makefile), each step with its own check. `make test-order` prints the order in which the runs start. `make test SEED=n` moves every test's stimulus seed by 1,000,000 x (n - 1), and SEED 1 is the suite's own stimulus.
 
 - `make formal` runs the SymbiYosys proofs in dv/formal (see dv/formal/README.rst).
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
@@ -138,6 +138,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come. While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
 - The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built.
+- With random initial register values (`INIT=random`), some seeds stop at cycle 0 on the registers' ready-in-reset assertion, because the clock's first edge comes before the reset edge when both start at 0. This is an artifact of the testbench's clock start. Starting the clock low would shift every test's clock phase and was not run on the whole suite.
 - No counter test takes a counter past 2^32, so the latched high word is seen holding 0 only.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
 - On a clean clone with 8 cores, CI takes about 85 minutes, above the half hour that it aims at.
