@@ -453,6 +453,111 @@ module rcc_tx_pacer_time
   assert property (one_beside_insert_p)
   else $error("rcc_tx_pacer_time: far store and put-back granted together");
 
+  // Op shadow per flow: queued ops in order, each marked when it is the plain
+  // store of a wake (a restart on a listed flow, or the store beside a direct
+  // restart). Those may still be queued when a walker reads the flow, which
+  // then takes the old time (see the restart rule of the pacer levels).
+  localparam int unsigned ShadowOps = 8;
+  localparam int unsigned ShadowOpW = $clog2(ShadowOps + 1);
+  logic [ShadowOps-1:0] shadow_wake_store[Cfg.num_flows];
+  logic [ShadowOpW-1:0] shadow_ops[Cfg.num_flows];
+  logic [TimeBanks-1:0][FlowW-1:0] walk_flow;
+  logic [TimeBanks-1:0] walk_guarded;
+  logic [1:0] push_full;
+
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      logic [TimeBankW-1:0] low;
+      logic [ShadowOps-1:0] in_queue;
+      low = TimeBankW'(j) ^ time_bank({walk_row_i[j], TimeBankW'(0)});
+      walk_flow[j] = {walk_row_i[j], low};
+      in_queue = ShadowOps'((1 << shadow_ops[walk_flow[j]]) - 1);
+      walk_guarded[j] = ((in_queue & ~shadow_wake_store[walk_flow[j]]) != '0);
+    end
+    for (int i = 0; i < 2; i++) begin
+      push_full[i] = op_valid_i[i] && (32'(shadow_ops[op_flow_i[i]]) >= ShadowOps);
+    end
+  end
+
+  // Only the flows of this cycle's pops and pushes change. Events of one
+  // flow meet in one bank queue, so each event writes the sum of all of them.
+  localparam int unsigned OpEvents = TimeBanks + 2;
+  logic [OpEvents-1:0] event_valid;
+  logic [OpEvents-1:0][FlowW-1:0] event_flow;
+  logic [OpEvents-1:0][ShadowOpW-1:0] event_count;
+  logic [OpEvents-1:0][ShadowOps-1:0] event_marks;
+
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      event_valid[j] = tq_pop[j];
+      event_flow[j]  = tq_head[j].flow;
+    end
+    for (int i = 0; i < 2; i++) begin
+      event_valid[TimeBanks+i] = op_valid_i[i];
+      event_flow[TimeBanks+i]  = op_flow_i[i];
+    end
+    for (int e = 0; e < OpEvents; e++) begin
+      logic [ShadowOpW-1:0] count;
+      logic [ShadowOps-1:0] marks;
+      count = shadow_ops[event_flow[e]];
+      marks = shadow_wake_store[event_flow[e]];
+      for (int j = 0; j < TimeBanks; j++) begin
+        if (tq_pop[j] && (tq_head[j].flow == event_flow[e])) begin
+          count = count - 1'b1;
+          marks = marks >> 1;
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (op_valid_i[i] && (op_flow_i[i] == event_flow[e]) && (32'(count) < ShadowOps)) begin
+          marks[count[ShadowOpW-2:0]] = (i == 1) && (op_in[i].op == OpStore);
+          count = count + 1'b1;
+        end
+      end
+      event_count[e] = count;
+      event_marks[e] = marks;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < Cfg.num_flows; f++) shadow_ops[f] <= '0;
+    end else begin
+      for (int e = 0; e < OpEvents; e++) begin
+        if (event_valid[e]) shadow_ops[event_flow[e]] <= event_count[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < OpEvents; e++) begin
+      if (event_valid[e]) shadow_wake_store[event_flow[e]] <= event_marks[e];
+    end
+  end
+
+  // A walker never reads the time of a flow whose listing op is still
+  // queued. The op would write or read the time that the walker takes.
+  for (genvar j = 0; j < TimeBanks; j++) begin : g_walk_checks
+    property walk_after_ops_p;
+      @(posedge clk) disable iff (!rst_n) walk_req_i[j] |-> !walk_guarded[j];
+    endproperty
+    assert property (walk_after_ops_p)
+    else $error("rcc_tx_pacer_time: walker read of flow %0d with its op still queued", walk_flow[j]);
+  end
+
+  for (genvar j = 0; j < TimeBanks; j++) begin : g_pop_checks
+    property pop_queued_p;
+      @(posedge clk) disable iff (!rst_n) tq_pop[j] |-> (shadow_ops[tq_head[j].flow] != '0);
+    endproperty
+    assert property (pop_queued_p)
+    else $error("rcc_tx_pacer_time: bank %0d issued an op the shadow does not hold", j);
+  end
+
+  property shadow_room_p;
+    @(posedge clk) disable iff (!rst_n) push_full == '0;
+  endproperty
+  assert property (shadow_room_p)
+  else $error("rcc_tx_pacer_time: more ops of one flow queued than the shadow holds");
+
   // A walker read and an op never meet in one bank.
   property walk_first_p;
     @(posedge clk) disable iff (!rst_n) (walk_req_i & tq_pop) == '0;

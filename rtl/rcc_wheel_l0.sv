@@ -699,6 +699,154 @@ module rcc_wheel_l0
     else $error("rcc_wheel_l0: slot expired under a pending append");
   end
 
+  // Slot list shadow: the flows each slot holds by the inserts taken, their
+  // writes still to land, and the old head and tail each insert met
+  localparam int unsigned ShadowW = 16;
+  logic [ShadowW-1:0] shadow_count[NumClasses][L0Slots];
+  logic [ShadowW-1:0] shadow_pending[NumClasses][L0Slots];
+  logic [FlowW-1:0] shadow_head[NumClasses][L0Slots];
+  logic [FlowW-1:0] shadow_tail[NumClasses][L0Slots];
+  slot_entry_t expect_entry[Cfg.num_flows];
+  slot_entry_t [NumClasses-1:0][ReadDelay-1:0] splice_expect_q;
+
+  // Slot events of one bank: insert taken, empty slot written, append written
+  localparam int unsigned Events = 3;
+  logic [L0Banks-1:0][Events-1:0] event_valid;
+  logic [L0Banks-1:0][Events-1:0][ClassW-1:0] event_cls;
+  logic [L0Banks-1:0][Events-1:0][SlotW-1:0] event_slot;
+  logic [L0Banks-1:0] load_listed;
+  logic [L0Banks-1:0] event_unpaired;
+  logic [NumClasses-1:0] expire_listed;
+  logic [NumClasses-1:0] expire_pending;
+  logic [NumClasses-1:0] skip_listed;
+
+  always_comb begin
+    for (int b = 0; b < L0Banks; b++) begin
+      event_valid[b][0] = acc_load[b];
+      event_cls[b][0] = head_cls[b];
+      event_slot[b][0] = head_slot[b];
+      event_valid[b][1] = acc_empty[b];
+      event_cls[b][1] = acc_head[b].cls;
+      event_slot[b][1] = acc_head[b].slot;
+      event_valid[b][2] = w_valid[b];
+      event_cls[b][2] = w_cls[b];
+      event_slot[b][2] = w_slot[b];
+      load_listed[b] = (shadow_count[head_cls[b]][head_slot[b]] != '0);
+      event_unpaired[b] = 1'b0;
+      for (int e = 1; e < Events; e++) begin
+        if (event_valid[b][e] && (shadow_pending[event_cls[b][e]][event_slot[b][e]] == '0)) begin
+          event_unpaired[b] = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      expire_listed[c]  = (shadow_count[c][cursor_slot[c]] != '0);
+      expire_pending[c] = (shadow_pending[c][cursor_slot[c]] != '0);
+      skip_listed[c] = 1'b0;
+      for (int k = 0; k < L0Banks; k++) begin
+        if (advance[c] && (StepW'(k) < step[c]) && !((k == 0) && expire_issue[c])
+            && (shadow_count[c][cursor_slot[c]+SlotW'(k)] != '0)) begin
+          skip_listed[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int s = 0; s < L0Slots; s++) begin
+          shadow_count[c][s]   <= '0;
+          shadow_pending[c][s] <= '0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (expire_issue[c]) shadow_count[c][cursor_slot[c]] <= '0;
+      end
+      for (int b = 0; b < L0Banks; b++) begin
+        if (acc_load[b]) begin
+          shadow_count[head_cls[b]][head_slot[b]] <= shadow_count[head_cls[b]][head_slot[b]] + 1'b1;
+        end
+
+        // Events of one bank may meet on one slot, so each writes the sum of all
+        for (int e = 0; e < Events; e++) begin
+          logic [ShadowW-1:0] pending;
+          if (event_valid[b][e]) begin
+            pending = shadow_pending[event_cls[b][e]][event_slot[b][e]];
+            for (int f = 0; f < Events; f++) begin
+              if (event_valid[b][f] && (event_cls[b][f] == event_cls[b][e])
+                  && (event_slot[b][f] == event_slot[b][e])) begin
+                pending = (f == 0) ? pending + 1'b1 : pending - 1'b1;
+              end
+            end
+            shadow_pending[event_cls[b][e]][event_slot[b][e]] <= pending;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < L0Banks; b++) begin
+      if (acc_load[b]) begin
+        if (!load_listed[b]) shadow_head[head_cls[b]][head_slot[b]] <= head_flow[b];
+        shadow_tail[head_cls[b]][head_slot[b]] <= head_flow[b];
+        expect_entry[head_flow[b]].head <= shadow_head[head_cls[b]][head_slot[b]];
+        expect_entry[head_flow[b]].tail <= shadow_tail[head_cls[b]][head_slot[b]];
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      splice_expect_q[c][0].head <= shadow_head[c][cursor_slot[c]];
+      splice_expect_q[c][0].tail <= shadow_tail[c][cursor_slot[c]];
+      for (int j = 1; j < ReadDelay; j++) splice_expect_q[c][j] <= splice_expect_q[c][j-1];
+    end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_shadow_class_checks
+    // A splice reads a slot that holds flows and whose every write has landed.
+    property splice_written_p;
+      @(posedge clk) disable iff (!rst_n) expire_issue[c] |-> expire_listed[c] && !expire_pending[c];
+    endproperty
+    assert property (splice_written_p)
+    else $error("rcc_wheel_l0: class %0d slot spliced before its writes land", c);
+
+    property splice_list_p;
+      @(posedge clk) disable iff (!rst_n)
+        splice_valid_o[c] |-> (splice_head_o[c] == splice_expect_q[c][ReadDelay-1].head)
+            && (splice_tail_o[c] == splice_expect_q[c][ReadDelay-1].tail);
+    endproperty
+    assert property (splice_list_p)
+    else $error("rcc_wheel_l0: class %0d splice read a list other than its inserts made", c);
+
+    property skip_empty_p;
+      @(posedge clk) disable iff (!rst_n) !skip_listed[c];
+    endproperty
+    assert property (skip_empty_p)
+    else $error("rcc_wheel_l0: class %0d cursor passed a slot that holds flows", c);
+  end
+
+  for (genvar b = 0; b < L0Banks; b++) begin : g_shadow_bank_checks
+    property load_occupancy_p;
+      @(posedge clk) disable iff (!rst_n) acc_load[b] |-> (head_occupied[b] == load_listed[b]);
+    endproperty
+    assert property (load_occupancy_p)
+    else $error("rcc_wheel_l0: bank %0d insert saw the wrong occupancy of its slot", b);
+
+    // An append finds the head and tail that the slot held when it was taken.
+    property append_current_p;
+      @(posedge clk) disable iff (!rst_n) w_valid[b] |-> (w_current[b] == expect_entry[w_flow[b]]);
+    endproperty
+    assert property (append_current_p)
+    else $error("rcc_wheel_l0: bank %0d append read a slot entry before its write", b);
+
+    property write_counted_p;
+      @(posedge clk) disable iff (!rst_n) !event_unpaired[b];
+    endproperty
+    assert property (write_counted_p)
+    else $error("rcc_wheel_l0: bank %0d slot write without its insert", b);
+  end
+
   property append_ports_p;
     @(posedge clk) disable iff (!rst_n) $countones(
         w_valid

@@ -305,6 +305,31 @@ module rcc_wheel_l0_insert
     else $error("rcc_wheel_l0_insert: insert into a class that is not built");
   end
 
+  // Every insert taken reaches an executor once: the inserts taken and not
+  // yet popped are exactly those that the fill level counts.
+  logic [TotalW-1:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken_q + TotalW'($countones(ins_valid_i))
+          - TotalW'($countones(head_pop_i & head_valid_q));
+    end
+  end
+
+  property inserts_kept_p;
+    @(posedge clk) disable iff (!rst_n) taken_q == queued_total;
+  endproperty
+  assert property (inserts_kept_p)
+  else $error("rcc_wheel_l0_insert: %0d inserts taken, %0d queued", taken_q, queued_total);
+
+  property pop_valid_head_p;
+    @(posedge clk) disable iff (!rst_n) (head_pop_i & ~head_valid_q) == '0;
+  endproperty
+  assert property (pop_valid_head_p)
+  else $error("rcc_wheel_l0_insert: pop of an empty queue head");
+
   for (genvar b = 0; b < L0Banks; b++) begin : g_bank_checks
     property queue_bank_p;
       @(posedge clk) disable iff (!rst_n)
