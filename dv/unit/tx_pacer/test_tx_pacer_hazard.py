@@ -1,0 +1,110 @@
+import cocotb
+
+from pacer_bench import REINSERT, SLEEP, Bench, random_bank_ok, run_until_empty
+
+L1_SLOT = 512
+CASCADE_LEAD = 64
+
+
+def time_bank(flow):
+    fold = 0
+    for shift in range(0, 14, 2):
+        fold ^= (flow >> shift) & 3
+    return fold
+
+
+@cocotb.test()
+async def test_level0_slot_races(dut):
+    """Reinserts a few cycles ahead of the cursor, many into one slot, while pops stall on banks."""
+    bench = Bench(dut, seed=61, budget=200000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(97 * n + 11) % bench.cfg["flows"] for n in range(160)]
+    spread = [1, 2, 3, 4, 5, 6]
+
+    def chooser(flow, cls):
+        # Most times meet on one slot, the rest land beside it
+        if rng.random() < 0.6:
+            return REINSERT, bench.now + 4
+        return REINSERT, bench.now + rng.choice(spread)
+
+    for flow in flows:
+        await bench.step(wake=(flow, flow % 2, True), done=bench.next_done(chooser))
+    for _ in range(12000):
+        bank_ok = random_bank_ok(rng, 0.3) if rng.random() < 0.3 else 0xFFFF
+        await bench.step(done=bench.next_done(chooser), bank_ok=bank_ok, pop_prob=0.9)
+    await bench.drain(20000)
+    lateness = bench.model.lateness
+    cocotb.log.info(f"level-0 slot races: {bench.model.pops} pops, lateness max {max(lateness, default=0)}")
+    bench.finish()
+
+
+async def restart_round(bench, probe, companions, cls, delta, log):
+    """List probe and companions at one level-1 time, then restart probe delta
+    cycles after the cascade of their slot starts."""
+    rng = bench.rng
+    target = bench.now + 4 * L1_SLOT + rng.randint(0, L1_SLOT - 1)
+    started = set()
+    members = [probe] + companions
+
+    def chooser(flow, cls_now):
+        if flow in started:
+            return SLEEP, bench.now + 50
+        started.add(flow)
+        return REINSERT, target
+
+    for flow in members:
+        await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
+    while len(started) < len(members) or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+
+    cascade = ((target >> 9) - 1) * L1_SLOT + CASCADE_LEAD
+    restart_at = cascade + delta
+    if restart_at - bench.now > 40:
+        await bench.skip(restart_at - bench.now - 30)
+    while bench.now < restart_at:
+        await bench.step(done=bench.next_done(chooser))
+    restart_now = bench.now
+    await bench.step(wake=(probe, cls, True), done=bench.next_done(chooser))
+
+    popped = {}
+    original = bench.model.pop
+
+    def watch(now, flow, pop_cls, bank_ok):
+        popped.setdefault(flow, now)
+        original(now, flow, pop_cls, bank_ok)
+
+    bench.model.pop = watch
+    await run_until_empty(bench, chooser, 8 * L1_SLOT)
+    bench.model.pop = original
+    if probe not in popped:
+        bench.model.error(f"restarted flow {probe} never left (delta {delta})")
+        return
+    left = popped[probe]
+    log.append((delta, left - restart_now, target - restart_now))
+    # The restart may be read by the cascade or come after it, so the probe
+    # leaves soon after the restart or with its list at its old time. That
+    # list drains from one ready-list stripe at one flow per 3 cycles.
+    if left > target + 3 * len(members) + 16:
+        bench.model.error(f"restarted flow {probe} left at {left}, after its old time {target} "
+                          f"(delta {delta})")
+    for flow in companions:
+        if flow not in popped:
+            bench.model.error(f"companion flow {flow} never left (delta {delta})")
+
+
+@cocotb.test()
+async def test_restart_at_cascade(dut):
+    """A restart of a level-1 flow in the cycles around the cascade of its slot,
+    with its time bank read by the walkers for the other flows of the slot."""
+    bench = Bench(dut, seed=67, budget=200000)
+    await bench.reset()
+    bank_flows = [flow for flow in range(2000, 6000) if time_bank(flow) == 1]
+    log = []
+    for index, delta in enumerate(range(-4, 9)):
+        group = bank_flows[index * 24:(index + 1) * 24]
+        await restart_round(bench, group[0], group[1:], index % 8, delta, log)
+    for delta, left, old in log:
+        cocotb.log.info(f"restart {delta:+d} cycles from the cascade start: left after {left} "
+                        f"cycles, old time {old} cycles ahead")
+    bench.finish()
