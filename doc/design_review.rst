@@ -735,6 +735,26 @@ the README's known issues.
        test_time_base_sweep_insert_listed (24 rounds of time-base writes and
        insert timings each, on empty lists and on lists of 8 flows),
        test_tx_pacer_long.test_time_base_forward
+   * - RL23
+     - A SETUP of a flow listed in level 1 arrives a few cycles after the
+       cascade of its slot starts, while the walkers read its time RAM bank
+       for the other flows of that slot. Walker reads go ahead of the
+       bank's ops, and one queued op does not make the bank crowded, so the
+       restart's store waits and the walker reads the old time and class.
+       The flow leaves at its old time, up to about 960 cycles after the
+       cascade start, and a flow in the overflow list or put back by a
+       sweep waits up to one more revolution. No flow is released early,
+       lost or listed twice, and the first pass stays within the 2^21
+       cycles of Timing bounds.
+     - low
+     - Not fixed. The fix would mark the store of a restart on a listed
+       flow and report a bank that holds one as crowded, so that the
+       walkers leave the bank from the next cycle. Stores of direct
+       restarts must not crowd a bank, because a setup burst brings them
+       at one per cycle.
+     - test_tx_pacer_hazard.test_restart_at_cascade (checks the bound, not
+       the stricter rule), and the time RAM assertion walk_after_ops_p,
+       which leaves out exactly this store.
    * - TX3
      - The byte bound of Class scheduling cannot hold for a class whose
        QUANTUM is below MTU, which a later MTU write can leave. Such a class

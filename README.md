@@ -131,6 +131,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The gate-level pull-mode case (test_pull.test_grant_cut in dv/gates/test_gates.py, 4,470 cycles) has not been run to the end on the netlist, which simulates at about one cycle per second. The same module passes on the RTL of the layout build (`make gatesim GATE_SOURCES=rtl`).
 - The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
+- A restart wake (SETUP) of a flow listed in level 1 or the overflow list can reach the level-1 walkers after they have read the flow's stored time, because walker reads of a time RAM bank go ahead of its queued ops. The flow then leaves at its old time, up to about 960 cycles after the cascade start of its slot, or up to one more revolution from the overflow list or a sweep put-back, and its first pass moves it to the new class with no decision. This is within the 2^21 cycles that the specification gives for the first pass after such a SETUP, but the restart is not taken at the handling that read the old time (design review RL23, not fixed).
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,932 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile (each flow's first check and its disarming check, up to 1,023), which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
 - The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
