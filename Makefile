@@ -363,8 +363,17 @@ $(GATE_RUN): gatesim-netlist
 	echo $$status > $@/sim.rc; \
 	echo "$$(($$(date +%s) - start)) s" > $@/seconds.txt
 
+# Every case of the module must have run to its end and passed. A case that
+# is missing from the results or was skipped fails the target.
+GATE_CASES := test_reset_values test_grant_cut
+
 gatesim: $(GATE_RUN)
 	$(PYTHON) dv/check_results.py $(GATE_RUN)
+	@! grep -n '<skipped' $(GATE_RUN)/results.xml || { echo "FAIL a gate-level case was skipped"; exit 1; }
+	@for case in $(GATE_CASES); do \
+		grep -q "name=\"$$case\"" $(GATE_RUN)/results.xml || \
+			{ echo "FAIL test_gates.$$case did not run"; exit 1; }; \
+	done
 
 # PLACE AND ROUTE
 # Outside CI. Each unit of the layout build is synthesized with the layout

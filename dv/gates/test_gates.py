@@ -3,11 +3,13 @@ import sys
 
 import cocotb
 from cocotb.triggers import FallingEdge
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"))
 
 import test_pull  # noqa: E402
 import test_smoke  # noqa: E402
+from tb.env import CLOCK_PERIOD_NS  # noqa: E402
 
 RCC_BUILD = "layout"
 
@@ -33,13 +35,17 @@ class KnownOutputs:
 
     The netlist starts from X. Outputs are sampled at the falling clock edge,
     once rst_n has been seen low and then high, in every cycle in which rst_n
-    is high.
+    is high. The edges seen are counted against the simulated time, so a
+    missed sample fails the check as well.
     """
 
     def __init__(self, dut):
         self.dut = dut
         self.handles = [(name, getattr(dut, name)) for name in CONTROL_OUTPUTS]
         self.cycles = 0
+        self.edges = 0
+        self.first_time = None
+        self.last_time = None
         self.unknown = []
         self.task = None
 
@@ -57,11 +63,18 @@ class KnownOutputs:
         while True:
             await edge
             reset = str(dut.rst_n.value)
+            if self.first_time is not None:
+                self.edges += 1
+                self.last_time = get_sim_time(unit="ns")
             if reset == "0":
                 seen_reset = True
                 continue
             if reset != "1" or not seen_reset:
                 continue
+            if self.first_time is None:
+                self.first_time = get_sim_time(unit="ns")
+                self.last_time = self.first_time
+                self.edges = 1
             self.cycles += 1
             for name, handle in self.handles:
                 value = str(handle.value)
@@ -70,14 +83,19 @@ class KnownOutputs:
                     if len(self.unknown) <= REPORT_LIMIT:
                         dut._log.error(f"{name} is {value} in cycle {self.cycles} after reset")
 
+    def summary(self):
+        first = ", ".join(f"{name}={value} in cycle {cycle}"
+                          for cycle, name, value in self.unknown[:5])
+        return f"{len(self.unknown)} unknown control outputs after reset: {first}"
+
     def check(self):
         if not self.cycles:
             raise AssertionError("no cycle after reset was watched")
+        span = round((self.last_time - self.first_time) / CLOCK_PERIOD_NS) + 1
+        if self.edges != span:
+            raise AssertionError(f"{self.edges} falling edges sampled over {span} clock periods")
         if self.unknown:
-            first = ", ".join(f"{name}={value} in cycle {cycle}"
-                              for cycle, name, value in self.unknown[:5])
-            raise AssertionError(f"{len(self.unknown)} unknown control outputs after reset: "
-                                 f"{first}")
+            raise AssertionError(self.summary())
         cocotb.log.info(f"control outputs known in all {self.cycles} cycles after reset")
 
 
@@ -88,6 +106,8 @@ async def run_watched(dut, test):
         await test.func(dut)
     finally:
         watch.stop()
+        if watch.unknown:
+            cocotb.log.error(watch.summary())
     watch.check()
 
 
