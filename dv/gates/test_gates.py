@@ -1,5 +1,6 @@
 import os
 import sys
+import time
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -28,6 +29,8 @@ CONTROL_OUTPUTS = (
     "irq",
 )
 REPORT_LIMIT = 20
+# The netlist runs about a cycle a second, so progress is logged
+PROGRESS_CYCLES = 500
 
 
 class KnownOutputs:
@@ -48,6 +51,7 @@ class KnownOutputs:
         self.last_time = None
         self.unknown = []
         self.task = None
+        self.wall_start = time.monotonic()
 
     def start(self):
         self.task = cocotb.start_soon(self._watch())
@@ -76,6 +80,10 @@ class KnownOutputs:
                 self.last_time = self.first_time
                 self.edges = 1
             self.cycles += 1
+            if self.cycles % PROGRESS_CYCLES == 0:
+                seconds = time.monotonic() - self.wall_start
+                dut._log.info(f"{self.cycles} cycles after reset watched in {seconds:.0f} s, "
+                              f"{len(self.unknown)} unknown outputs")
             for name, handle in self.handles:
                 value = str(handle.value)
                 if value not in ("0", "1"):
