@@ -318,8 +318,11 @@ eqcheck-netlist:
 # starts unknown. The test checks that each control output is known in every
 # cycle after reset, and runs top-level tests against the model.
 # GATE_NETLIST takes a netlist made elsewhere instead, and GATE_SOURCES=rtl
-# runs the same test module on the RTL of the layout build.
+# runs the same test module on the RTL of the layout build. GATE_CASES runs
+# some of the cases, in one simulator run from unknown state. Cases after the
+# first start from the state that the one before left behind.
 GATE_TEST := dv/gates/test_gates.py
+GATE_CASES ?= test_reset_values test_grant_cut
 GATE_OUT := $(BUILD)/gatesim
 GATE_TOP := rcc_top_layout
 GATE_NETLIST ?= $(GATE_OUT)/net/$(GATE_TOP).v
@@ -353,6 +356,7 @@ $(GATE_RUN): gatesim-netlist
 	@status=0; start=$$(date +%s); \
 	$(COCOTB_ENV) \
 	COCOTB_TEST_MODULES=$(call module_name,$(GATE_TEST)) \
+	COCOTB_TEST_FILTER='^$(call module_name,$(GATE_TEST))\.($(subst $(space),|,$(strip $(GATE_CASES))))$$' \
 	COCOTB_TOPLEVEL=$(GATE_TOP) \
 	COCOTB_RESULTS_FILE=$(abspath $@)/results.xml \
 	PYTHONPATH=$(abspath dv):$(abspath $(dir $(GATE_TEST))) \
@@ -363,10 +367,8 @@ $(GATE_RUN): gatesim-netlist
 	echo $$status > $@/sim.rc; \
 	echo "$$(($$(date +%s) - start)) s" > $@/seconds.txt
 
-# Every case of the module must have run to its end and passed. A case that
-# is missing from the results or was skipped fails the target.
-GATE_CASES := test_reset_values test_grant_cut
-
+# Every case asked for must have run to its end and passed. A case that is
+# missing from the results or was skipped fails the target.
 gatesim: $(GATE_RUN)
 	$(PYTHON) dv/check_results.py $(GATE_RUN)
 	@! grep -n '<skipped' $(GATE_RUN)/results.xml || { echo "FAIL a gate-level case was skipped"; exit 1; }
