@@ -71,7 +71,7 @@ Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
 - `make eqcheck` synthesizes each unit of the layout build alone at the layout configuration and proves its netlist equal to its RTL, with the memory macros compared at their pins. It then proves the logic of the layout top between the units, with every unit a black box in both designs (syn/unit_boxes.py writes a stand-in for each unit that holds one black box with all its pins). Only a proof passes. `make eqcheck-netlist EQ_UNIT=<unit> EQ_NETLIST=<file> [EQ_STAGES=<folder>]` proves a netlist made elsewhere, such as a routed one, in the same way. The context store's proof needs about 12 GB.
-- `make gatesim` synthesizes the layout build and runs dv/gates/test_gates.py on the netlist from unknown register values, with the ASAP7 cell models and the macro models and no timing checks. Every control output (each stream's tvalid and tready, the AXI4-Lite valid and ready signals, irq) must be known in every cycle after reset, and test_smoke.test_reset_values and test_pull.test_grant_cut must pass against the model. The run needs about 11 GB and more than an hour.
+- `make gatesim` synthesizes the layout build and runs dv/gates/test_gates.py on the netlist from unknown register values, with the ASAP7 cell models and the macro models and no timing checks. Every control output (each stream's tvalid and tready, the AXI4-Lite valid and ready signals, irq) must be known in every cycle after reset, and test_smoke.test_reset_values and test_pull.test_grant_cut must pass against the model. The run needs about 11 GB (12 GB free) and about an hour.
 - `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup and hold slack are not negative at the slow (WC) and fast (BC) corners after extraction, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are the ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler and timer, the last two at the full layout size although they are past 40,000 cells. The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
 
 Which tool runs each step is in tools/README.rst.
@@ -110,7 +110,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Layout of the units of the layout build at 450 MHz: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass on this tree: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.8 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +88.0/+10.0 (21,614), grant pacer +32.3/+7.2 (45,761), path selector +62.5/+10.1 (53,040, 10 macros), transmit arbiter +34.1/+5.8 (102,145), registers +197.5/+8.5 (108,111), grant scheduler +10.6/+7.5 (153,217, 8 macros), timer +2.6/+10.1 (214,675). The transmit pacer and the context store were not run on this tree | no negative slack, no violation, proved | `make pnr` |
 | Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins | all 9 units proved (rcc_ctx_store, 722,603 cells, in 1,975 s; rcc_tx_pacer, 324,346 cells, in 4,097 s, on its RTL before the level-1 sweep fix of design review RL22; the others in 8 to 249 s) | every unit proved | `make eqcheck` |
 | Equivalence of the layout top's own logic, units as black boxes | proved (13 cells, 9 boxes compared at their pins) | proved | `make eqcheck` |
-| Gate-level run of the layout netlist (1,509,806 cells) from unknown state, same RTL as the layout row | control outputs known in all 1,023 cycles after reset, test_smoke.test_reset_values passes | pass | `make gatesim` (first case) |
+| Gate-level run of the layout netlist (1,525,658 cells) from unknown state, on the RTL before the level-1 sweep fix of design review RL22: control outputs after reset, reset values, pull-mode grant cut against the model | control outputs known in all 1,023 and 4,470 cycles after reset, test_smoke.test_reset_values and test_pull.test_grant_cut pass | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes (19 tasks), the full proofs by abc pdr | | `make formal` |
@@ -124,11 +124,11 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. Three flows of the bank wait 508 to 524 cycles. A trace of the RTL found 363 to 374 cycles of each wait with the bank not ok and a pop in every other cycle, so those waits are within the specification's bound (682 to 693 cycles with H). The count from the ports leaves out the cycles in which passes in flight fill the bank's TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 
 - Timing is not met on ideal clocks. The full-build synthesis of this tree (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone on this tree, the transmit pacer misses by 258.9 ps (`make synth SYNTH_TOP=rcc_tx_pacer`). On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
-- `make pnr`, `make eqcheck` and `make gatesim` were run on the RTL before this tree's timing, throughput and lag changes, not on this tree. There, seven units passed `make pnr`, and the nine units' netlists were proved equal to their RTL.
+- `make pnr`, `make eqcheck` and `make gatesim` ran on this tree before the level-1 sweep fix (design review RL22) and the assertions added with it and after it. That fix changes rcc_wheel_l1.sv only, a part of the transmit pacer, which `make pnr` does not take. The pacer's equivalence and the gate-level run were not repeated after it.
 - `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists. Neither unit was run on this tree, for the same reason.
 - Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,946 cells synthesized to 21,614 after layout.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
-- The gate-level pull-mode case (test_pull.test_grant_cut in dv/gates/test_gates.py, 4,470 cycles) has not been run to the end on the netlist, which simulates at about one cycle per second. The same module passes on the RTL of the layout build (`make gatesim GATE_SOURCES=rtl`).
+- The gate-level pull-mode case runs after the reset-value case in the same simulator run, so registers without reset start from the values that case left, not from X. `make gatesim GATE_CASES=test_grant_cut` runs it alone from unknown state, which has not been run.
 - The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - A restart wake (SETUP) of a flow listed in level 1 or the overflow list can reach the level-1 walkers after they have read the flow's stored time, because walker reads of a time RAM bank go ahead of its queued ops. The flow then leaves at its old time, up to about 960 cycles after the cascade start of its slot, or up to one more revolution from the overflow list or a sweep put-back, and its first pass moves it to the new class with no decision. This is within the 2^21 cycles that the specification gives for the first pass after such a SETUP, but the restart is not taken at the handling that read the old time (design review RL23, not fixed).
