@@ -87,6 +87,7 @@ TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_lev
 TEST_PARTS_test_pacing_bank := test_crowded_slot_one_bank_flood
 TEST_PARTS_test_alias := test_spacing_clamp test_wake_after_alias
 TEST_PARTS_test_pacer_rules := test_far_times test_lag_boundary
+TEST_PARTS_test_time_base := test_large_steps
 TEST_PARTS_test_timeout := test_rto_backoff+test_disarm_race test_incast_timeouts+test_rts_resend \
 	test_incast_timeouts_loaded test_rto_wakes_with_data_in_flight+test_refresh_storm_one_bank
 
@@ -102,7 +103,7 @@ module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1
 
 # Long runs start first, so that a parallel make ends sooner.
 TEST_LONG := tests/test_throughput unit/tx_pacer/test_tx_pacer_long tests/test_alias tests/test_loopback \
-	tests/test_timeout_narrow tests/test_pacer_rules \
+	tests/test_timeout_narrow tests/test_pacer_rules tests/test_time_base \
 	tests/test_pacing_slot tests/test_pacing_bank unit/tx_pacer/test_tx_pacer
 long_first = $(filter $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1)) \
 	$(filter-out $(foreach test,$(TEST_LONG),$(2)/$(test) $(2)/$(test).%),$(1))
