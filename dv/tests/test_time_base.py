@@ -33,6 +33,13 @@ SLOT = 512
 LEVEL0_FLOWS = 10
 LEVEL1_FLOWS = 12
 OVERFLOW_FLOWS = 3
+RIDERS = 16
+# The sweep starts about one empty level-1 slot per two cycles, and a first
+# pass stores its far time about this long after the SETUP starts
+SWEEP_CYCLES_PER_SLOT = 2
+RIDER_LEAD = 60
+RIDER_JITTER_SLOTS = 12
+RIDER_CLASS = 6
 
 
 @dataclass
@@ -159,21 +166,58 @@ async def start_flows(env, host, plans, order):
     return issued
 
 
-async def time_round(env, host, flows, plans, steps, gap, label, far):
+async def start_riders(env, host, riders, plans, last_write):
+    """Fresh flows set up during the sweep, each with a spacing that stores its
+    far time near the slot that the sweep starts as the store lands."""
+    rng = env.rng
+    for flow in riders:
+        start = env.now() - last_write + RIDER_LEAD
+        slots = start // SWEEP_CYCLES_PER_SLOT + rng.randint(-RIDER_JITTER_SLOTS,
+                                                               RIDER_JITTER_SLOTS)
+        spacing = max(1200, slots * SLOT - start + rng.randrange(SLOT))
+        plans[flow] = Plan(RIDER_CLASS, spacing, 2)
+        result = await env.regs.setup(flow, mode=Mode.PULL, cls=RIDER_CLASS, dest=RIDER_CLASS,
+                                      path=RIDER_CLASS, rate=rate_raw(MTU / spacing))
+        env.time_base_setup[flow] = result.issue_now
+        env.model.flow(flow).record = []
+        host.post(flow, 2 * MTU)
+
+
+async def wait_done(env, flows, plans, limit_now):
+    """Run until every flow has sent its plan or limit_now passes."""
+    model = env.model
+
+    def short():
+        return [flow for flow in flows if len(model.flow(flow).record) < plans[flow].packets]
+
+    while short() and env.now() < limit_now:
+        if any(plans[flow].packets > 2 for flow in short()):
+            await ClockCycles(env.dut.clk, 200)
+        else:
+            await quiet(env, 20000)
+    return short()
+
+
+async def time_round(env, host, flows, old_riders, riders, plans, steps, gap, label, far):
     """Tear every flow down with its entry listed, write the time base once per
-    step, set the flows up again and judge their first passes."""
+    step, set the flows up again and judge their first passes.
+
+    The riders of the last round are torn down and stay listed. New riders
+    are set up during the sweep.
+    """
     rng = env.rng
     dut = env.dut
 
     # Level-0 flows go last, so their passes in flight reinsert as the writes land
     paced = [flow for flow in flows if plans[flow].spacing < LEVEL0_REACH]
     slow = [flow for flow in flows if flow not in paced]
-    for flow in slow + paced:
+    for flow in old_riders + slow + paced:
         await env.regs.teardown(flow)
     await ClockCycles(dut.clk, TEARDOWN_TAIL)
     while str(dut.m_axis_tx_tvalid.value) == "1":
         await ClockCycles(dut.clk, 1)
     entries = {flow: old_entry(env, flow) for flow in flows}
+    entries.update({flow: None for flow in riders})
 
     # Writes a few cycles apart
     written = []
@@ -184,18 +228,19 @@ async def time_round(env, host, flows, plans, steps, gap, label, far):
         await ClockCycles(dut.clk, gap)
     last_write = written[-1]
 
-    # Far entries first, so that most restarts meet the sweep
+    # Riders, then far entries, so that most restarts meet the sweep
+    await start_riders(env, host, riders, plans, last_write)
     new_plans = draw_plans(rng, flows, far)
     order = sorted(flows, key=lambda flow: (entries[flow] is None,
                                             entries[flow].level == 0 if entries[flow] else 0))
     issued = await start_flows(env, host, new_plans, order)
-    plans.clear()
     plans.update(new_plans)
-    env.time_base_plans = plans
 
     # Bounds of each first pass
     limits = {}
     tight = {}
+    issued.update({flow: env.time_base_setup[flow] for flow in riders})
+    flows = flows + riders
     for flow in flows:
         entry = entries[flow]
         setup = issued[flow]
@@ -215,6 +260,13 @@ async def time_round(env, host, flows, plans, steps, gap, label, far):
     for flow in missing:
         env.scoreboard.error(f"{label} flow {flow}: nothing sent by {env.now()}, entry "
                              f"{entries[flow]}, SETUP at {issued[flow]}")
+
+    # The riders' second packets, whose far times met the sweep
+    due = max(env.model.next_elig_bounds(env.model.flow(flow))[1] or 0 for flow in riders)
+    late = await wait_done(env, riders, plans, due + DUE_BOUND + CROWD)
+    for flow in late:
+        env.scoreboard.error(f"{label} rider flow {flow}: second packet, spacing "
+                             f"{plans[flow].spacing}, not sent by {env.now()}")
 
     worst = {0: None, 1: None, 2: None}
     for flow in flows:
@@ -245,6 +297,8 @@ async def time_base_run(dut, seed, rounds, gap=4):
                                           receiver=False, time_value=start)
     env.time_base_setup = {}
     flows = [0x011 + 0x29 * k for k in range(LEVEL0_FLOWS + LEVEL1_FLOWS + OVERFLOW_FLOWS)]
+    spare = [flow for flow in range(1, 1024) if flow not in flows]
+    env.rng.shuffle(spare)
     plans = draw_plans(env.rng, flows)
     env.time_base_plans = plans
     await start_flows(env, host, plans, flows)
@@ -253,17 +307,26 @@ async def time_base_run(dut, seed, rounds, gap=4):
         env.scoreboard.error(f"flow {flow} sent nothing after its first SETUP")
 
     judged = 0
+    old_riders = []
+    used = list(flows)
     for index, steps in enumerate(rounds):
+        riders = spare[RIDERS * index:RIDERS * (index + 1)]
+        used += riders
         await ClockCycles(dut.clk, env.rng.randint(50, 600))
-        judged += await time_round(env, host, flows, plans, steps, gap, f"round{index}",
-                                   index + 1 < len(rounds))
+        judged += await time_round(env, host, flows, old_riders, riders, plans, steps, gap,
+                                   f"round{index}", index + 1 < len(rounds))
+        old_riders = riders
     figure("time_base_entries_judged_at_their_time", judged)
 
+    short = await wait_done(env, flows + old_riders, plans, env.now() + 400000)
+    for flow in short:
+        env.scoreboard.error(f"flow {flow}: plan of {plans[flow].packets} packets not sent "
+                             f"by {env.now()}")
     drained = await env.drain(limit=40000, quiet_cycles=1500)
     if not drained:
         env.scoreboard.error("traffic did not drain")
     env.scoreboard.check_quiet()
-    for flow in flows:
+    for flow in used:
         await env.regs.check_flow(flow)
     await env.regs.check_counters()
     env.finish()
