@@ -38,7 +38,6 @@ RIDERS = 16
 # pass stores its far time about this long after the SETUP starts
 SWEEP_CYCLES_PER_SLOT = 2
 RIDER_LEAD = 60
-RIDER_JITTER_SLOTS = 12
 RIDER_CLASS = 6
 
 
@@ -166,14 +165,17 @@ async def start_flows(env, host, plans, order):
     return issued
 
 
-async def start_riders(env, host, riders, plans, last_write):
+async def start_riders(env, host, riders, plans, last_write, bias):
     """Fresh flows set up during the sweep, each with a spacing that stores its
-    far time near the slot that the sweep starts as the store lands."""
+    far time near the slot that the sweep starts as the store lands.
+
+    The riders aim one slot apart around bias slots beyond the estimate, so
+    that one of them meets the start within a cycle or two.
+    """
     rng = env.rng
-    for flow in riders:
+    for index, flow in enumerate(riders):
         start = env.now() - last_write + RIDER_LEAD
-        slots = start // SWEEP_CYCLES_PER_SLOT + rng.randint(-RIDER_JITTER_SLOTS,
-                                                               RIDER_JITTER_SLOTS)
+        slots = start // SWEEP_CYCLES_PER_SLOT + bias + index - len(riders) // 2
         spacing = max(1200, slots * SLOT - start + rng.randrange(SLOT))
         plans[flow] = Plan(RIDER_CLASS, spacing, 2)
         result = await env.regs.setup(flow, mode=Mode.PULL, cls=RIDER_CLASS, dest=RIDER_CLASS,
@@ -198,7 +200,8 @@ async def wait_done(env, flows, plans, limit_now):
     return short()
 
 
-async def time_round(env, host, flows, old_riders, riders, plans, steps, gap, label, far):
+async def time_round(env, host, flows, old_riders, riders, plans, steps, gap, label, far,
+                     bias):
     """Tear every flow down with its entry listed, write the time base once per
     step, set the flows up again and judge their first passes.
 
@@ -229,7 +232,7 @@ async def time_round(env, host, flows, old_riders, riders, plans, steps, gap, la
     last_write = written[-1]
 
     # Riders, then far entries, so that most restarts meet the sweep
-    await start_riders(env, host, riders, plans, last_write)
+    await start_riders(env, host, riders, plans, last_write, bias)
     new_plans = draw_plans(rng, flows, far)
     order = sorted(flows, key=lambda flow: (entries[flow] is None,
                                             entries[flow].level == 0 if entries[flow] else 0))
@@ -290,7 +293,7 @@ async def time_round(env, host, flows, old_riders, riders, plans, steps, gap, la
     return len(tight)
 
 
-async def time_base_run(dut, seed, rounds, gap=4):
+async def time_base_run(dut, seed, rounds, biases, gap=4):
     budget = 40000 + LEVEL1_FIRST_PASS * len(rounds)
     start = (1 << 32) - 300000
     env, datapath, rx, host = await bench(dut, seed=seed, budget=budget, tx_stall=0.0,
@@ -314,7 +317,7 @@ async def time_base_run(dut, seed, rounds, gap=4):
         used += riders
         await ClockCycles(dut.clk, env.rng.randint(50, 600))
         judged += await time_round(env, host, flows, old_riders, riders, plans, steps, gap,
-                                   f"round{index}", index + 1 < len(rounds))
+                                   f"round{index}", index + 1 < len(rounds), biases[index])
         old_riders = riders
     figure("time_base_entries_judged_at_their_time", judged)
 
@@ -337,7 +340,8 @@ async def time_base_run(dut, seed, rounds, gap=4):
 async def test_small_steps(dut):
     """Time base stepped by less than a level-1 slot, forward and back, once and in
     runs of writes a few cycles apart, over entries listed at every level."""
-    await time_base_run(dut, 801, [[40], [-300], [7, -5, 12], [-1, -200, 3]])
+    await time_base_run(dut, 801, [[40], [-300], [7, -5, 12], [-1, -200, 3]],
+                        [0, 16, -16, 32])
 
 
 @cocotb.test()
@@ -345,4 +349,5 @@ async def test_large_steps(dut):
     """Time base stepped by hundreds of level-1 slots, forward and back, and past
     1,024 slots, over entries listed at every level."""
     await time_base_run(dut, 802, [[300 * SLOT], [-300 * SLOT - 100],
-                                   [1500 * SLOT, 9, -700 * SLOT], [-37 * SLOT, 40 * SLOT + 3]])
+                                   [1500 * SLOT, 9, -700 * SLOT], [-37 * SLOT, 40 * SLOT + 3]],
+                        [8, -8, 24, 48])
