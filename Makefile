@@ -88,6 +88,7 @@ TEST_PARTS_test_pacing_bank := test_crowded_slot_one_bank_flood
 TEST_PARTS_test_alias := test_spacing_clamp test_wake_after_alias
 TEST_PARTS_test_pacer_rules := test_far_times test_lag_boundary
 TEST_PARTS_test_probe := test_post_behind_receive_burst
+TEST_PARTS_test_time_base := test_large_steps
 TEST_PARTS_test_timeout := test_rto_backoff+test_disarm_race test_incast_timeouts+test_rts_resend \
 	test_incast_timeouts_loaded test_rto_wakes_with_data_in_flight+test_refresh_storm_one_bank
 
@@ -106,7 +107,8 @@ module_runs = $(2)/$(call test_path,$(1)) $(foreach part,$(call module_parts,$(1
 # or under coverage, longest first, and long_first keeps that order. Other
 # runs follow in the order of their files.
 TEST_LONG := tests/test_throughput tests/test_throughput.test_throughput_one_class \
-	tests/test_pacer_rules.test_far_times tests/test_alias tests/test_alias.test_wake_after_alias \
+	tests/test_pacer_rules.test_far_times tests/test_time_base tests/test_time_base.test_large_steps \
+	tests/test_alias tests/test_alias.test_wake_after_alias \
 	tests/test_timeout_narrow tests/test_loopback unit/tx_pacer/test_tx_pacer_long.test_overflow \
 	tests/test_pacing_slot unit/tx_pacer/test_tx_pacer_long tests/test_pacing_bank.test_crowded_slot_one_bank_flood \
 	tests/test_pacing_bank tests/test_timeout.test_incast_timeouts_loaded tests/test_sender \
