@@ -98,6 +98,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
 | First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 398,692 and 754 cycles | 2^21 cycles | `make test`, test_pacer_rules.test_far_times |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
+| Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
 | Reciprocal worst relative error, 128,316 rates | 2^-16.99 | 2^-16 | `make test`, test_rate_unit |
 | Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (439 decisions), first 100-decision window below 5% at event 95 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
 | Latest RTO check after its time, 512 flows timing out together, measured to the decision that shows it | 6,718 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
@@ -132,6 +133,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - A restart wake (SETUP) of a flow listed in level 1 or the overflow list can reach the level-1 walkers after they have read the flow's stored time, because walker reads of a time RAM bank go ahead of its queued ops. The flow then leaves at its old time, up to about 960 cycles after the cascade start of its slot, or up to one more revolution from the overflow list or a sweep put-back, and its first pass moves it to the new class with no decision. This is within the 2^21 cycles that the specification gives for the first pass after such a SETUP, but the restart is not taken at the handling that read the old time (design review RL23, not fixed).
+- The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,932 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile (each flow's first check and its disarming check, up to 1,023), which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
 - The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
