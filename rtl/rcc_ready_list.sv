@@ -680,6 +680,228 @@ module rcc_ready_list
     assert property (wbuf_room_p)
     else $error("rcc_ready_list: link write buffer %0d overflow", k);
   end
+
+  // LIST SHADOW
+  // Simulation-only copy of every list, kept from the splices and the link
+  // writes at the ports, and of the state of each link in the RAM. A flow's
+  // link is stale from the cycle it is appended or popped until a write of
+  // it reaches the RAM.
+  localparam int unsigned Flows = Cfg.num_flows;
+
+  logic [FlowW-1:0] shadow_next[Flows];  // link as last written at a port
+  logic link_landed[Flows];
+  logic link_buffered[Flows];
+  logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][FlowW-1:0] shadow_first_q;
+  logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][FlowW-1:0] shadow_last_q;
+  logic [NumClasses-1:0][Stripes-1:0][SegPtrW-1:0] shadow_front_q;
+  logic [NumClasses-1:0][Stripes-1:0][SegCountW-1:0] shadow_count_q;
+  logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] shadow_head_q;
+
+  // A link write that reaches the RAM, with its flow rebuilt from bank and row
+  logic [LinkBanks-1:0] landing;
+  logic [LinkBanks-1:0][FlowW-1:0] landing_flow;
+
+  always_comb begin
+    for (int k = 0; k < LinkBanks; k++) begin
+      logic [FlowW-1:0] upper;
+      upper = {link_addr[k], LinkBankW'(0)};
+      landing[k] = link_req[k] && link_we[k];
+      landing_flow[k] = {link_addr[k], LinkBankW'(k) ^ link_bank(upper)};
+    end
+  end
+
+  // Joins as the shadow decides them
+  logic [NumClasses-1:0] shadow_join;
+  logic [NumClasses-1:0][FlowW-1:0] shadow_join_tail;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [SegPtrW-1:0] back;
+      back = SegPtrW'(shadow_front_q[c][splice_stripe_i[c]]
+                      + SegPtrW'(shadow_count_q[c][splice_stripe_i[c]] - 1'b1));
+      shadow_join[c] = splice_valid_i[c] && splice_merge_i[c]
+          && (shadow_count_q[c][splice_stripe_i[c]] >= SegCountW'(2));
+      shadow_join_tail[c] = shadow_last_q[c][splice_stripe_i[c]][back];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (link_wr_valid_i[p]) shadow_next[link_wr_addr_i[p]] <= link_wr_data_i[p];
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (shadow_join[c]) shadow_next[shadow_join_tail[c]] <= splice_head_i[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < Flows; f++) begin
+        link_landed[f]   <= 1'b0;
+        link_buffered[f] <= 1'b0;
+      end
+      shadow_front_q <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      // Link states
+      for (int k = 0; k < LinkBanks; k++) begin
+        if (landing[k]) begin
+          link_landed[landing_flow[k]]   <= 1'b1;
+          link_buffered[landing_flow[k]] <= 1'b0;
+        end
+      end
+      for (int p = 0; p < WritePorts; p++) begin
+        if (write_valid[p]) link_buffered[write_addr[p]] <= 1'b1;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (link_wr_valid_i[p]) link_landed[link_wr_data_i[p]] <= 1'b0;
+      end
+      if (pop_valid_i) link_landed[pop_flow_o] <= 1'b0;
+
+      // Lists in order of their pushes
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int s = 0; s < Stripes; s++) begin
+          logic [SegPtrW-1:0] front;
+          logic [SegCountW-1:0] count;
+          logic [FlowW-1:0] head;
+          logic pushed;
+          front  = shadow_front_q[c][s];
+          count  = shadow_count_q[c][s];
+          head   = shadow_head_q[c][s];
+          pushed = splice_valid_i[c] && !shadow_join[c] && (splice_stripe_i[c] == StripeW'(s));
+
+          if (shadow_join[c] && (splice_stripe_i[c] == StripeW'(s))) begin
+            shadow_last_q[c][s][SegPtrW'(front+SegPtrW'(count-1'b1))] <= splice_tail_i[c];
+          end
+          if (pushed) begin
+            shadow_first_q[c][s][SegPtrW'(front+count[SegPtrW-1:0])] <= splice_head_i[c];
+            shadow_last_q[c][s][SegPtrW'(front+count[SegPtrW-1:0])]  <= splice_tail_i[c];
+            if (count == '0) head = splice_head_i[c];
+          end
+
+          if (pop_valid_i && (pop_cls_i == ClassW'(c)) && (pop_stripe == StripeW'(s))) begin
+            if (head == shadow_last_q[c][s][front]) begin
+              if (pushed && (count == SegCountW'(1))) begin
+                head = splice_head_i[c];
+              end else begin
+                head = shadow_first_q[c][s][SegPtrW'(front+1'b1)];
+              end
+              front = front + 1'b1;
+              count = count - 1'b1;
+            end else begin
+              head = shadow_next[head];
+            end
+          end
+          shadow_front_q[c][s] <= front;
+          shadow_count_q[c][s] <= count + SegCountW'(pushed);
+          shadow_head_q[c][s]  <= head;
+        end
+      end
+    end
+  end
+
+  // Every chase read finds a link that reached the RAM after its flow last
+  // joined a list, and returns the link written at the port.
+  for (genvar l = 0; l < ReadLanes; l++) begin : g_shadow_reads
+    property read_landed_p;
+      @(posedge clk) disable iff (!rst_n)
+        lane_valid[l] |-> link_landed[lane_flow[l]] && !link_buffered[lane_flow[l]];
+    endproperty
+    assert property (read_landed_p)
+    else
+      $error(
+          "rcc_ready_list: chase read of flow %0d finds no link written since it was listed",
+          lane_flow[l]
+      );
+
+    property read_data_p;
+      @(posedge clk) disable iff (!rst_n)
+        read_valid_q[l][ReadDelay-1] |-> (link_data[l] == shadow_next[read_flow_q[l][ReadDelay-1]]);
+    endproperty
+    assert property (read_data_p)
+    else
+      $error(
+          "rcc_ready_list: chase read of flow %0d returned %0d, not its link",
+          read_flow_q[l][ReadDelay-1],
+          link_data[l]
+      );
+  end
+
+  // The write buffers keep one write of a link at a time, and a popped flow
+  // has none left in them.
+  for (genvar p = 0; p < WritePorts; p++) begin : g_shadow_writes
+    property write_once_p;
+      @(posedge clk) disable iff (!rst_n) write_valid[p] |-> !link_buffered[write_addr[p]];
+    endproperty
+    assert property (write_once_p)
+    else
+      $error(
+          "rcc_ready_list: link of flow %0d written again before the last write landed",
+          write_addr[p]
+      );
+  end
+
+  property pop_unbuffered_p;
+    @(posedge clk) disable iff (!rst_n) pop_valid_i |-> !link_buffered[pop_flow_o];
+  endproperty
+  assert property (pop_unbuffered_p)
+  else $error("rcc_ready_list: flow %0d popped with a link write still buffered", pop_flow_o);
+
+  for (genvar c = 0; c < Cfg.num_classes; c++) begin : g_shadow_joins
+    property join_shadow_p;
+      @(posedge clk) disable iff (!rst_n)
+        (join_list[c] == shadow_join[c])
+        && (!join_list[c] || (join_addr == shadow_join_tail[c]));
+    endproperty
+    assert property (join_shadow_p)
+    else $error("rcc_ready_list: class %0d join differs from the order of its lists", c);
+  end
+
+  // Pops follow the order of pushes, and the head and known flows of each
+  // stripe are the front of its list.
+  property pop_order_p;
+    @(posedge clk) disable iff (!rst_n)
+      pop_valid_i |-> (shadow_count_q[pop_cls_i][pop_stripe] != '0)
+      && (pop_flow_o == shadow_head_q[pop_cls_i][pop_stripe]);
+  endproperty
+  assert property (pop_order_p)
+  else $error("rcc_ready_list: pop of flow %0d, which is not at the head of its list", pop_flow_o);
+
+  for (genvar c = 0; c < Cfg.num_classes; c++) begin : g_shadow_lists
+    for (genvar s = 0; s < Cfg.ready_stripes; s++) begin : g_stripe
+      logic known_match;
+      always_comb begin
+        logic [FlowW-1:0] flow;
+        logic [FlowW-1:0] tail;
+        tail = shadow_last_q[c][s][shadow_front_q[c][s]];
+        flow = shadow_head_q[c][s];
+        known_match = head_wait_q[c][s] || (head_now[c][s] == flow);
+        known_match = known_match && (tail_now[c][s] == tail);
+        for (int j = 0; j < KnownDepth; j++) begin
+          if (known_count_q[c][s] > KnownCountW'(j)) begin
+            if (flow == tail) known_match = 1'b0;
+            flow = shadow_next[flow];
+            if (known_flow_q[c][s][j] != flow) known_match = 1'b0;
+          end
+        end
+      end
+
+      property shadow_count_p;
+        @(posedge clk) disable iff (!rst_n) seg_count_q[c][s] == shadow_count_q[c][s];
+      endproperty
+      assert property (shadow_count_p)
+      else $error("rcc_ready_list: class %0d stripe %0d holds a list count off the pushes", c, s);
+
+      property known_list_p;
+        @(posedge clk) disable iff (!rst_n) (seg_count_q[c][s] != '0) |-> known_match;
+      endproperty
+      assert property (known_list_p)
+      else
+        $error(
+            "rcc_ready_list: class %0d stripe %0d head or known flows differ from its list", c, s
+        );
+    end
+  end
 `endif
 
 endmodule
