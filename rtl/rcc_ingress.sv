@@ -70,6 +70,7 @@ module rcc_ingress
   localparam int unsigned ShareW = 3;  // internal share under load is one slot in 2^ShareW
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
+  localparam int unsigned RxBacklog = 14;  // receive beats held behind the output stage
 
   // Most events held ahead of a new one. An event issues within this many
   // cycles of its transfer when nothing blocks the oldest entry, which
@@ -407,6 +408,14 @@ module rcc_ingress
   logic                              probe_empty;
   logic                              probe_push;
   logic    [$clog2(SideDepth+1)-1:0] rx_count_unused;
+  logic                              rx_out_full;
+  logic                              rx_backlog_empty;
+  logic                              rx_backlog_push;
+  logic                              rx_backlog_pop;
+  rx_evt_t                           rx_backlog_head;
+  logic                              rx_out_push;
+  rx_evt_t                           rx_out_evt;
+  logic    [$clog2(RxBacklog+1)-1:0] rx_backlog_count_unused;
   logic    [$clog2(SideDepth+1)-1:0] probe_count_unused;
 
   // Commands are rare and wait for their response, so they go first
@@ -416,15 +425,39 @@ module rcc_ingress
   assign rx_push_evt = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
   assign rx_valid_o  = !rx_empty;
 
+  // Receive beats pass straight to the output stage while the backlog is
+  // empty. The backlog holds the beats that arrive while the grant scheduler
+  // runs its own promotions, releases and relists ahead of them, so a burst
+  // of beats over all classes does not hold the ports.
+  assign rx_backlog_pop  = !rx_backlog_empty && !rx_out_full;
+  assign rx_backlog_push = rx_push && (!rx_backlog_empty || rx_out_full);
+  assign rx_out_push     = rx_backlog_pop || (rx_push && rx_backlog_empty && !rx_out_full);
+  assign rx_out_evt      = rx_backlog_pop ? rx_backlog_head : rx_push_evt;
+
+  rcc_fifo #(
+      .T    (rx_evt_t),
+      .Depth(RxBacklog)
+  ) u_rx_backlog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (rx_backlog_push),
+      .data_i (rx_push_evt),
+      .full_o (rx_full),
+      .pop_i  (rx_backlog_pop),
+      .data_o (rx_backlog_head),
+      .empty_o(rx_backlog_empty),
+      .count_o(rx_backlog_count_unused)
+  );
+
   rcc_fifo #(
       .T    (rx_evt_t),
       .Depth(SideDepth)
   ) u_rx_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .push_i (rx_push),
-      .data_i (rx_push_evt),
-      .full_o (rx_full),
+      .push_i (rx_out_push),
+      .data_i (rx_out_evt),
+      .full_o (rx_out_full),
       .pop_i  (rx_valid_o && rx_ready_i),
       .data_o (rx_evt_o),
       .empty_o(rx_empty),
