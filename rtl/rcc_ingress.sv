@@ -419,16 +419,16 @@ module rcc_ingress
   logic    [$clog2(SideDepth+1)-1:0] probe_count_unused;
 
   // Commands are rare and wait for their response, so they go first
-  assign cmd_rx_push = cmd_to_rx && !rx_full;
-  assign fb_rx_push  = fb_go && fb_to_rx && !rx_full && !cmd_to_rx;
-  assign rx_push     = cmd_rx_push || fb_rx_push;
-  assign rx_push_evt = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
-  assign rx_valid_o  = !rx_empty;
+  assign cmd_rx_push     = cmd_to_rx && !rx_full;
+  assign fb_rx_push      = fb_go && fb_to_rx && !rx_full && !cmd_to_rx;
+  assign rx_push         = cmd_rx_push || fb_rx_push;
+  assign rx_push_evt     = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
+  assign rx_valid_o      = !rx_empty;
 
-  // Receive beats pass straight to the output stage while the backlog is
-  // empty. The backlog holds the beats that arrive while the grant scheduler
-  // runs its own promotions, releases and relists ahead of them, so a burst
-  // of beats over all classes does not hold the ports.
+  // A beat goes straight to the output stage while the backlog is empty. The
+  // backlog takes the beats that arrive while the grant scheduler runs its
+  // promotions, releases and relists ahead of them, which a burst of RTS over
+  // all classes sets off, so that the ports are not held meanwhile.
   assign rx_backlog_pop  = !rx_backlog_empty && !rx_out_full;
   assign rx_backlog_push = rx_push && (!rx_backlog_empty || rx_out_full);
   assign rx_out_push     = rx_backlog_pop || (rx_push && rx_backlog_empty && !rx_out_full);
@@ -785,6 +785,11 @@ module rcc_ingress
             now_i - issue_evt_o.t_in
         )
     );
+
+  // Receive beats in the backlog are younger than those in the output stage
+  a_rx_backlog_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_backlog_empty |-> !rx_empty)
+  else $error("rcc_ingress: receive backlog holds beats while the output stage is empty");
 
   // Admission against the queue depth
   assert property (@(posedge clk) disable iff (!rst_n)
