@@ -70,7 +70,7 @@ module rcc_ingress
   localparam int unsigned ShareW = 3;  // internal share under load is one slot in 2^ShareW
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
-  localparam int unsigned RxBacklog = 14;  // receive beats held behind the output stage
+  localparam int unsigned RxBacklog = 16;  // receive beats held behind the output stage
 
   // Most events held ahead of a new one. An event issues within this many
   // cycles of its transfer when nothing blocks the oldest entry, which
