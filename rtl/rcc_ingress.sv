@@ -70,6 +70,7 @@ module rcc_ingress
   localparam int unsigned ShareW = 3;  // internal share under load is one slot in 2^ShareW
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
+  localparam int unsigned RxBacklog = 16;  // receive beats held behind the output stage
 
   // Most events held ahead of a new one. An event issues within this many
   // cycles of its transfer when nothing blocks the oldest entry, which
@@ -407,14 +408,46 @@ module rcc_ingress
   logic                              probe_empty;
   logic                              probe_push;
   logic    [$clog2(SideDepth+1)-1:0] rx_count_unused;
+  logic                              rx_out_full;
+  logic                              rx_backlog_empty;
+  logic                              rx_backlog_push;
+  logic                              rx_backlog_pop;
+  rx_evt_t                           rx_backlog_head;
+  logic                              rx_out_push;
+  rx_evt_t                           rx_out_evt;
+  logic    [$clog2(RxBacklog+1)-1:0] rx_backlog_count_unused;
   logic    [$clog2(SideDepth+1)-1:0] probe_count_unused;
 
   // Commands are rare and wait for their response, so they go first
-  assign cmd_rx_push = cmd_to_rx && !rx_full;
-  assign fb_rx_push  = fb_go && fb_to_rx && !rx_full && !cmd_to_rx;
-  assign rx_push     = cmd_rx_push || fb_rx_push;
-  assign rx_push_evt = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
-  assign rx_valid_o  = !rx_empty;
+  assign cmd_rx_push     = cmd_to_rx && !rx_full;
+  assign fb_rx_push      = fb_go && fb_to_rx && !rx_full && !cmd_to_rx;
+  assign rx_push         = cmd_rx_push || fb_rx_push;
+  assign rx_push_evt     = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
+  assign rx_valid_o      = !rx_empty;
+
+  // A beat goes straight to the output stage while the backlog is empty. The
+  // backlog takes the beats that arrive while the grant scheduler runs its
+  // promotions, releases and relists ahead of them, which a burst of RTS over
+  // all classes sets off, so that the ports are not held meanwhile.
+  assign rx_backlog_pop  = !rx_backlog_empty && !rx_out_full;
+  assign rx_backlog_push = rx_push && (!rx_backlog_empty || rx_out_full);
+  assign rx_out_push     = rx_backlog_pop || (rx_push && rx_backlog_empty && !rx_out_full);
+  assign rx_out_evt      = rx_backlog_pop ? rx_backlog_head : rx_push_evt;
+
+  rcc_fifo #(
+      .T    (rx_evt_t),
+      .Depth(RxBacklog)
+  ) u_rx_backlog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (rx_backlog_push),
+      .data_i (rx_push_evt),
+      .full_o (rx_full),
+      .pop_i  (rx_backlog_pop),
+      .data_o (rx_backlog_head),
+      .empty_o(rx_backlog_empty),
+      .count_o(rx_backlog_count_unused)
+  );
 
   rcc_fifo #(
       .T    (rx_evt_t),
@@ -422,9 +455,9 @@ module rcc_ingress
   ) u_rx_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .push_i (rx_push),
-      .data_i (rx_push_evt),
-      .full_o (rx_full),
+      .push_i (rx_out_push),
+      .data_i (rx_out_evt),
+      .full_o (rx_out_full),
       .pop_i  (rx_valid_o && rx_ready_i),
       .data_o (rx_evt_o),
       .empty_o(rx_empty),
@@ -752,6 +785,11 @@ module rcc_ingress
             now_i - issue_evt_o.t_in
         )
     );
+
+  // Receive beats in the backlog are younger than those in the output stage
+  a_rx_backlog_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_backlog_empty |-> !rx_empty)
+  else $error("rcc_ingress: receive backlog holds beats while the output stage is empty");
 
   // Admission against the queue depth
   assert property (@(posedge clk) disable iff (!rst_n)
