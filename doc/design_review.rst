@@ -755,6 +755,21 @@ the README's known issues.
      - test_tx_pacer_hazard.test_restart_at_cascade (checks the bound, not
        the stricter rule), and the time RAM assertion walk_after_ops_p,
        which leaves out exactly this store.
+   * - RL24
+     - Eight RTS beats for receive entries in eight classes, spread over the
+       receive banks, then a ninth receive beat, on consecutive cycles. The
+       grant scheduler issues one promotion per class ahead of receive
+       events, the 2-entry receive hand-off in ingress fills, and the POSTs
+       taken behind the ninth beat reach FB 18 cycles after their transfer,
+       so the context store's feedback latency assertion fires on legal
+       input. Found by a run of test_counters on another stimulus seed.
+     - high
+     - Ingress holds receive beats in a 16-entry backlog behind its 2-entry
+       output stage, so the burst is taken at one per cycle while the
+       promotions run. A beat still goes straight to the output stage while
+       the backlog is empty.
+     - test_probe.test_post_behind_receive_burst,
+       test_counters.test_counters_mixed with SEED=2
    * - TX3
      - The byte bound of Class scheduling cannot hold for a class whose
        QUANTUM is below MTU, which a later MTU write can leave. Such a class

@@ -1495,6 +1495,11 @@ The receive entries sit in 4 banks. The bank of a flow is the XOR of the
 eight 2-bit fields of its ID. Events of distinct flows that all fall in one
 bank are taken at about one per two cycles, while back-to-back events of one
 flow, and events spread over the banks, are taken at one per cycle.
+The grant scheduler runs its promotions, releases and relists ahead of
+receive events, and a burst of RTS over all classes sets off one promotion
+per class. Ingress holds up to 18 receive beats for it (a 2-entry output
+stage and a 16-entry backlog), so such a burst is taken at one per cycle
+while those operations run, and the ports are not held meanwhile.
 
 Slots and buckets
 -----------------
