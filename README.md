@@ -125,7 +125,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. Three flows of the bank wait 508 to 524 cycles. A trace of the RTL found 363 to 374 cycles of each wait with the bank not ok and a pop in every other cycle, so those waits are within the specification's bound (682 to 693 cycles with H). The count from the ports leaves out the cycles in which passes in flight fill the bank's TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 
 - Timing is not met on ideal clocks. The full-build synthesis of this tree (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone on this tree, the transmit pacer misses by 258.9 ps (`make synth SYNTH_TOP=rcc_tx_pacer`). On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
-- `make pnr`, `make eqcheck` and `make gatesim` ran on this tree before the level-1 sweep fix (design review RL22) and the assertions added with it and after it. That fix changes rcc_wheel_l1.sv only, a part of the transmit pacer, which `make pnr` does not take. The pacer's equivalence and the gate-level run were not repeated after it.
+- `make pnr`, `make eqcheck` and `make gatesim` ran on this tree before two RTL fixes and the assertions added with and after them: the level-1 sweep start (design review RL22, rcc_wheel_l1.sv, a part of the transmit pacer, which `make pnr` does not take) and the ingress's receive backlog (RL24, rcc_ingress.sv). Neither the layout and equivalence of the ingress and the pacer nor the gate-level run were repeated after them. Synthesized alone after its change, the ingress meets 450 MHz by 102.1 ps at the layout size (13,952 cells, from 10,768).
 - `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists. Neither unit was run on this tree, for the same reason.
 - Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,946 cells synthesized to 21,614 after layout.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
@@ -138,6 +138,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
 - The specification does not say in which cycle a write to a class register, MTU, HYSTERESIS or the grant pacer's registers (GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST) reaches the pipelines. The tests write them while the affected traffic is quiet. The timing changes of this tree take those writes into flops, so they reach the pipelines one cycle later than before.
+- The ingress's receive backlog of 16 beats absorbs bursts. Receive events arriving at one per cycle for a long time, with the grant scheduler's promotions, releases and relists mixed in, could still fill it and hold the ports. The context store's feedback latency assertion has no exemption for events taken behind a receive or probe beat that waits for its output, which the specification exempts from the 16-cycle bound, so it would fire in that case. Neither was reproduced.
 - An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come. While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
 - The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built.
