@@ -106,7 +106,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | RTO backoff, RTO_MIN 2,000 and RTO_MAX 16,000 | 4,000, 8,000, 16,000, 16,000, 16,000 | doubling up to RTO_MAX | `make test`, test_timeout.test_rto_backoff |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
 | Grant rate with grants looped back to the senders of the same engine | 135.26 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz | -176.9 ps ideal clock, +28 ps layout estimate | 0 | `make synth` |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, on this tree before the level-1 sweep and receive backlog fixes (design review RL22, RL24) | -176.9 ps ideal clock, +28 ps layout estimate | 0 | `make synth` |
 | Full build size, same run | 1,522,629 cells, 336,667 registers, 1,277,847 um2 | | `make synth` |
 | Layout of the units of the layout build at 450 MHz: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass on this tree: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.8 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +88.0/+10.0 (21,614), grant pacer +32.3/+7.2 (45,761), path selector +62.5/+10.1 (53,040, 10 macros), transmit arbiter +34.1/+5.8 (102,145), registers +197.5/+8.5 (108,111), grant scheduler +10.6/+7.5 (153,217, 8 macros), timer +2.6/+10.1 (214,675). The transmit pacer and the context store were not run on this tree | no negative slack, no violation, proved | `make pnr` |
 | Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins | all 9 units proved (rcc_ctx_store, 722,603 cells, in 1,975 s; rcc_tx_pacer, 324,346 cells, in 4,097 s, on its RTL before the level-1 sweep fix of design review RL22; the others in 8 to 249 s) | every unit proved | `make eqcheck` |
@@ -123,8 +123,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
 
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. Three flows of the bank wait 508 to 524 cycles. A trace of the RTL found 363 to 374 cycles of each wait with the bank not ok and a pop in every other cycle, so those waits are within the specification's bound (682 to 693 cycles with H). The count from the ports leaves out the cycles in which passes in flight fill the bank's TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
-
-- Timing is not met on ideal clocks. The full-build synthesis of this tree (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone on this tree, the transmit pacer misses by 258.9 ps (`make synth SYNTH_TOP=rcc_tx_pacer`). On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
+- Timing is not met on ideal clocks. The full-build synthesis of this tree before the level-1 sweep and receive backlog fixes (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone, the transmit pacer misses by 253.1 ps with the level-1 sweep fix and by 258.9 ps before it (`make synth SYNTH_TOP=rcc_tx_pacer`). The full build was not synthesized again after the two fixes. On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
 - `make pnr`, `make eqcheck` and `make gatesim` ran on this tree before two RTL fixes and the assertions added with and after them: the level-1 sweep start (design review RL22, rcc_wheel_l1.sv, a part of the transmit pacer, which `make pnr` does not take) and the ingress's receive backlog (RL24, rcc_ingress.sv). Neither the layout and equivalence of the ingress and the pacer nor the gate-level run were repeated after them. Synthesized alone after its change, the ingress meets 450 MHz by 102.1 ps at the layout size (13,952 cells, from 10,768).
 - `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists. Neither unit was run on this tree, for the same reason.
 - Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,946 cells synthesized to 21,614 after layout.
