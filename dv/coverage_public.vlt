@@ -3,3 +3,4 @@
 // Signals below the top level that a test reads
 public_flat_rw -module "rcc_ctx_store" -var "fb_lat_valid_o"
 public_flat_rw -module "rcc_ctx_store" -var "fb_lat_o"
+public_flat_rw -module "rcc_wheel_l0" -var "merge_grant"
