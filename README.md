@@ -115,8 +115,8 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes (19 tasks), the full proofs by abc pdr | | `make formal` |
-| Line and branch coverage of rtl/ | 99.3% of lines and 98.1% of branches, every file at 90% or more (lowest rcc_tx_arbiter.sv, 90.4% of lines and 90.3% of branches), 18 of 18 cover points | 90%, every cover point | `make coverage` |
-| Mutant table (30 rows of deliberate test bugs) | 27 killed, 1 proved equivalent (row 13) and 1 waived (row 18) in the CI run of the tree before the pacer bench's drain limit, and row 39 killed when run alone since (`make mutants`, row 39 only) | every row killed or proved, at most two waived | `make mutants` |
+| Line and branch coverage of rtl/ | 99.4% of lines and 98.2% of branches, every file at 90% or more (lowest lines rcc_ctx_banks.sv at 93.8%, lowest branches rcc_grant_merge.sv at 90.3%), 19 of 19 cover points | 90%, every cover point | `make coverage` |
+| Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
 
 ## Known issues
 
