@@ -65,7 +65,7 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores, the whole CI run of this tree took about 85 minutes, of which the tests took about 30 minutes, the coverage run about 32 and the mutant rows about 20. That is above the half hour that CI aims at.
+On a clean clone with 8 cores, the whole CI run of this tree took 59 minutes (.ci/run, its steps sharing the cores in one make). That is above the half hour that CI aims at. The steps cannot be much shorter by ordering, since the cores stay busy to the end, and test_throughput alone takes about 24 minutes.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
@@ -144,4 +144,4 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - With random initial register values (`INIT=random`), some seeds stop at cycle 0 on the registers' ready-in-reset assertion, because the clock's first edge comes before the reset edge when both start at 0. This is an artifact of the testbench's clock start. Starting the clock low would shift every test's clock phase and was not run on the whole suite.
 - No counter test takes a counter past 2^32, so the latched high word is seen holding 0 only.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- On a clean clone with 8 cores, CI takes about 85 minutes, above the half hour that it aims at.
+- On a clean clone with 8 cores, CI takes about 59 minutes, above the half hour that it aims at.
