@@ -1,4 +1,4 @@
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from .desc import FB_CTX, TX_CTX
 from .model import FRAC, interval_in_bound
@@ -38,6 +38,60 @@ async def quiesce(env, limit, quiet=QUIET_CYCLES):
             return True
     env.scoreboard.error(f"no quiescence within {limit} cycles")
     return False
+
+
+async def tx_queue_empty(env, limit=4000):
+    """Wait for a cycle in which m_axis_tx_tvalid is low."""
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        if str(env.dut.m_axis_tx_tvalid.value) == "0":
+            return True
+    return False
+
+
+async def read_clear_of_passes(env, flow, check, drain, tries):
+    """Run check, a READ of flow that the scoreboard judges, until no decision of the flow meets it.
+
+    A READ fixes TX only when no decision of its flow is transferred from its
+    CMD_OP write until m_axis_tx_tvalid is low after it completes. A READ that
+    met one is not judged: drain lets the traffic fall quiet again and the
+    READ is repeated.
+    """
+    scoreboard = env.scoreboard
+    met = []
+    held = []
+    prefixes = (f"READ flow {flow}:", f"READ of flow {flow} ")
+
+    def on_decision(dec, ts, state):
+        if dec.flow == flow:
+            met.append(ts)
+
+    def hold(text):
+        if text.startswith(prefixes):
+            held.append(text)
+        else:
+            type(scoreboard).error(scoreboard, text)
+
+    scoreboard.listeners.append(on_decision)
+    try:
+        for attempt in range(tries):
+            met.clear()
+            held.clear()
+            scoreboard.error = hold
+            try:
+                await check()
+            finally:
+                del scoreboard.error
+            if await tx_queue_empty(env) and not met:
+                for text in held:
+                    scoreboard.error(text)
+                return
+            env.log.info("READ %d of flow %d met decisions stamped %s and is repeated, not "
+                         "judged: %s", attempt + 1, flow, met, held)
+            await drain()
+        scoreboard.error(f"flow {flow}: each of {tries} READs met a decision of the flow")
+    finally:
+        scoreboard.listeners.remove(on_decision)
 
 
 async def check_readback(env, flow, stats=None, adopt=True):

@@ -1,13 +1,12 @@
 import copy
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, Drop, FbType, Mode, Policy, cmd_args_word, pack_fb, pack_req, seq_add
 from tb.env import figure
-from tb.readback import ReadbackStats, check_readback, quiesce
-from tb.scoreboard import Scoreboard
+from tb.readback import ReadbackStats, check_readback, quiesce, read_clear_of_passes
 
 MTU = 4096
 STAMP_MASK = 0xFFFFFFFF
@@ -332,49 +331,14 @@ async def readback_clear_of_passes(env, flow, stats, tries=4):
     """check_readback, judged only when no decision of the flow meets the READ.
 
     A run can leave data in flight that is never acknowledged, so the flow's RTO
-    check and resend can come while the streams are quiet and meet the READ, which
-    then shows neither. Such a READ is repeated after the traffic is quiet again.
+    check and resend can come while the streams are quiet and meet the READ. A
+    READ that met a pass leaves the model's brackets as they are.
     """
-    scoreboard = env.scoreboard
-    met = []
-    held = []
-    prefixes = (f"READ flow {flow}:", f"READ of flow {flow} ")
+    async def drain():
+        await quiesce(env, limit=60000)
 
-    def on_decision(dec, ts, state):
-        if dec.flow == flow:
-            met.append(ts)
-
-    def hold(text):
-        if text.startswith(prefixes):
-            held.append(text)
-        else:
-            Scoreboard.error(scoreboard, text)
-
-    scoreboard.listeners.append(on_decision)
-    try:
-        for attempt in range(tries):
-            met.clear()
-            held.clear()
-            scoreboard.error = hold
-            try:
-                # A READ that met a pass must leave the model's brackets as they are
-                await check_readback(env, flow, stats, adopt=False)
-            finally:
-                del scoreboard.error
-            for _ in range(4000):
-                await RisingEdge(env.dut.clk)
-                if str(env.dut.m_axis_tx_tvalid.value) == "0":
-                    break
-            if not met:
-                for text in held:
-                    scoreboard.error(text)
-                return
-            env.log.info("READ %d of flow %d met decisions stamped %s and is repeated, not "
-                         "judged: %s", attempt + 1, flow, met, held)
-            await quiesce(env, limit=60000)
-        scoreboard.error(f"flow {flow}: each of {tries} READs met a decision of the flow")
-    finally:
-        scoreboard.listeners.remove(on_decision)
+    await read_clear_of_passes(env, flow, lambda: check_readback(env, flow, stats, adopt=False),
+                               drain, tries)
 
 
 @cocotb.test()

@@ -9,7 +9,7 @@ from tb.desc import CmdOp, FbType, Mode, Policy, cmd_args_word, pack_fb, seq_add
 from tb.env import CLOCK_PERIOD_NS, figure
 from tb.model import COMMAND_FREE_BEFORE, FB_LATENCY, TX_PIPE_DEPTH, interval_in_bound
 from tb.regs import Regs
-from tb.scoreboard import Scoreboard
+from tb.readback import read_clear_of_passes
 
 MTU = 4096
 SCRATCH_FLOW = 0x03FF
@@ -59,60 +59,18 @@ async def settle(env, limit, quiet_cycles=1200):
     return False
 
 
-async def queue_empty(env, limit=4000):
-    """Wait for a cycle in which m_axis_tx_tvalid is low."""
-    for _ in range(limit):
-        await RisingEdge(env.dut.clk)
-        if str(env.dut.m_axis_tx_tvalid.value) == "0":
-            return True
-    return False
-
-
 async def settled_check(env, flow, limit, tries=8):
     """READ one flow and compare it exactly, once no decision of the flow meets the READ.
 
-    A READ fixes TX only when no decision of its flow is transferred from its
-    CMD_OP write until m_axis_tx_tvalid is low after it completes. A flow that
-    is paced slowly may still send after the streams have been quiet for a
-    while, so a READ that met one of its decisions is not judged: the traffic
-    drains again and the READ is repeated.
+    A flow that is paced slowly may still send after the streams have been
+    quiet for a while, so a READ that met one of its decisions is repeated
+    after the traffic drains again.
     """
-    scoreboard = env.scoreboard
-    met = []
-    held = []
-    prefixes = (f"READ flow {flow}:", f"READ of flow {flow} ")
+    async def drain():
+        if not await settle(env, limit):
+            env.scoreboard.error("traffic did not drain")
 
-    def on_decision(dec, ts, state):
-        if dec.flow == flow:
-            met.append(ts)
-
-    def hold(text):
-        if text.startswith(prefixes):
-            held.append(text)
-        else:
-            Scoreboard.error(scoreboard, text)
-
-    scoreboard.listeners.append(on_decision)
-    try:
-        for attempt in range(tries):
-            met.clear()
-            held.clear()
-            scoreboard.error = hold
-            try:
-                await env.regs.check_flow(flow)
-            finally:
-                del scoreboard.error
-            if await queue_empty(env) and not met:
-                for text in held:
-                    scoreboard.error(text)
-                return
-            env.log.info("READ %d of flow %d met decisions stamped %s and is repeated, not "
-                         "judged: %s", attempt + 1, flow, met, held)
-            if not await settle(env, limit):
-                scoreboard.error("traffic did not drain")
-        scoreboard.error(f"flow {flow}: each of {tries} READs met a decision of the flow")
-    finally:
-        scoreboard.listeners.remove(on_decision)
+    await read_clear_of_passes(env, flow, lambda: env.regs.check_flow(flow), drain, tries)
 
 
 async def quiet_checks(env, flows, limit=100000):
