@@ -167,12 +167,7 @@ async def test_read_under_traffic(dut):
     candidates = [flow for flow in range(model.build.num_flows) if flow != SCRATCH_FLOW]
     flows = rng.sample(candidates, 24)
     for flow in flows:
-        await env.regs.setup(flow, mode=rng.choice([Mode.PULL, Mode.SENDER, Mode.HYBRID,
-                                                    Mode.CLASS]),
-                             cls=rng.choice(list(CLASSES)),
-                             dest=rng.randrange(model.build.num_dests),
-                             policy=rng.choice(list(Policy)), path=rng.randrange(16),
-                             rate=rate_raw(rng.uniform(12, 120)))
+        await random_setup(env, rng, flow)
     await adopt_intervals(env, flows)
 
     window = ReadWindow(env)
