@@ -2,13 +2,13 @@
 module rcc_ctx_store
   import rcc_pkg::*;
 #(
-    parameter rcc_cfg_t Cfg       = RccCfgFull,
-    parameter type      evt_t     = rcc_fb_evt_t,
-    parameter type      fb_ctx_t  = rcc_fb_ctx_t,
-    parameter type      tx_ctx_t  = rcc_tx_ctx_t,
-    parameter type      wake_t    = rcc_wake_t,
-    parameter type      cmd_rsp_t = rcc_cmd_rsp_t,
-    parameter type      ev_stat_t = rcc_ev_stat_t,
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter type evt_t = rcc_fb_evt_t,
+    parameter type fb_ctx_t = rcc_fb_ctx_t,
+    parameter type tx_ctx_t = rcc_tx_ctx_t,
+    parameter type wake_t = rcc_wake_t,
+    parameter type cmd_rsp_t = rcc_cmd_rsp_t,
+    parameter type ev_stat_t = rcc_ev_stat_t,
     parameter int unsigned TimerQueueDepth = 8  // timer requests, checks in flight included
 ) (
     input logic clk,
@@ -21,9 +21,9 @@ module rcc_ctx_store
     output logic                             init_done_o,
 
     // Feedback events from ingress
-    input  logic                issue_valid_i,
-    input  evt_t                issue_evt_i,
-    input  logic [CtxBanks-1:0] issue_bank_i,  // one-hot bank of the flow
+    input logic issue_valid_i,
+    input evt_t issue_evt_i,
+    input logic [CtxBanks-1:0] issue_bank_i,  // one-hot bank of the flow
     output logic [CtxBanks-1:0] bank_block_o,
     output logic [CtxBanks-1:0] drain_hold_o,
     output logic [CtxBanks-1:0][$clog2(Cfg.fb_wbuf_depth+1)-1:0] fb_room_o,
@@ -51,30 +51,30 @@ module rcc_ctx_store
     output logic      [ClassW-1:0] drop_cls_o,
 
     // Timer requests and RTO outcomes
-    output logic                    timer_req_valid_o,
-    input  logic                    timer_req_ready_i,
-    output rcc_timer_kind_e         timer_req_kind_o,
-    output logic     [FlowIdW-1:0]  timer_req_flow_o,
-    output logic     [ StampW-1:0]  timer_req_deadline_o,
-    output logic     [ StampW-1:0]  timer_req_check_o,
-    output logic                    rto_event_o,
-    output logic                    rts_resend_o,
-    output logic     [ ClassW-1:0]  rto_cls_o,
-    input  logic                    check_take_i,
-    output logic                    check_room_o,
+    output logic                          timer_req_valid_o,
+    input  logic                          timer_req_ready_i,
+    output rcc_timer_kind_e               timer_req_kind_o,
+    output logic            [FlowIdW-1:0] timer_req_flow_o,
+    output logic            [ StampW-1:0] timer_req_deadline_o,
+    output logic            [ StampW-1:0] timer_req_check_o,
+    output logic                          rto_event_o,
+    output logic                          rts_resend_o,
+    output logic            [ ClassW-1:0] rto_cls_o,
+    input  logic                          check_take_i,
+    output logic                          check_room_o,
 
     // Path selector samples and failures
-    output logic                    sample_valid_o,
-    output logic     [DestIdW-1:0]  sample_dest_o,
-    output logic     [  PathW-1:0]  sample_path_o,
-    output logic     [ DepthW-1:0]  sample_qdepth_o,
-    output logic                    sample_ack_o,
-    output logic                    fail_valid_o,
-    output logic     [DestIdW-1:0]  fail_dest_o,
-    output logic     [  PathW-1:0]  fail_path_o,
+    output logic               sample_valid_o,
+    output logic [DestIdW-1:0] sample_dest_o,
+    output logic [  PathW-1:0] sample_path_o,
+    output logic [ DepthW-1:0] sample_qdepth_o,
+    output logic               sample_ack_o,
+    output logic               fail_valid_o,
+    output logic [DestIdW-1:0] fail_dest_o,
+    output logic [  PathW-1:0] fail_path_o,
 
     // Events taken without a drop
-    output ev_stat_t                ev_stat_o,
+    output ev_stat_t ev_stat_o,
 
     // Feedback latency of each external event, transfer to write or drop
     output logic              fb_lat_valid_o,
@@ -497,8 +497,7 @@ module rcc_ctx_store
       rto_backoff = (backoff_min_twice > {1'b0, backoff_max}) ? backoff_max :
           backoff_min_twice[StampW-1:0];
     end else begin
-      rto_backoff = (backoff_twice > {1'b0, backoff_max}) ? backoff_max :
-          backoff_twice[StampW-1:0];
+      rto_backoff = (backoff_twice > {1'b0, backoff_max}) ? backoff_max : backoff_twice[StampW-1:0];
     end
 
     span_min = span_min_q;

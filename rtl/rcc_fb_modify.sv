@@ -12,22 +12,22 @@ module rcc_fb_modify
     input logic         [         LenW-1:0] mtu_i,
 
     // Event, and the flow's words as of every older event
-    input logic                        valid_i,
-    input rcc_ev_kind_e                kind_i,
-    input logic          [   GenW-1:0] gen_i,
-    input logic          [OffsetW-1:0] offset_i,
-    input rcc_cmd_args_t               args_i,
-    input logic          [ StampW-1:0] stamp_i,
-    input logic                        ecn_i,
-    input logic                        cnp_i,
-    input fb_ctx_t                     fb_i,
-    input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
-    input tx_ctx_t                     tx_i,
-    input logic          [ StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
-    input logic          [ StampW-1:0] rto_min_i,       // RTO limits of the class as read
-    input logic          [ StampW-1:0] rto_max_i,
-    input logic                        chain_i,    // the event in the rate stage is of this flow
-    input logic                        chain2_i,   // the event a stage past it is
+    input logic valid_i,
+    input rcc_ev_kind_e kind_i,
+    input logic [GenW-1:0] gen_i,
+    input logic [OffsetW-1:0] offset_i,
+    input rcc_cmd_args_t args_i,
+    input logic [StampW-1:0] stamp_i,
+    input logic ecn_i,
+    input logic cnp_i,
+    input fb_ctx_t fb_i,
+    input logic [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
+    input tx_ctx_t tx_i,
+    input logic [StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
+    input logic [StampW-1:0] rto_min_i,  // RTO limits of the class as read
+    input logic [StampW-1:0] rto_max_i,
+    input logic chain_i,  // the event in the rate stage is of this flow
+    input logic chain2_i,  // the event a stage past it is
 
     // Rate, window and last_dec of the event a stage past the rate stage
     input logic [  RateW-1:0] settled_rate_i,
@@ -45,88 +45,88 @@ module rcc_fb_modify
 
     // Result, one cycle after the event, and the same word before its rate
     // stage, whose rate, window and last_dec are not yet settled
-    output fb_ctx_t                 base_fb_o,
-    output fb_ctx_t                 fb_o,
-    output logic      [OffsetW-1:0] una_bdp_o,
-    output logic                    write_o,
-    output logic                    recip_o,
-    output logic                    wake_o,
-    output logic                    restart_o,
-    output logic      [ ClassW-1:0] cls_o,
-    output logic                    rsp_o,
-    output logic                    rsp_error_o,
-    output logic      [   GenW-1:0] rsp_gen_o,
-    output logic                    drop_o,
-    output rcc_drop_e               drop_reason_o,
-    output logic                    sample_o,       // srtt took a sample
-    output logic                    first_o,        // and it was the first
-    output rcc_fb_timer_t           timer_o
+    output fb_ctx_t                     base_fb_o,
+    output fb_ctx_t                     fb_o,
+    output logic          [OffsetW-1:0] una_bdp_o,
+    output logic                        write_o,
+    output logic                        recip_o,
+    output logic                        wake_o,
+    output logic                        restart_o,
+    output logic          [ ClassW-1:0] cls_o,
+    output logic                        rsp_o,
+    output logic                        rsp_error_o,
+    output logic          [   GenW-1:0] rsp_gen_o,
+    output logic                        drop_o,
+    output rcc_drop_e                   drop_reason_o,
+    output logic                        sample_o,       // srtt took a sample
+    output logic                        first_o,        // and it was the first
+    output rcc_fb_timer_t               timer_o
 );
 
   // RULES
-  fb_ctx_t                 rules_fb;
-  logic      [OffsetW-1:0] rules_una_bdp;
-  logic                    rules_write;
-  logic                    rules_wake;
-  logic                    rules_restart;
-  logic      [ ClassW-1:0] rules_cls;
-  logic                    rules_rsp;
-  logic                    rules_rsp_error;
-  logic      [   GenW-1:0] rules_rsp_gen;
-  logic                    rules_drop;
-  rcc_drop_e               rules_drop_reason;
-  logic                    congestion;
-  logic                    increase;
-  logic                    set_rate;
-  logic                    set_window;
-  logic                    sample;
-  rcc_fb_timer_t           rules_timer;
-  logic                    rto_cut;
+  fb_ctx_t                     rules_fb;
+  logic          [OffsetW-1:0] rules_una_bdp;
+  logic                        rules_write;
+  logic                        rules_wake;
+  logic                        rules_restart;
+  logic          [ ClassW-1:0] rules_cls;
+  logic                        rules_rsp;
+  logic                        rules_rsp_error;
+  logic          [   GenW-1:0] rules_rsp_gen;
+  logic                        rules_drop;
+  rcc_drop_e                   rules_drop_reason;
+  logic                        congestion;
+  logic                        increase;
+  logic                        set_rate;
+  logic                        set_window;
+  logic                        sample;
+  rcc_fb_timer_t               rules_timer;
+  logic                        rto_cut;
 
   rcc_fb_rules #(
       .Cfg     (Cfg),
       .fb_ctx_t(fb_ctx_t),
       .tx_ctx_t(tx_ctx_t)
   ) u_rules (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cls_cfg_i    (cls_cfg_i),
-      .mtu_i        (mtu_i),
-      .valid_i      (valid_i),
-      .kind_i       (kind_i),
-      .gen_i        (gen_i),
-      .offset_i     (offset_i),
-      .args_i       (args_i),
-      .stamp_i      (stamp_i),
-      .ecn_i        (ecn_i),
-      .cnp_i        (cnp_i),
-      .fb_i         (fb_i),
-      .una_bdp_i    (una_bdp_i),
-      .tx_i         (tx_i),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cls_cfg_i     (cls_cfg_i),
+      .mtu_i         (mtu_i),
+      .valid_i       (valid_i),
+      .kind_i        (kind_i),
+      .gen_i         (gen_i),
+      .offset_i      (offset_i),
+      .args_i        (args_i),
+      .stamp_i       (stamp_i),
+      .ecn_i         (ecn_i),
+      .cnp_i         (cnp_i),
+      .fb_i          (fb_i),
+      .una_bdp_i     (una_bdp_i),
+      .tx_i          (tx_i),
       .idle_elapsed_i(idle_elapsed_i),
-      .rto_min_i    (rto_min_i),
-      .rto_max_i    (rto_max_i),
-      .rtt_ok_i     (rtt_ok_i),
-      .rtt_above_i  (rtt_above_i),
-      .srtt_next_i  (srtt_next_i),
-      .fb_o         (rules_fb),
-      .una_bdp_o    (rules_una_bdp),
-      .write_o      (rules_write),
-      .wake_o       (rules_wake),
-      .restart_o    (rules_restart),
-      .cls_o        (rules_cls),
-      .rsp_o        (rules_rsp),
-      .rsp_error_o  (rules_rsp_error),
-      .rsp_gen_o    (rules_rsp_gen),
-      .drop_o       (rules_drop),
-      .drop_reason_o(rules_drop_reason),
-      .congestion_o (congestion),
-      .increase_o   (increase),
-      .set_rate_o   (set_rate),
-      .set_window_o (set_window),
-      .sample_o     (sample),
-      .timer_o      (rules_timer),
-      .rto_cut_o    (rto_cut)
+      .rto_min_i     (rto_min_i),
+      .rto_max_i     (rto_max_i),
+      .rtt_ok_i      (rtt_ok_i),
+      .rtt_above_i   (rtt_above_i),
+      .srtt_next_i   (srtt_next_i),
+      .fb_o          (rules_fb),
+      .una_bdp_o     (rules_una_bdp),
+      .write_o       (rules_write),
+      .wake_o        (rules_wake),
+      .restart_o     (rules_restart),
+      .cls_o         (rules_cls),
+      .rsp_o         (rules_rsp),
+      .rsp_error_o   (rules_rsp_error),
+      .rsp_gen_o     (rules_rsp_gen),
+      .drop_o        (rules_drop),
+      .drop_reason_o (rules_drop_reason),
+      .congestion_o  (congestion),
+      .increase_o    (increase),
+      .set_rate_o    (set_rate),
+      .set_window_o  (set_window),
+      .sample_o      (sample),
+      .timer_o       (rules_timer),
+      .rto_cut_o     (rto_cut)
   );
 
   assign early_fb_o      = rules_fb;

@@ -11,29 +11,29 @@ module rcc_fb_rate
     input logic         [         LenW-1:0] mtu_i,
 
     // Result of the rules, one cycle before this stage
-    input logic                    valid_i,
-    input fb_ctx_t                 fb_i,
-    input logic      [OffsetW-1:0] una_bdp_i,
-    input logic                    write_i,
-    input logic                    wake_i,
-    input logic                    restart_i,
-    input logic      [ ClassW-1:0] cls_i,
-    input logic                    rsp_i,
-    input logic                    rsp_error_i,
-    input logic      [   GenW-1:0] rsp_gen_i,
-    input logic                    drop_i,
-    input rcc_drop_e               drop_reason_i,
-    input logic                    congestion_i,
-    input logic                    increase_i,
-    input logic                    set_rate_i,
-    input logic                    set_window_i,
-    input logic                    sample_i,
-    input rcc_fb_timer_t           timer_i,
-    input logic                    rto_cut_i,      // an RTO: R = min(R, RATE_MIN), W = MTU
-    input logic      [ StampW-1:0] stamp_i,
-    input logic      [ StampW-1:0] srtt_i,         // srtt before the event
-    input logic                    chain_i,        // the event in this stage is of the flow
-    input logic                    chain2_i,       // the event a stage past it is
+    input logic                        valid_i,
+    input fb_ctx_t                     fb_i,
+    input logic          [OffsetW-1:0] una_bdp_i,
+    input logic                        write_i,
+    input logic                        wake_i,
+    input logic                        restart_i,
+    input logic          [ ClassW-1:0] cls_i,
+    input logic                        rsp_i,
+    input logic                        rsp_error_i,
+    input logic          [   GenW-1:0] rsp_gen_i,
+    input logic                        drop_i,
+    input rcc_drop_e                   drop_reason_i,
+    input logic                        congestion_i,
+    input logic                        increase_i,
+    input logic                        set_rate_i,
+    input logic                        set_window_i,
+    input logic                        sample_i,
+    input rcc_fb_timer_t               timer_i,
+    input logic                        rto_cut_i,      // an RTO: R = min(R, RATE_MIN), W = MTU
+    input logic          [ StampW-1:0] stamp_i,
+    input logic          [ StampW-1:0] srtt_i,         // srtt before the event
+    input logic                        chain_i,        // the event in this stage is of the flow
+    input logic                        chain2_i,       // the event a stage past it is
 
     // Rate, window and last_dec of the event a stage past this one
     input logic [  RateW-1:0] settled_rate_i,
@@ -41,22 +41,22 @@ module rcc_fb_rate
     input logic [ StampW-1:0] settled_last_dec_i,
 
     // The words of the event a stage past the rules, before and after this stage
-    output fb_ctx_t                 base_fb_o,
-    output fb_ctx_t                 fb_o,
-    output logic      [OffsetW-1:0] una_bdp_o,
-    output logic                    write_o,
-    output logic                    recip_o,
-    output logic                    wake_o,
-    output logic                    restart_o,
-    output logic      [ ClassW-1:0] cls_o,
-    output logic                    rsp_o,
-    output logic                    rsp_error_o,
-    output logic      [   GenW-1:0] rsp_gen_o,
-    output logic                    drop_o,
-    output rcc_drop_e               drop_reason_o,
-    output logic                    sample_o,       // srtt took a sample
-    output logic                    first_o,        // and it was the first
-    output rcc_fb_timer_t           timer_o
+    output fb_ctx_t                     base_fb_o,
+    output fb_ctx_t                     fb_o,
+    output logic          [OffsetW-1:0] una_bdp_o,
+    output logic                        write_o,
+    output logic                        recip_o,
+    output logic                        wake_o,
+    output logic                        restart_o,
+    output logic          [ ClassW-1:0] cls_o,
+    output logic                        rsp_o,
+    output logic                        rsp_error_o,
+    output logic          [   GenW-1:0] rsp_gen_o,
+    output logic                        drop_o,
+    output rcc_drop_e                   drop_reason_o,
+    output logic                        sample_o,       // srtt took a sample
+    output logic                        first_o,        // and it was the first
+    output rcc_fb_timer_t               timer_o
 );
 
   localparam logic [StampW-1:0] StampMask =

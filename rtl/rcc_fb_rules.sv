@@ -21,7 +21,7 @@ module rcc_fb_rules
     input logic                        ecn_i,
     input logic                        cnp_i,
     input fb_ctx_t                     fb_i,
-    input logic          [OffsetW-1:0] una_bdp_i,  // fb_i.snd_una plus the class BDP
+    input logic          [OffsetW-1:0] una_bdp_i,       // fb_i.snd_una plus the class BDP
     input tx_ctx_t                     tx_i,
     input logic          [ StampW-1:0] idle_elapsed_i,  // elapsed(event time, TX.idle_since)
     input logic          [ StampW-1:0] rto_min_i,       // RTO limits of the class as read
@@ -214,15 +214,20 @@ module rcc_fb_rules
 
   assign prog_past = fb_i.last_prog & StampMask;
 
-  assign rto_low      = rto_min_i;
-  assign rto_high     = rto_max_i;
-  assign rto_below    = fb_i.rto < rto_low;
-  assign rto_above    = fb_i.rto > rto_high;
+  assign rto_low = rto_min_i;
+  assign rto_high = rto_max_i;
+  assign rto_below = fb_i.rto < rto_low;
+  assign rto_above = fb_i.rto > rto_high;
   assign prog_elapsed = elapsed(stamp_i, fb_i.last_prog, Cfg.stamp_w);
-  assign prog_reached = rto_below ? reaches(stamp_i, prog_past, rto_low) :
-      (rto_above ? reaches(stamp_i, prog_past, rto_high) : reaches(stamp_i, prog_past, fb_i.rto));
+  assign prog_reached = rto_below ? reaches(
+      stamp_i, prog_past, rto_low
+  ) : (rto_above ? reaches(
+      stamp_i, prog_past, rto_high
+  ) : reaches(
+      stamp_i, prog_past, fb_i.rto
+  ));
   assign idle_reached = covers(idle_elapsed_i, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
-  assign idle_later   = !tx_stale && (idle_elapsed_i < prog_elapsed);
+  assign idle_later = !tx_stale && (idle_elapsed_i < prog_elapsed);
 
   assign mtu = OffsetW'(mtu_i);
   assign window_over = fb_i.window - fb_i.post_end + fb_i.snd_una;

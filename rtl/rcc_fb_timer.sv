@@ -13,9 +13,9 @@ module rcc_fb_timer
     output logic check_room_o,
 
     // Timer outcome of the event at the write stage
-    input logic               valid_i,
-    input logic [FlowIdW-1:0] flow_i,
-    input timer_t             timer_i,
+    input logic                 valid_i,
+    input logic   [FlowIdW-1:0] flow_i,
+    input timer_t               timer_i,
 
     // Requests to the timer unit
     output logic                          req_valid_o,
@@ -45,7 +45,7 @@ module rcc_fb_timer
   // answer enters the queue. Room for all of them is kept at all times, so
   // an answer is never refused, and a refresh takes only what is left over
   // beyond one more check.
-  entry_t              entries_q  [Depth];
+  entry_t              entries_q                  [Depth];
   logic   [  PtrW-1:0] head_q;
   logic   [  PtrW-1:0] tail_q;  // next free entry
   logic   [CountW-1:0] count_q;
@@ -58,8 +58,8 @@ module rcc_fb_timer
   logic                pop;
   entry_t              incoming;
 
-  assign last    = tail_q - PtrW'(1);
-  assign answer  = valid_i && timer_i.request && timer_i.answer;
+  assign last = tail_q - PtrW'(1);
+  assign answer = valid_i && timer_i.request && timer_i.answer;
   assign refresh = valid_i && timer_i.request && !timer_i.answer;
 
   // A refresh replaces the deadline of a queued refresh of its flow when

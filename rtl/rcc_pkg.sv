@@ -166,43 +166,43 @@ package rcc_pkg;
 
   // s_axis_fb beat, 192 bits
   typedef struct packed {
-    logic [DepthW-1:0]  qdepth;
-    logic [TimeW-1:0]   ts_echo;
-    logic [OffsetW-1:0] offset;
-    logic [DestIdW-1:0] dest;
+    logic [DepthW-1:0]        qdepth;
+    logic [TimeW-1:0]         ts_echo;
+    logic [OffsetW-1:0]       offset;
+    logic [DestIdW-1:0]       dest;
     logic [FlowIdW-1:0] flow;
-    logic [GenW-1:0]    gen;
-    logic [PathW-1:0]   path;
-    logic               ecn;
-    logic               cnp;
-    logic [29:0]        rsvd;
-    logic [3:0]         kind;
+    logic [GenW-1:0]          gen;
+    logic [PathW-1:0]         path;
+    logic                     ecn;
+    logic                     cnp;
+    logic [29:0]              rsvd;
+    logic [3:0]               kind;
   } rcc_fb_desc_t;
 
   // s_axis_req beat, 64 bits
   typedef struct packed {
-    logic [OffsetW-1:0] post_end;
+    logic [OffsetW-1:0]       post_end;
     logic [FlowIdW-1:0] flow;
-    logic [GenW-1:0]    gen;
-    logic [3:0]         rsvd;
-    logic [3:0]         kind;
+    logic [GenW-1:0]          gen;
+    logic [3:0]               rsvd;
+    logic [3:0]               kind;
   } rcc_req_desc_t;
 
   // One transmit decision, 256 bits with its slot valid bit
   typedef struct packed {
-    logic [TimeW-1:0]   ts;
-    logic [OffsetW-1:0] demand;
-    logic [OffsetW-1:0] seq;
-    logic [DestIdW-1:0] dest;
+    logic [TimeW-1:0]         ts;
+    logic [OffsetW-1:0]       demand;
+    logic [OffsetW-1:0]       seq;
+    logic [DestIdW-1:0]       dest;
     logic [FlowIdW-1:0] flow;
-    logic [15:0]        len;
-    logic [GenW-1:0]    gen;
-    logic [PathW-1:0]   path;
-    logic [ClassW-1:0]  cls;
-    logic               unsched;
-    logic [1:0]         kind;
-    logic [60:0]        rsvd;
-    logic               valid;
+    logic [15:0]              len;
+    logic [GenW-1:0]          gen;
+    logic [PathW-1:0]         path;
+    logic [ClassW-1:0]        cls;
+    logic                     unsched;
+    logic [1:0]               kind;
+    logic [60:0]              rsvd;
+    logic                     valid;
   } rcc_decision_t;
 
   // m_axis_tx beat, 512 bits. Slot 0 is the older decision.
@@ -213,11 +213,11 @@ package rcc_pkg;
 
   // m_axis_grant beat, 64 bits
   typedef struct packed {
-    logic [OffsetW-1:0] grant_end;
+    logic [OffsetW-1:0]       grant_end;
     logic [FlowIdW-1:0] flow;
-    logic [GenW-1:0]    gen;
-    logic [4:0]         rsvd;
-    logic [ClassW-1:0]  cls;
+    logic [GenW-1:0]          gen;
+    logic [4:0]               rsvd;
+    logic [ClassW-1:0]        cls;
   } rcc_grant_desc_t;
 
   // FLOW COMMANDS
@@ -241,16 +241,16 @@ package rcc_pkg;
   } rcc_cmd_args_t;
 
   typedef struct packed {
-    rcc_cmd_args_t      args;
+    rcc_cmd_args_t            args;
     logic [FlowIdW-1:0] flow;
-    rcc_cmd_op_e        op;
+    rcc_cmd_op_e              op;
   } rcc_cmd_t;
 
   // FLOW CONTEXT WORDS
   // FB is written by the feedback pipeline alone, TX by the transmit
   // pipeline alone. READ returns both, FB first.
   typedef struct packed {
-    logic [RtsCntW-1:0]    rts_cnt;   // RTS resends requested, modulo 16
+    logic [RtsCntW-1:0]    rts_cnt;      // RTS resends requested, modulo 16
     logic [IntervalW-1:0]  interval;
     logic [StampW-1:0]     last_prog;
     logic [StampW-1:0]     rto;
@@ -275,7 +275,7 @@ package rcc_pkg;
   } rcc_fb_ctx_t;
 
   typedef struct packed {
-    logic [RtsCntW-1:0]    rts_cnt;   // RTS resends applied, modulo 16
+    logic [RtsCntW-1:0]    rts_cnt;      // RTS resends applied, modulo 16
     logic [StampW-1:0]     idle_since;
     logic [RewindCntW-1:0] rewind_cnt;
     logic [StampW-1:0]     last_send;
@@ -286,7 +286,7 @@ package rcc_pkg;
     logic [OffsetW-1:0]    demand_sent;
     logic [OffsetW-1:0]    snd_max;
     logic [OffsetW-1:0]    snd_nxt;
-    logic                  busy;  // data in flight or unsent when last written
+    logic                  busy;         // data in flight or unsent when last written
     logic [GenW-1:0]       gen;
   } rcc_tx_ctx_t;
 
@@ -307,17 +307,17 @@ package rcc_pkg;
   } rcc_ev_kind_e;
 
   typedef struct packed {
-    logic [TimeW-1:0]   t_in;     // transfer cycle, the event time
-    rcc_cmd_args_t      args;     // commands only
-    logic [DepthW-1:0]  qdepth;
-    logic [TimeW-1:0]   ts_echo;  // RTO check: deadline in the low bits
-    logic [OffsetW-1:0] offset;
+    logic [TimeW-1:0]         t_in;     // transfer cycle, the event time
+    rcc_cmd_args_t            args;     // commands only
+    logic [DepthW-1:0]        qdepth;
+    logic [TimeW-1:0]         ts_echo;  // RTO check: deadline in the low bits
+    logic [OffsetW-1:0]       offset;
     logic [FlowIdW-1:0] flow;
-    logic [GenW-1:0]    gen;
-    logic [PathW-1:0]   path;
-    logic               ecn;
-    logic               cnp;
-    rcc_ev_kind_e       kind;
+    logic [GenW-1:0]          gen;
+    logic [PathW-1:0]         path;
+    logic                     ecn;
+    logic                     cnp;
+    rcc_ev_kind_e             kind;
   } rcc_fb_evt_t;
 
   // Receive-side events for the grant scheduler
@@ -329,11 +329,11 @@ package rcc_pkg;
   } rcc_rx_kind_e;
 
   typedef struct packed {
-    logic [ClassW-1:0]  cls;
-    logic [OffsetW-1:0] offset;
+    logic [ClassW-1:0]        cls;
+    logic [OffsetW-1:0]       offset;
     logic [FlowIdW-1:0] flow;
-    logic [GenW-1:0]    gen;
-    rcc_rx_kind_e       kind;
+    logic [GenW-1:0]          gen;
+    rcc_rx_kind_e             kind;
   } rcc_rx_evt_t;
 
   typedef struct packed {
@@ -384,8 +384,8 @@ package rcc_pkg;
   // time regardless of its stored next time (SETUP).
   typedef struct packed {
     logic [FlowIdW-1:0] flow;
-    logic [ClassW-1:0]  cls;
-    logic               restart;
+    logic [ClassW-1:0]        cls;
+    logic                     restart;
   } rcc_wake_t;
 
   typedef enum logic [1:0] {
@@ -397,23 +397,23 @@ package rcc_pkg;
   // End of one flow's pass through the transmit pipeline. Time is the next
   // eligible time (reinsert) or the stored next time (sleep).
   typedef struct packed {
-    logic [StampW-1:0]  time_next;
+    logic [StampW-1:0] time_next;
     logic [FlowIdW-1:0] flow;
-    logic [ClassW-1:0]  cls;
-    rcc_done_action_e   action;
+    logic [ClassW-1:0] cls;
+    rcc_done_action_e action;
   } rcc_tx_done_t;
 
   // STATISTICS
   typedef enum logic [3:0] {
-    DropNone      = 4'd0,
-    DropBadType   = 4'd1,
-    DropReserved  = 4'd2,
-    DropFlowRange = 4'd3,
-    DropDestRange = 4'd4,
-    DropInvalid   = 4'd5,
-    DropGen       = 4'd6,
-    DropRange     = 4'd7,
-    DropDuplicate = 4'd8,
+    DropNone        = 4'd0,
+    DropBadType     = 4'd1,
+    DropReserved    = 4'd2,
+    DropFlowRange   = 4'd3,
+    DropDestRange   = 4'd4,
+    DropInvalid     = 4'd5,
+    DropGen         = 4'd6,
+    DropRange       = 4'd7,
+    DropDuplicate   = 4'd8,
     DropUnsupported = 4'd9
   } rcc_drop_e;
 
@@ -430,84 +430,84 @@ package rcc_pkg;
   // instead where the flags say so, and gains the effective RTO after the
   // rto stage. Until then span carries TX.idle_since.
   typedef struct packed {
-    logic               request;     // a timer request leaves with the write
-    logic               answer;      // it answers an RTO check
-    rcc_timer_kind_e    kind;
-    logic               from_prog;   // deadline counts from last_prog
-    logic               from_idle;   // deadline counts from TX.idle_since
-    logic [StampW-1:0]  deadline;
-    logic [StampW-1:0]  span;        // effective RTO after the rto stage
-    logic [StampW-1:0]  check;       // deadline the check carried
-    logic               backoff;     // rto = min(2 x effective RTO, RTO_MAX)
-    logic               rto_event;   // rewind of data in flight
-    logic               rts_resend;
-    logic [PathW-1:0]   fail_path;
+    logic              request;     // a timer request leaves with the write
+    logic              answer;      // it answers an RTO check
+    rcc_timer_kind_e   kind;
+    logic              from_prog;   // deadline counts from last_prog
+    logic              from_idle;   // deadline counts from TX.idle_since
+    logic [StampW-1:0] deadline;
+    logic [StampW-1:0] span;        // effective RTO after the rto stage
+    logic [StampW-1:0] check;       // deadline the check carried
+    logic              backoff;     // rto = min(2 x effective RTO, RTO_MAX)
+    logic              rto_event;   // rewind of data in flight
+    logic              rts_resend;
+    logic [PathW-1:0]  fail_path;
   } rcc_fb_timer_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [ClassW-1:0]  cls;
-    logic [PathW-1:0]   path;
-    logic [LenW-1:0]    len;
-    logic [1:0]         kind;
+    logic              valid;
+    logic [ClassW-1:0] cls;
+    logic [PathW-1:0]  path;
+    logic [LenW-1:0]   len;
+    logic [1:0]        kind;
   } rcc_dec_stat_t;
 
   // Feedback event taken by the pipeline without a drop
   typedef struct packed {
     logic              valid;
     logic [ClassW-1:0] cls;
-    rcc_ev_kind_e      kind;  // ACK, NACK, GRANT, CNP or POST
-    logic              mark;  // CNP, or ecn or cnp bit set
+    rcc_ev_kind_e      kind;   // ACK, NACK, GRANT, CNP or POST
+    logic              mark;   // CNP, or ecn or cnp bit set
   } rcc_ev_stat_t;
 
   // REGISTER MAP
   // Byte addresses on s_axil. Per-class blocks repeat every ClassStride.
-  localparam logic [15:0] RegId         = 16'h0000;
-  localparam logic [15:0] RegVersion    = 16'h0004;
-  localparam logic [15:0] RegStatus     = 16'h000C;
-  localparam logic [15:0] RegTimeLo     = 16'h0010;
-  localparam logic [15:0] RegTimeHi     = 16'h0014;
-  localparam logic [15:0] RegIrqStatus  = 16'h0018;
-  localparam logic [15:0] RegIrqEnable  = 16'h001C;
-  localparam logic [15:0] RegMtu        = 16'h0020;
-  localparam logic [15:0] RegUnreach    = 16'h0024;
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegVersion = 16'h0004;
+  localparam logic [15:0] RegStatus = 16'h000C;
+  localparam logic [15:0] RegTimeLo = 16'h0010;
+  localparam logic [15:0] RegTimeHi = 16'h0014;
+  localparam logic [15:0] RegIrqStatus = 16'h0018;
+  localparam logic [15:0] RegIrqEnable = 16'h001C;
+  localparam logic [15:0] RegMtu = 16'h0020;
+  localparam logic [15:0] RegUnreach = 16'h0024;
   localparam logic [15:0] RegFlowletGap = 16'h0028;
-  localparam logic [15:0] RegEwmaShift  = 16'h002C;
+  localparam logic [15:0] RegEwmaShift = 16'h002C;
   localparam logic [15:0] RegHysteresis = 16'h0030;
   localparam logic [15:0] RegFailThresh = 16'h0034;
   localparam logic [15:0] RegProbeIntvl = 16'h0038;
-  localparam logic [15:0] RegDlRate     = 16'h003C;
-  localparam logic [15:0] RegDlBurst    = 16'h0058;
+  localparam logic [15:0] RegDlRate = 16'h003C;
+  localparam logic [15:0] RegDlBurst = 16'h0058;
   localparam logic [15:0] RegGrantIntvl = 16'h005C;
-  localparam logic [15:0] RegFbLatMax   = 16'h0060;
-  localparam logic [15:0] RegCmdFlow    = 16'h0040;
-  localparam logic [15:0] RegCmdArgs    = 16'h0044;
-  localparam logic [15:0] RegCmdDest    = 16'h0048;
-  localparam logic [15:0] RegCmdRate    = 16'h004C;
-  localparam logic [15:0] RegCmdOp      = 16'h0050;
-  localparam logic [15:0] RegCmdStatus  = 16'h0054;
-  localparam logic [15:0] RegCmdData    = 16'h0080;  // 32 words of READ data
-  localparam logic [15:0] RegClassBase  = 16'h0100;
-  localparam logic [15:0] ClassStride   = 16'h0040;
-  localparam logic [15:0] ClsMode       = 16'h0000;  // mode and policy defaults
-  localparam logic [15:0] ClsQuantum    = 16'h0004;
-  localparam logic [15:0] ClsBdp        = 16'h0008;
-  localparam logic [15:0] ClsMaxLag     = 16'h000C;
-  localparam logic [15:0] ClsTargetDly  = 16'h0010;
-  localparam logic [15:0] ClsMdShift    = 16'h0014;
-  localparam logic [15:0] ClsAiRate     = 16'h0018;
-  localparam logic [15:0] ClsAiWindow   = 16'h001C;
-  localparam logic [15:0] ClsRateMin    = 16'h0020;
-  localparam logic [15:0] ClsRateMax    = 16'h0024;
-  localparam logic [15:0] ClsWindowMax  = 16'h0028;
-  localparam logic [15:0] ClsRtoMin     = 16'h002C;
-  localparam logic [15:0] ClsRtoMax     = 16'h0030;
+  localparam logic [15:0] RegFbLatMax = 16'h0060;
+  localparam logic [15:0] RegCmdFlow = 16'h0040;
+  localparam logic [15:0] RegCmdArgs = 16'h0044;
+  localparam logic [15:0] RegCmdDest = 16'h0048;
+  localparam logic [15:0] RegCmdRate = 16'h004C;
+  localparam logic [15:0] RegCmdOp = 16'h0050;
+  localparam logic [15:0] RegCmdStatus = 16'h0054;
+  localparam logic [15:0] RegCmdData = 16'h0080;  // 32 words of READ data
+  localparam logic [15:0] RegClassBase = 16'h0100;
+  localparam logic [15:0] ClassStride = 16'h0040;
+  localparam logic [15:0] ClsMode = 16'h0000;  // mode and policy defaults
+  localparam logic [15:0] ClsQuantum = 16'h0004;
+  localparam logic [15:0] ClsBdp = 16'h0008;
+  localparam logic [15:0] ClsMaxLag = 16'h000C;
+  localparam logic [15:0] ClsTargetDly = 16'h0010;
+  localparam logic [15:0] ClsMdShift = 16'h0014;
+  localparam logic [15:0] ClsAiRate = 16'h0018;
+  localparam logic [15:0] ClsAiWindow = 16'h001C;
+  localparam logic [15:0] ClsRateMin = 16'h0020;
+  localparam logic [15:0] ClsRateMax = 16'h0024;
+  localparam logic [15:0] ClsWindowMax = 16'h0028;
+  localparam logic [15:0] ClsRtoMin = 16'h002C;
+  localparam logic [15:0] ClsRtoMax = 16'h0030;
   localparam logic [15:0] ClsGrantLimit = 16'h0034;
-  localparam logic [15:0] ClsGrantTmo   = 16'h0038;
-  localparam logic [15:0] RegCountBase  = 16'h1000;  // per class, 0x20 apart
-  localparam logic [15:0] RegDropBase   = 16'h1100;  // by reason, 8 apart
-  localparam logic [15:0] RegEventBase  = 16'h1180;  // global event counters
-  localparam logic [15:0] RegPathBase   = 16'h1200;  // per path index, 0x20 apart
+  localparam logic [15:0] ClsGrantTmo = 16'h0038;
+  localparam logic [15:0] RegCountBase = 16'h1000;  // per class, 0x20 apart
+  localparam logic [15:0] RegDropBase = 16'h1100;  // by reason, 8 apart
+  localparam logic [15:0] RegEventBase = 16'h1180;  // global event counters
+  localparam logic [15:0] RegPathBase = 16'h1200;  // per path index, 0x20 apart
   localparam logic [15:0] RegClassEvBase = 16'h1400;  // per class, 0x80 apart
 
   localparam logic [31:0] RccIdValue = 32'h5243_4301;
@@ -577,8 +577,7 @@ package rcc_pkg;
 
   // Elapsed time since a stored past time, modulo the stored-time width
   function automatic logic [StampW-1:0] elapsed(logic [StampW-1:0] now_stamp,
-                                                logic [StampW-1:0] past,
-                                                int unsigned stamp_w);
+                                                logic [StampW-1:0] past, int unsigned stamp_w);
     logic [StampW-1:0] diff;
     logic [StampW-1:0] mask;
     diff = now_stamp - past;

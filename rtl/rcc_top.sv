@@ -4,29 +4,29 @@ module rcc_top
 #(
     parameter rcc_cfg_t Cfg = RccCfgFull
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4-Lite registers
-    input  logic [15:0]  s_axil_awaddr,
-    input  logic [2:0]   s_axil_awprot,
-    input  logic         s_axil_awvalid,
-    output logic         s_axil_awready,
-    input  logic [31:0]  s_axil_wdata,
-    input  logic [3:0]   s_axil_wstrb,
-    input  logic         s_axil_wvalid,
-    output logic         s_axil_wready,
-    output logic [1:0]   s_axil_bresp,
-    output logic         s_axil_bvalid,
-    input  logic         s_axil_bready,
-    input  logic [15:0]  s_axil_araddr,
-    input  logic [2:0]   s_axil_arprot,
-    input  logic         s_axil_arvalid,
-    output logic         s_axil_arready,
-    output logic [31:0]  s_axil_rdata,
-    output logic [1:0]   s_axil_rresp,
-    output logic         s_axil_rvalid,
-    input  logic         s_axil_rready,
+    input  logic [15:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
 
     // Feedback events
     input  logic [191:0] s_axis_fb_tdata,
@@ -34,9 +34,9 @@ module rcc_top
     output logic         s_axis_fb_tready,
 
     // Transmit requests
-    input  logic [63:0]  s_axis_req_tdata,
-    input  logic         s_axis_req_tvalid,
-    output logic         s_axis_req_tready,
+    input  logic [63:0] s_axis_req_tdata,
+    input  logic        s_axis_req_tvalid,
+    output logic        s_axis_req_tready,
 
     // Transmit decisions, two slots per beat
     output logic [511:0] m_axis_tx_tdata,
@@ -44,25 +44,25 @@ module rcc_top
     input  logic         m_axis_tx_tready,
 
     // Grants
-    output logic [63:0]  m_axis_grant_tdata,
-    output logic         m_axis_grant_tvalid,
-    input  logic         m_axis_grant_tready,
+    output logic [63:0] m_axis_grant_tdata,
+    output logic        m_axis_grant_tvalid,
+    input  logic        m_axis_grant_tready,
 
-    output logic         irq
+    output logic irq
 );
 
   // CONFIGURATION AND TIME
-  rcc_glb_cfg_t                     glb_cfg;
-  rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg;
-  rcc_rx_cfg_t                      rx_cfg;
+  rcc_glb_cfg_t                        glb_cfg;
+  rcc_cls_cfg_t    [NumClassesMax-1:0] cls_cfg;
+  rcc_rx_cfg_t                         rx_cfg;
   rcc_rx_cls_cfg_t [NumClassesMax-1:0] rx_cls_cfg;
-  logic         [TimeW-1:0]         now;
-  logic                             init_done;
-  logic                             ctx_init_done;
-  logic                             pacer_init_done;
-  logic                             grant_init_done;
-  logic                             path_init_done;
-  logic                             timer_init_done;
+  logic            [        TimeW-1:0] now;
+  logic                                init_done;
+  logic                                ctx_init_done;
+  logic                                pacer_init_done;
+  logic                                grant_init_done;
+  logic                                path_init_done;
+  logic                                timer_init_done;
 
   assign init_done = ctx_init_done & pacer_init_done & grant_init_done & path_init_done &
                      timer_init_done;
@@ -70,132 +70,132 @@ module rcc_top
   // INTER-UNIT SIGNALS
   localparam int unsigned FbRoomW = $clog2(Cfg.fb_wbuf_depth + 1);
 
-  logic            cmd_valid;
-  logic            cmd_ready;
-  rcc_cmd_t        cmd;
-  logic            cmd_rsp_valid;
-  rcc_cmd_rsp_t    cmd_rsp;
-  logic            rx_cmd_done;
-  logic            rx_cmd_error;
+  logic                                             cmd_valid;
+  logic                                             cmd_ready;
+  rcc_cmd_t                                         cmd;
+  logic                                             cmd_rsp_valid;
+  rcc_cmd_rsp_t                                     cmd_rsp;
+  logic                                             rx_cmd_done;
+  logic                                             rx_cmd_error;
 
-  logic            rto_valid;
-  logic            rto_ready;
-  logic [FlowIdW-1:0] rto_flow;
-  logic [StampW-1:0]  rto_deadline;
-  logic               timer_req_valid;
-  logic               timer_req_ready;
-  rcc_timer_kind_e    timer_req_kind;
-  logic [FlowIdW-1:0] timer_req_flow;
-  logic [StampW-1:0]  timer_req_deadline;
-  logic [StampW-1:0]  timer_req_check;
-  logic               rto_event;
-  logic [ClassW-1:0]  rto_cls;
-  logic               rts_resend;
-  logic               check_room;
+  logic                                             rto_valid;
+  logic                                             rto_ready;
+  logic            [      FlowIdW-1:0]              rto_flow;
+  logic            [       StampW-1:0]              rto_deadline;
+  logic                                             timer_req_valid;
+  logic                                             timer_req_ready;
+  rcc_timer_kind_e                                  timer_req_kind;
+  logic            [      FlowIdW-1:0]              timer_req_flow;
+  logic            [       StampW-1:0]              timer_req_deadline;
+  logic            [       StampW-1:0]              timer_req_check;
+  logic                                             rto_event;
+  logic            [       ClassW-1:0]              rto_cls;
+  logic                                             rts_resend;
+  logic                                             check_room;
 
-  logic               sample_valid;
-  logic [DestIdW-1:0] sample_dest;
-  logic [PathW-1:0]   sample_path;
-  logic [DepthW-1:0]  sample_qdepth;
-  logic               sample_ack;
-  logic               fail_valid;
-  logic [DestIdW-1:0] fail_dest;
-  logic [PathW-1:0]   fail_path;
-  rcc_ev_stat_t       ev_stat;
+  logic                                             sample_valid;
+  logic            [      DestIdW-1:0]              sample_dest;
+  logic            [        PathW-1:0]              sample_path;
+  logic            [       DepthW-1:0]              sample_qdepth;
+  logic                                             sample_ack;
+  logic                                             fail_valid;
+  logic            [      DestIdW-1:0]              fail_dest;
+  logic            [        PathW-1:0]              fail_path;
+  rcc_ev_stat_t                                     ev_stat;
 
-  logic            issue_valid;
-  rcc_fb_evt_t     issue_evt;
-  logic [CtxBanks-1:0] issue_bank;
-  logic [CtxBanks-1:0] bank_block;
-  logic [CtxBanks-1:0] drain_hold;
-  logic [CtxBanks-1:0][FbRoomW-1:0] fb_room;
-  logic [CtxBanks-1:0] tx_bank_hold;
-  logic                pop_wait;
+  logic                                             issue_valid;
+  rcc_fb_evt_t                                      issue_evt;
+  logic            [     CtxBanks-1:0]              issue_bank;
+  logic            [     CtxBanks-1:0]              bank_block;
+  logic            [     CtxBanks-1:0]              drain_hold;
+  logic            [     CtxBanks-1:0][FbRoomW-1:0] fb_room;
+  logic            [     CtxBanks-1:0]              tx_bank_hold;
+  logic                                             pop_wait;
 
-  logic            rx_valid;
-  logic            rx_ready;
-  rcc_rx_evt_t     rx_evt;
-  logic            probe_valid;
-  logic            probe_ready;
-  rcc_probe_ack_t  probe_ack;
+  logic                                             rx_valid;
+  logic                                             rx_ready;
+  rcc_rx_evt_t                                      rx_evt;
+  logic                                             probe_valid;
+  logic                                             probe_ready;
+  rcc_probe_ack_t                                   probe_ack;
 
-  logic            ingress_drop_valid;
-  rcc_drop_e       ingress_drop_reason;
-  logic            pipe_drop_valid;
-  rcc_drop_e       pipe_drop_reason;
-  logic [ClassW-1:0] pipe_drop_cls;
-  logic              fb_lat_valid;
-  logic [FbLatW-1:0] fb_lat;
+  logic                                             ingress_drop_valid;
+  rcc_drop_e                                        ingress_drop_reason;
+  logic                                             pipe_drop_valid;
+  rcc_drop_e                                        pipe_drop_reason;
+  logic            [       ClassW-1:0]              pipe_drop_cls;
+  logic                                             fb_lat_valid;
+  logic            [       FbLatW-1:0]              fb_lat;
 
-  logic            wake_valid;
-  rcc_wake_t       wake;
+  logic                                             wake_valid;
+  rcc_wake_t                                        wake;
 
-  logic                tx_rd_valid;
-  logic [FlowIdW-1:0]  tx_rd_flow;
-  logic                tx_rd_data_valid;
-  rcc_fb_ctx_t         tx_rd_fb;
-  rcc_tx_ctx_t         tx_rd_tx;
-  logic                tx_wr_valid;
-  logic [FlowIdW-1:0]  tx_wr_flow;
-  rcc_tx_ctx_t         tx_wr_data;
-  logic [CtxBanks-1:0][2:0] tx_wbuf_free;
+  logic                                             tx_rd_valid;
+  logic            [      FlowIdW-1:0]              tx_rd_flow;
+  logic                                             tx_rd_data_valid;
+  rcc_fb_ctx_t                                      tx_rd_fb;
+  rcc_tx_ctx_t                                      tx_rd_tx;
+  logic                                             tx_wr_valid;
+  logic            [      FlowIdW-1:0]              tx_wr_flow;
+  rcc_tx_ctx_t                                      tx_wr_data;
+  logic            [     CtxBanks-1:0][        2:0] tx_wbuf_free;
 
-  logic [NumClassesMax-1:0] cls_ready;
-  logic [NumClassesMax-1:0] cls_listed;
-  logic [CtxBanks-1:0]      bank_ok;
-  logic                     pop_valid;
-  logic [ClassW-1:0]        pop_cls;
-  logic [FlowIdW-1:0]       pop_flow;
-  logic                     done_valid;
-  rcc_tx_done_t             done;
+  logic            [NumClassesMax-1:0]              cls_ready;
+  logic            [NumClassesMax-1:0]              cls_listed;
+  logic            [     CtxBanks-1:0]              bank_ok;
+  logic                                             pop_valid;
+  logic            [       ClassW-1:0]              pop_cls;
+  logic            [      FlowIdW-1:0]              pop_flow;
+  logic                                             done_valid;
+  rcc_tx_done_t                                     done;
 
-  rcc_dec_stat_t            dec_stat;
+  rcc_dec_stat_t                                    dec_stat;
 
   // Path selection, probes and timer arms
-  logic                choose_req_valid;
-  logic [DestIdW-1:0]  choose_req_dest;
-  logic [PathW-1:0]    choose_req_cur;
-  rcc_policy_e         choose_req_policy;
-  logic                choose_req_gap;
-  logic                choose_rsp_valid;
-  logic [PathW-1:0]    choose_rsp_path;
-  logic                choose_rsp_none;
-  logic                probe_dec_valid;
-  logic                probe_dec_ready;
-  logic [DestIdW-1:0]  probe_dec_dest;
-  logic [PathW-1:0]    probe_dec_path;
-  logic                timer_arm_valid;
-  logic                timer_arm_ready;
-  logic [FlowIdW-1:0]  timer_arm_flow;
-  logic [StampW-1:0]   timer_arm_deadline;
-  logic                tx_unreach;
+  logic                                             choose_req_valid;
+  logic            [      DestIdW-1:0]              choose_req_dest;
+  logic            [        PathW-1:0]              choose_req_cur;
+  rcc_policy_e                                      choose_req_policy;
+  logic                                             choose_req_gap;
+  logic                                             choose_rsp_valid;
+  logic            [        PathW-1:0]              choose_rsp_path;
+  logic                                             choose_rsp_none;
+  logic                                             probe_dec_valid;
+  logic                                             probe_dec_ready;
+  logic            [      DestIdW-1:0]              probe_dec_dest;
+  logic            [        PathW-1:0]              probe_dec_path;
+  logic                                             timer_arm_valid;
+  logic                                             timer_arm_ready;
+  logic            [      FlowIdW-1:0]              timer_arm_flow;
+  logic            [       StampW-1:0]              timer_arm_deadline;
+  logic                                             tx_unreach;
 
-  logic                path_fail;
-  logic [PathW-1:0]    path_fail_path;
-  rcc_grant_stat_t          grant_stat;
+  logic                                             path_fail;
+  logic            [        PathW-1:0]              path_fail_path;
+  rcc_grant_stat_t                                  grant_stat;
 
   // Receive side
   localparam int unsigned GrantSlots = NumClassesMax * Cfg.overcommit;
   localparam int unsigned GrantSlotW = $clog2(GrantSlots);
 
-  logic            [GrantSlots-1:0]                  slot_live;
-  logic            [GrantSlots-1:0]                  slot_grantable;
-  logic            [GrantSlots-1:0][OffsetW-1:0]     slot_remaining;
-  logic            [GrantSlots-1:0][OffsetW-1:0]     slot_granted;
-  logic            [GrantSlots-1:0][FlowIdW-1:0]     slot_flow;
-  logic            [GrantSlots-1:0][GenW-1:0]        slot_gen;
-  logic            [GrantSlots-1:0]                  slot_kill;
-  logic                                              slot_grant_valid;
-  logic            [GrantSlotW-1:0]                  slot_grant_slot;
-  logic            [OffsetW-1:0]                     slot_grant_end;
-  logic                                              sched_writeoff_valid;
-  logic            [OffsetW-1:0]                     sched_writeoff_bytes;
-  logic                                              sched_drop_valid;
-  logic            [GrantSlots-1:0]                  grant_timer_arm;
-  logic            [GrantSlots-1:0]                  grant_timer_clear;
-  logic                                              grant_timer_expire_valid;
-  logic            [GrantSlotW-1:0]                  grant_timer_expire_slot;
-  logic            [NumClassesMax-1:0][StampW-1:0]   grant_timeout;
+  logic [   GrantSlots-1:0]              slot_live;
+  logic [   GrantSlots-1:0]              slot_grantable;
+  logic [   GrantSlots-1:0][OffsetW-1:0] slot_remaining;
+  logic [   GrantSlots-1:0][OffsetW-1:0] slot_granted;
+  logic [   GrantSlots-1:0][FlowIdW-1:0] slot_flow;
+  logic [   GrantSlots-1:0][   GenW-1:0] slot_gen;
+  logic [   GrantSlots-1:0]              slot_kill;
+  logic                                  slot_grant_valid;
+  logic [   GrantSlotW-1:0]              slot_grant_slot;
+  logic [      OffsetW-1:0]              slot_grant_end;
+  logic                                  sched_writeoff_valid;
+  logic [      OffsetW-1:0]              sched_writeoff_bytes;
+  logic                                  sched_drop_valid;
+  logic [   GrantSlots-1:0]              grant_timer_arm;
+  logic [   GrantSlots-1:0]              grant_timer_clear;
+  logic                                  grant_timer_expire_valid;
+  logic [   GrantSlotW-1:0]              grant_timer_expire_slot;
+  logic [NumClassesMax-1:0][ StampW-1:0] grant_timeout;
 
   always_comb begin
     for (int c = 0; c < NumClassesMax; c++) grant_timeout[c] = rx_cls_cfg[c].grant_timeout;
@@ -211,59 +211,59 @@ module rcc_top
       .ev_stat_t   (rcc_ev_stat_t),
       .grant_stat_t(rcc_grant_stat_t)
   ) u_csr (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_axil_awaddr      (s_axil_awaddr),
-      .s_axil_awprot      (s_axil_awprot),
-      .s_axil_awvalid     (s_axil_awvalid),
-      .s_axil_awready     (s_axil_awready),
-      .s_axil_wdata       (s_axil_wdata),
-      .s_axil_wstrb       (s_axil_wstrb),
-      .s_axil_wvalid      (s_axil_wvalid),
-      .s_axil_wready      (s_axil_wready),
-      .s_axil_bresp       (s_axil_bresp),
-      .s_axil_bvalid      (s_axil_bvalid),
-      .s_axil_bready      (s_axil_bready),
-      .s_axil_araddr      (s_axil_araddr),
-      .s_axil_arprot      (s_axil_arprot),
-      .s_axil_arvalid     (s_axil_arvalid),
-      .s_axil_arready     (s_axil_arready),
-      .s_axil_rdata       (s_axil_rdata),
-      .s_axil_rresp       (s_axil_rresp),
-      .s_axil_rvalid      (s_axil_rvalid),
-      .s_axil_rready      (s_axil_rready),
-      .init_done_i        (init_done),
-      .now_o              (now),
-      .glb_cfg_o          (glb_cfg),
-      .cls_cfg_o          (cls_cfg),
-      .rx_cfg_o           (rx_cfg),
-      .rx_cls_cfg_o       (rx_cls_cfg),
-      .cmd_valid_o        (cmd_valid),
-      .cmd_ready_i        (cmd_ready),
-      .cmd_o              (cmd),
-      .cmd_rsp_valid_i    (cmd_rsp_valid),
-      .cmd_rsp_i          (cmd_rsp),
-      .rx_cmd_done_i      (rx_cmd_done),
-      .rx_cmd_error_i     (rx_cmd_error),
-      .ingress_drop_valid_i(ingress_drop_valid),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (s_axil_awprot),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (s_axil_arprot),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .init_done_i          (init_done),
+      .now_o                (now),
+      .glb_cfg_o            (glb_cfg),
+      .cls_cfg_o            (cls_cfg),
+      .rx_cfg_o             (rx_cfg),
+      .rx_cls_cfg_o         (rx_cls_cfg),
+      .cmd_valid_o          (cmd_valid),
+      .cmd_ready_i          (cmd_ready),
+      .cmd_o                (cmd),
+      .cmd_rsp_valid_i      (cmd_rsp_valid),
+      .cmd_rsp_i            (cmd_rsp),
+      .rx_cmd_done_i        (rx_cmd_done),
+      .rx_cmd_error_i       (rx_cmd_error),
+      .ingress_drop_valid_i (ingress_drop_valid),
       .ingress_drop_reason_i(ingress_drop_reason),
-      .pipe_drop_valid_i  (pipe_drop_valid),
-      .pipe_drop_reason_i (pipe_drop_reason),
-      .pipe_drop_cls_i    (pipe_drop_cls),
-      .ev_stat_i          (ev_stat),
-      .dec_stat_i         (dec_stat),
-      .unreach_i          (tx_unreach),
-      .grant_stat_i       (grant_stat),
-      .rto_event_i        (rto_event),
-      .rto_cls_i          (rto_cls),
-      .rts_resend_i       (rts_resend),
-      .timeout_valid_i    (fail_valid),
-      .timeout_path_i     (fail_path),
-      .path_fail_i        (path_fail),
-      .path_fail_path_i   (path_fail_path),
-      .fb_lat_valid_i     (fb_lat_valid),
-      .fb_lat_i           (fb_lat),
-      .irq_o              (irq)
+      .pipe_drop_valid_i    (pipe_drop_valid),
+      .pipe_drop_reason_i   (pipe_drop_reason),
+      .pipe_drop_cls_i      (pipe_drop_cls),
+      .ev_stat_i            (ev_stat),
+      .dec_stat_i           (dec_stat),
+      .unreach_i            (tx_unreach),
+      .grant_stat_i         (grant_stat),
+      .rto_event_i          (rto_event),
+      .rto_cls_i            (rto_cls),
+      .rts_resend_i         (rts_resend),
+      .timeout_valid_i      (fail_valid),
+      .timeout_path_i       (fail_path),
+      .path_fail_i          (path_fail),
+      .path_fail_path_i     (path_fail_path),
+      .fb_lat_valid_i       (fb_lat_valid),
+      .fb_lat_i             (fb_lat),
+      .irq_o                (irq)
   );
 
   // EVENT INGRESS
@@ -276,39 +276,39 @@ module rcc_top
       .rx_evt_t  (rcc_rx_evt_t),
       .probe_t   (rcc_probe_ack_t)
   ) u_ingress (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .port_enable_i     (init_done),
-      .now_i             (now),
-      .s_axis_fb_tdata   (s_axis_fb_tdata),
-      .s_axis_fb_tvalid  (s_axis_fb_tvalid),
-      .s_axis_fb_tready  (s_axis_fb_tready),
-      .s_axis_req_tdata  (s_axis_req_tdata),
-      .s_axis_req_tvalid (s_axis_req_tvalid),
-      .s_axis_req_tready (s_axis_req_tready),
-      .cmd_valid_i       (cmd_valid),
-      .cmd_ready_o       (cmd_ready),
-      .cmd_i             (cmd),
-      .rto_valid_i       (rto_valid),
-      .rto_ready_o       (rto_ready),
-      .rto_flow_i        (rto_flow),
-      .rto_deadline_i    (rto_deadline),
-      .bank_block_i      (bank_block),
-      .fb_room_i         (fb_room),
-      .drain_hold_i      (drain_hold),
-      .pop_wait_i        (pop_wait),
-      .tx_bank_hold_o    (tx_bank_hold),
-      .issue_valid_o     (issue_valid),
-      .issue_evt_o       (issue_evt),
-      .issue_bank_o      (issue_bank),
-      .rx_valid_o        (rx_valid),
-      .rx_ready_i        (rx_ready),
-      .rx_evt_o          (rx_evt),
-      .probe_valid_o     (probe_valid),
-      .probe_ready_i     (probe_ready),
-      .probe_o           (probe_ack),
-      .drop_valid_o      (ingress_drop_valid),
-      .drop_reason_o     (ingress_drop_reason)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_enable_i    (init_done),
+      .now_i            (now),
+      .s_axis_fb_tdata  (s_axis_fb_tdata),
+      .s_axis_fb_tvalid (s_axis_fb_tvalid),
+      .s_axis_fb_tready (s_axis_fb_tready),
+      .s_axis_req_tdata (s_axis_req_tdata),
+      .s_axis_req_tvalid(s_axis_req_tvalid),
+      .s_axis_req_tready(s_axis_req_tready),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_ready_o      (cmd_ready),
+      .cmd_i            (cmd),
+      .rto_valid_i      (rto_valid),
+      .rto_ready_o      (rto_ready),
+      .rto_flow_i       (rto_flow),
+      .rto_deadline_i   (rto_deadline),
+      .bank_block_i     (bank_block),
+      .fb_room_i        (fb_room),
+      .drain_hold_i     (drain_hold),
+      .pop_wait_i       (pop_wait),
+      .tx_bank_hold_o   (tx_bank_hold),
+      .issue_valid_o    (issue_valid),
+      .issue_evt_o      (issue_evt),
+      .issue_bank_o     (issue_bank),
+      .rx_valid_o       (rx_valid),
+      .rx_ready_i       (rx_ready),
+      .rx_evt_o         (rx_evt),
+      .probe_valid_o    (probe_valid),
+      .probe_ready_i    (probe_ready),
+      .probe_o          (probe_ack),
+      .drop_valid_o     (ingress_drop_valid),
+      .drop_reason_o    (ingress_drop_reason)
   );
 
   // FLOW CONTEXT STORE AND FEEDBACK PIPELINE
@@ -321,34 +321,34 @@ module rcc_top
       .cmd_rsp_t(rcc_cmd_rsp_t),
       .ev_stat_t(rcc_ev_stat_t)
   ) u_ctx_store (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .glb_cfg_i         (glb_cfg),
-      .cls_cfg_i         (cls_cfg),
-      .now_i             (now),
-      .init_done_o       (ctx_init_done),
-      .issue_valid_i     (issue_valid),
-      .issue_evt_i       (issue_evt),
-      .issue_bank_i      (issue_bank),
-      .bank_block_o      (bank_block),
-      .drain_hold_o      (drain_hold),
-      .fb_room_o         (fb_room),
-      .tx_rd_valid_i     (tx_rd_valid),
-      .tx_rd_flow_i      (tx_rd_flow),
-      .tx_rd_data_valid_o(tx_rd_data_valid),
-      .tx_rd_fb_o        (tx_rd_fb),
-      .tx_rd_tx_o        (tx_rd_tx),
-      .tx_wr_valid_i     (tx_wr_valid),
-      .tx_wr_flow_i      (tx_wr_flow),
-      .tx_wr_data_i      (tx_wr_data),
-      .tx_wbuf_free_o    (tx_wbuf_free),
-      .wake_valid_o      (wake_valid),
-      .wake_o            (wake),
-      .cmd_rsp_valid_o   (cmd_rsp_valid),
-      .cmd_rsp_o         (cmd_rsp),
-      .drop_valid_o      (pipe_drop_valid),
-      .drop_reason_o     (pipe_drop_reason),
-      .drop_cls_o        (pipe_drop_cls),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .glb_cfg_i           (glb_cfg),
+      .cls_cfg_i           (cls_cfg),
+      .now_i               (now),
+      .init_done_o         (ctx_init_done),
+      .issue_valid_i       (issue_valid),
+      .issue_evt_i         (issue_evt),
+      .issue_bank_i        (issue_bank),
+      .bank_block_o        (bank_block),
+      .drain_hold_o        (drain_hold),
+      .fb_room_o           (fb_room),
+      .tx_rd_valid_i       (tx_rd_valid),
+      .tx_rd_flow_i        (tx_rd_flow),
+      .tx_rd_data_valid_o  (tx_rd_data_valid),
+      .tx_rd_fb_o          (tx_rd_fb),
+      .tx_rd_tx_o          (tx_rd_tx),
+      .tx_wr_valid_i       (tx_wr_valid),
+      .tx_wr_flow_i        (tx_wr_flow),
+      .tx_wr_data_i        (tx_wr_data),
+      .tx_wbuf_free_o      (tx_wbuf_free),
+      .wake_valid_o        (wake_valid),
+      .wake_o              (wake),
+      .cmd_rsp_valid_o     (cmd_rsp_valid),
+      .cmd_rsp_o           (cmd_rsp),
+      .drop_valid_o        (pipe_drop_valid),
+      .drop_reason_o       (pipe_drop_reason),
+      .drop_cls_o          (pipe_drop_cls),
       .timer_req_valid_o   (timer_req_valid),
       .timer_req_ready_i   (timer_req_ready),
       .timer_req_kind_o    (timer_req_kind),
@@ -369,8 +369,8 @@ module rcc_top
       .fail_dest_o         (fail_dest),
       .fail_path_o         (fail_path),
       .ev_stat_o           (ev_stat),
-      .fb_lat_valid_o    (fb_lat_valid),
-      .fb_lat_o          (fb_lat)
+      .fb_lat_valid_o      (fb_lat_valid),
+      .fb_lat_o            (fb_lat)
   );
 
   // TRANSMIT PACER
@@ -404,30 +404,30 @@ module rcc_top
       .done_t       (rcc_tx_done_t),
       .beat_t       (rcc_tx_beat_t)
   ) u_tx_arbiter (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .glb_cfg_i         (glb_cfg),
-      .cls_cfg_i         (cls_cfg),
-      .now_i             (now),
-      .cls_ready_i       (cls_ready),
-      .cls_listed_i      (cls_listed),
-      .bank_ok_o         (bank_ok),
-      .pop_wait_o        (pop_wait),
-      .pop_valid_o       (pop_valid),
-      .pop_cls_o         (pop_cls),
-      .pop_flow_i        (pop_flow),
-      .done_valid_o      (done_valid),
-      .done_o            (done),
-      .fb_bank_hold_i    (tx_bank_hold),
-      .tx_rd_valid_o     (tx_rd_valid),
-      .tx_rd_flow_o      (tx_rd_flow),
-      .tx_rd_data_valid_i(tx_rd_data_valid),
-      .tx_rd_fb_i        (tx_rd_fb),
-      .tx_rd_tx_i        (tx_rd_tx),
-      .tx_wr_valid_o     (tx_wr_valid),
-      .tx_wr_flow_o      (tx_wr_flow),
-      .tx_wr_data_o      (tx_wr_data),
-      .tx_wbuf_free_i    (tx_wbuf_free),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .glb_cfg_i           (glb_cfg),
+      .cls_cfg_i           (cls_cfg),
+      .now_i               (now),
+      .cls_ready_i         (cls_ready),
+      .cls_listed_i        (cls_listed),
+      .bank_ok_o           (bank_ok),
+      .pop_wait_o          (pop_wait),
+      .pop_valid_o         (pop_valid),
+      .pop_cls_o           (pop_cls),
+      .pop_flow_i          (pop_flow),
+      .done_valid_o        (done_valid),
+      .done_o              (done),
+      .fb_bank_hold_i      (tx_bank_hold),
+      .tx_rd_valid_o       (tx_rd_valid),
+      .tx_rd_flow_o        (tx_rd_flow),
+      .tx_rd_data_valid_i  (tx_rd_data_valid),
+      .tx_rd_fb_i          (tx_rd_fb),
+      .tx_rd_tx_i          (tx_rd_tx),
+      .tx_wr_valid_o       (tx_wr_valid),
+      .tx_wr_flow_o        (tx_wr_flow),
+      .tx_wr_data_o        (tx_wr_data),
+      .tx_wbuf_free_i      (tx_wbuf_free),
       .choose_valid_o      (choose_req_valid),
       .choose_dest_o       (choose_req_dest),
       .choose_cur_o        (choose_req_cur),
@@ -444,11 +444,11 @@ module rcc_top
       .timer_req_ready_i   (timer_arm_ready),
       .timer_req_flow_o    (timer_arm_flow),
       .timer_req_deadline_o(timer_arm_deadline),
-      .m_axis_tx_tdata   (m_axis_tx_tdata),
-      .m_axis_tx_tvalid  (m_axis_tx_tvalid),
-      .m_axis_tx_tready  (m_axis_tx_tready),
-      .unreach_o         (tx_unreach),
-      .dec_stat_o        (dec_stat)
+      .m_axis_tx_tdata     (m_axis_tx_tdata),
+      .m_axis_tx_tvalid    (m_axis_tx_tvalid),
+      .m_axis_tx_tready    (m_axis_tx_tready),
+      .unreach_o           (tx_unreach),
+      .dec_stat_o          (dec_stat)
   );
 
   // GRANT SCHEDULER
@@ -456,30 +456,30 @@ module rcc_top
       .Cfg     (Cfg),
       .rx_evt_t(rcc_rx_evt_t)
   ) u_grant_sched (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rx_cls_cfg_i    (rx_cls_cfg),
-      .init_done_o     (grant_init_done),
-      .rx_valid_i      (rx_valid),
-      .rx_ready_o      (rx_ready),
-      .rx_evt_i        (rx_evt),
-      .rx_cmd_done_o   (rx_cmd_done),
-      .rx_cmd_error_o  (rx_cmd_error),
-      .slot_live_o     (slot_live),
-      .slot_grantable_o(slot_grantable),
-      .slot_remaining_o(slot_remaining),
-      .slot_granted_o  (slot_granted),
-      .slot_flow_o     (slot_flow),
-      .slot_gen_o      (slot_gen),
-      .slot_kill_o     (slot_kill),
-      .grant_valid_i   (slot_grant_valid),
-      .grant_slot_i    (slot_grant_slot),
-      .grant_end_i     (slot_grant_end),
-      .writeoff_valid_o(sched_writeoff_valid),
-      .writeoff_bytes_o(sched_writeoff_bytes),
-      .drop_valid_o    (sched_drop_valid),
-      .timer_arm_o     (grant_timer_arm),
-      .timer_clear_o   (grant_timer_clear),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rx_cls_cfg_i        (rx_cls_cfg),
+      .init_done_o         (grant_init_done),
+      .rx_valid_i          (rx_valid),
+      .rx_ready_o          (rx_ready),
+      .rx_evt_i            (rx_evt),
+      .rx_cmd_done_o       (rx_cmd_done),
+      .rx_cmd_error_o      (rx_cmd_error),
+      .slot_live_o         (slot_live),
+      .slot_grantable_o    (slot_grantable),
+      .slot_remaining_o    (slot_remaining),
+      .slot_granted_o      (slot_granted),
+      .slot_flow_o         (slot_flow),
+      .slot_gen_o          (slot_gen),
+      .slot_kill_o         (slot_kill),
+      .grant_valid_i       (slot_grant_valid),
+      .grant_slot_i        (slot_grant_slot),
+      .grant_end_i         (slot_grant_end),
+      .writeoff_valid_o    (sched_writeoff_valid),
+      .writeoff_bytes_o    (sched_writeoff_bytes),
+      .drop_valid_o        (sched_drop_valid),
+      .timer_arm_o         (grant_timer_arm),
+      .timer_clear_o       (grant_timer_clear),
       .timer_expire_valid_i(grant_timer_expire_valid),
       .timer_expire_slot_i (grant_timer_expire_slot)
   );
@@ -557,26 +557,26 @@ module rcc_top
   rcc_timer #(
       .Cfg(Cfg)
   ) u_timer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .now_i            (now),
-      .init_done_o      (timer_init_done),
-      .tx_req_valid_i   (timer_arm_valid),
-      .tx_req_ready_o   (timer_arm_ready),
-      .tx_req_flow_i    (timer_arm_flow),
-      .tx_req_deadline_i(timer_arm_deadline),
-      .fb_req_valid_i   (timer_req_valid),
-      .fb_req_ready_o   (timer_req_ready),
-      .fb_req_kind_i    (timer_req_kind),
-      .fb_req_flow_i    (timer_req_flow),
-      .fb_req_deadline_i(timer_req_deadline),
-      .fb_req_check_i   (timer_req_check),
-      .check_room_i     (check_room),
-      .stream_wait_i    (s_axis_fb_tvalid || s_axis_req_tvalid),
-      .rto_valid_o      (rto_valid),
-      .rto_ready_i      (rto_ready),
-      .rto_flow_o       (rto_flow),
-      .rto_deadline_o   (rto_deadline),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .now_i               (now),
+      .init_done_o         (timer_init_done),
+      .tx_req_valid_i      (timer_arm_valid),
+      .tx_req_ready_o      (timer_arm_ready),
+      .tx_req_flow_i       (timer_arm_flow),
+      .tx_req_deadline_i   (timer_arm_deadline),
+      .fb_req_valid_i      (timer_req_valid),
+      .fb_req_ready_o      (timer_req_ready),
+      .fb_req_kind_i       (timer_req_kind),
+      .fb_req_flow_i       (timer_req_flow),
+      .fb_req_deadline_i   (timer_req_deadline),
+      .fb_req_check_i      (timer_req_check),
+      .check_room_i        (check_room),
+      .stream_wait_i       (s_axis_fb_tvalid || s_axis_req_tvalid),
+      .rto_valid_o         (rto_valid),
+      .rto_ready_i         (rto_ready),
+      .rto_flow_o          (rto_flow),
+      .rto_deadline_o      (rto_deadline),
       .grant_timeout_i     (grant_timeout),
       .grant_arm_i         (grant_timer_arm),
       .grant_clear_i       (grant_timer_clear),

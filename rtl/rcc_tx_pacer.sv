@@ -217,7 +217,7 @@ module rcc_tx_pacer
         end
       endcase
     end
-    done_insert_cls = done_woken ? done_woken_cls : done_q.cls;
+    done_insert_cls   = done_woken ? done_woken_cls : done_q.cls;
     done_insert_stamp = done_restart ? now_stamp : done_q.time_next;
     // The room test is made for every class, ahead of the class choice.
     // A restart is due now.
@@ -338,35 +338,35 @@ module rcc_tx_pacer
       .Reach    (Reach),
       .PipeFlows(PipeSlots)
   ) u_time (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now_stamp_i(now_stamp),
-      .init_done_o(init_done),
-      .hold_o     (time_hold),
-      .op_valid_i (op_valid),
-      .op_read_i  (op_read),
-      .op_far_i   (op_far),
-      .op_insert_i(op_insert),
-      .op_flow_i  (op_flow),
-      .op_stamp_i (op_stamp),
-      .op_cls_i   (op_cls),
-      .room_i     (level0_room),
-      .l1_credit_i(l1_credit),
-      .l1_reappend_want_i(l1_reappend_want),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now_stamp_i        (now_stamp),
+      .init_done_o        (init_done),
+      .hold_o             (time_hold),
+      .op_valid_i         (op_valid),
+      .op_read_i          (op_read),
+      .op_far_i           (op_far),
+      .op_insert_i        (op_insert),
+      .op_flow_i          (op_flow),
+      .op_stamp_i         (op_stamp),
+      .op_cls_i           (op_cls),
+      .room_i             (level0_room),
+      .l1_credit_i        (l1_credit),
+      .l1_reappend_want_i (l1_reappend_want),
       .l1_reappend_grant_o(l1_reappend_grant),
-      .l1_reserved_o(l1_reserved),
-      .walk_req_i (walk_req),
-      .walk_row_i (walk_row),
-      .crowded_o  (time_crowded),
-      .rd_stamp_o (time_rstamp),
-      .rd_cls_o   (time_rcls),
-      .far_valid_o(time_far_valid),
-      .far_flow_o (far_flow),
-      .far_stamp_o(far_stamp),
-      .ins_valid_o(wake_ins_valid),
-      .ins_flow_o (wake_ins_flow),
-      .ins_stamp_o(wake_ins_stamp),
-      .ins_cls_o  (wake_ins_cls)
+      .l1_reserved_o      (l1_reserved),
+      .walk_req_i         (walk_req),
+      .walk_row_i         (walk_row),
+      .crowded_o          (time_crowded),
+      .rd_stamp_o         (time_rstamp),
+      .rd_cls_o           (time_rcls),
+      .far_valid_o        (time_far_valid),
+      .far_flow_o         (far_flow),
+      .far_stamp_o        (far_stamp),
+      .ins_valid_o        (wake_ins_valid),
+      .ins_flow_o         (wake_ins_flow),
+      .ins_stamp_o        (wake_ins_stamp),
+      .ins_cls_o          (wake_ins_cls)
   );
 
   assign init_done_o = init_done;
@@ -423,8 +423,11 @@ module rcc_tx_pacer
   logic [DelayW-1:0] wake_near_delay_q;
 
   assign wake_ins_diff = (wake_ins_stamp - now_stamp) & StampMask;
-  assign wake_ins_near = near_of(wake_ins_diff)
-      && (delay_of(wake_ins_diff) < level0_room[wake_ins_cls]);
+  assign wake_ins_near = near_of(
+      wake_ins_diff
+  ) && (delay_of(
+      wake_ins_diff
+  ) < level0_room[wake_ins_cls]);
   assign far_valid = wake_ins_valid && !wake_ins_near;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -510,29 +513,29 @@ module rcc_tx_pacer
       .Lead     (Lead),
       .Reach    (Reach)
   ) u_wheel_l1 (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .now_stamp_i   (now_stamp),
-      .now_next_i    (now_next),
-      .init_done_i   (init_done),
-      .ins_valid_i   ({time_far_valid, far_valid}),
-      .ins_flow_i    ({far_flow, wake_ins_flow}),
-      .ins_stamp_i   ({far_stamp, wake_ins_stamp}),
-      .room_i        (level0_room),
-      .reserved_i    (l1_reserved),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now_stamp_i     (now_stamp),
+      .now_next_i      (now_next),
+      .init_done_i     (init_done),
+      .ins_valid_i     ({time_far_valid, far_valid}),
+      .ins_flow_i      ({far_flow, wake_ins_flow}),
+      .ins_stamp_i     ({far_stamp, wake_ins_stamp}),
+      .room_i          (level0_room),
+      .reserved_i      (l1_reserved),
       .reappend_grant_i(l1_reappend_grant),
-      .credit_o      (l1_credit),
-      .reappend_want_o(l1_reappend_want),
-      .time_req_o    (walk_req),
-      .time_row_o    (walk_row),
-      .time_crowded_i(time_crowded),
-      .time_stamp_i  (time_rstamp),
-      .time_cls_i    (time_rcls),
-      .out_valid_o   (casc_valid),
-      .out_ready_i   (casc_ready),
-      .out_flow_o    (casc_flow),
-      .out_cls_o     (casc_cls),
-      .out_delay_o   (casc_delay)
+      .credit_o        (l1_credit),
+      .reappend_want_o (l1_reappend_want),
+      .time_req_o      (walk_req),
+      .time_row_o      (walk_row),
+      .time_crowded_i  (time_crowded),
+      .time_stamp_i    (time_rstamp),
+      .time_cls_i      (time_rcls),
+      .out_valid_o     (casc_valid),
+      .out_ready_i     (casc_ready),
+      .out_flow_o      (casc_flow),
+      .out_cls_o       (casc_cls),
+      .out_delay_o     (casc_delay)
   );
 
   // WHEEL AND READY LISTS

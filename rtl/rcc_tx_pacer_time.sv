@@ -288,8 +288,7 @@ module rcc_tx_pacer_time
     if (!rst_n) begin
       hold_q <= 1'b1;
     end else begin
-      hold_q <= ((total + TotalW'(op_valid_i[0]) + TotalW'(op_valid_i[1]))
-          >= TotalW'(TotalHold));
+      hold_q <= ((total + TotalW'(op_valid_i[0]) + TotalW'(op_valid_i[1])) >= TotalW'(TotalHold));
     end
   end
 
@@ -348,11 +347,11 @@ module rcc_tx_pacer_time
   time_word_t wake_word;
 
   always_comb begin
-    granted_op = tq_head[0];
+    granted_op   = tq_head[0];
     granted_bank = '0;
     for (int j = 0; j < TimeBanks; j++) begin
       if (grant_insert[j]) begin
-        granted_op = tq_head[j];
+        granted_op   = tq_head[j];
         granted_bank = TimeBankW'(j);
       end
     end
@@ -390,9 +389,9 @@ module rcc_tx_pacer_time
   end
 
   assign ins_valid_o = wake_pipe_valid_q[ReadDelay-1];
-  assign ins_flow_o = wake_pipe_flow_q[ReadDelay-1];
+  assign ins_flow_o  = wake_pipe_flow_q[ReadDelay-1];
   assign ins_stamp_o = wake_word.due ? now_stamp_i : wake_word.stamp;
-  assign ins_cls_o = wake_word.cls;
+  assign ins_cls_o   = wake_word.cls;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -541,7 +540,8 @@ module rcc_tx_pacer_time
       @(posedge clk) disable iff (!rst_n) walk_req_i[j] |-> !walk_guarded[j];
     endproperty
     assert property (walk_after_ops_p)
-    else $error("rcc_tx_pacer_time: walker read of flow %0d with its op still queued", walk_flow[j]);
+    else
+      $error("rcc_tx_pacer_time: walker read of flow %0d with its op still queued", walk_flow[j]);
   end
 
   for (genvar j = 0; j < TimeBanks; j++) begin : g_pop_checks

@@ -196,7 +196,7 @@ module rcc_tx_pipe
   // of this cycle, to keep the sum off the pop path.
   typedef struct packed {
     logic [FlowIdW-1:0] flow;
-    logic [StampW-1:0]  deadline;
+    logic [StampW-1:0] deadline;
   } arm_t;
 
   logic                 arm_valid;
@@ -231,7 +231,7 @@ module rcc_tx_pipe
     end
   end
 
-  assign room_o = (queue_used < (QueueCountW + 1)'(QueueDepth)) && arm_room_q;
+  assign room_o               = (queue_used < (QueueCountW + 1)'(QueueDepth)) && arm_room_q;
 
   assign timer_req_valid_o    = !arm_empty;
   assign timer_req_flow_o     = arm_out.flow;

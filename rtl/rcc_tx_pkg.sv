@@ -102,7 +102,7 @@ package rcc_tx_pkg;
     logic [IntervalW-1:0]  interval;
     logic [RewindCntW-1:0] rewind_cnt;
     logic [RtsCntW-1:0]    rts_cnt;
-    logic                  rts_resend;         // FB.rts_cnt differs from TX
+    logic                  rts_resend;   // FB.rts_cnt differs from TX
     logic [OffsetW-1:0]    nxt_sel;
     logic [OffsetW-1:0]    snd_max;
     logic [OffsetW-1:0]    demand_sent;

@@ -740,7 +740,7 @@ module rcc_wheel_l0
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      expire_listed[c]  = (shadow_count[c][cursor_slot[c]] != '0);
+      expire_listed[c] = (shadow_count[c][cursor_slot[c]] != '0);
       expire_pending[c] = (shadow_pending[c][cursor_slot[c]] != '0);
       skip_listed[c] = 1'b0;
       for (int k = 0; k < L0Banks; k++) begin

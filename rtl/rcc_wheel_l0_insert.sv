@@ -313,8 +313,8 @@ module rcc_wheel_l0_insert
     if (!rst_n) begin
       taken_q <= '0;
     end else begin
-      taken_q <= taken_q + TotalW'($countones(ins_valid_i))
-          - TotalW'($countones(head_pop_i & head_valid_q));
+      taken_q <= taken_q + TotalW'($countones(ins_valid_i)) -
+          TotalW'($countones(head_pop_i & head_valid_q));
     end
   end
 

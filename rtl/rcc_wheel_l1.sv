@@ -13,15 +13,15 @@ module rcc_wheel_l1
     input logic              clk,
     input logic              rst_n,
     input logic [StampW-1:0] now_stamp_i,
-    input logic [StampW-1:0] now_next_i,  // next cycle's time
+    input logic [StampW-1:0] now_next_i,   // next cycle's time
     input logic              init_done_i,
 
     // Inserts that level 0 cannot take, time already in the time RAM: a wake
     // insert, and a far store granted this cycle
-    input  logic [                1:0]             ins_valid_i,
-    input  logic [                1:0][ FlowW-1:0] ins_flow_i,
-    input  logic [                1:0][StampW-1:0] ins_stamp_i,
-    input  logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
+    input logic [                1:0]             ins_valid_i,
+    input logic [                1:0][ FlowW-1:0] ins_flow_i,
+    input logic [                1:0][StampW-1:0] ins_stamp_i,
+    input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
 
     // Queue room: entries held by time RAM inserts in flight, the entries
     // free for this cycle's grants, and the put-back of a walker head
@@ -469,7 +469,7 @@ module rcc_wheel_l1
   // head reads of a started slot.
   logic [Stripes-1:0] start_want;
   logic [Stripes-1:0] start_read;
-  logic [SlotW-1:0] start_slot;
+  logic [  SlotW-1:0] start_slot;
 
   assign start_want = start ? occ_q[started_slot] : start_pend_q;
   assign start_slot = start ? started_slot : start_slot_q;

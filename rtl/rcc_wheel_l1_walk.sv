@@ -11,7 +11,7 @@ module rcc_wheel_l1_walk
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic [StampW-1:0] now_next_i,  // next cycle's time
+    input logic [StampW-1:0] now_next_i, // next cycle's time
 
     // List heads: the head RAMs of a started slot, and the overflow list
     input  logic [Stripes-1:0]            load_i,
@@ -172,7 +172,7 @@ module rcc_wheel_l1_walk
     for (int g = 0; g < 2; g++) begin
       head_take[g] = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
       head_load[g] = !out_empty[g] && (!head_valid_q[g] || head_take[g]);
-      out_pop[g] = head_load[g];
+      out_pop[g]   = head_load[g];
     end
   end
 
@@ -272,9 +272,9 @@ module rcc_wheel_l1_walk
     logic [Walkers-1:0] pick_upper;
     logic [Walkers-1:0] pick_any;
     logic [Walkers-1:0] upper_ok;
-    upper_ok = ok & upper;
+    upper_ok   = ok & upper;
     pick_upper = upper_ok & ~(upper_ok - 1'b1);
-    pick_any = ok & ~(ok - 1'b1);
+    pick_any   = ok & ~(ok - 1'b1);
     return (upper_ok != '0) ? pick_upper : pick_any;
   endfunction
 
@@ -299,8 +299,8 @@ module rcc_wheel_l1_walk
 
     for (int w = 0; w < Walkers; w++) begin
       avail_bank[w] = bank_of_flow(avail_flow[w]);
-      rr_upper[w] = (WalkerW'(w) >= walk_rr_q);
-      first_ok[w] = avail[w] && !bank_taken[avail_bank[w]] && room_one[group_of(WalkerW'(w))];
+      rr_upper[w]   = (WalkerW'(w) >= walk_rr_q);
+      first_ok[w]   = avail[w] && !bank_taken[avail_bank[w]] && room_one[group_of(WalkerW'(w))];
     end
     first_pick = first_from(first_ok, rr_upper);
 
@@ -308,8 +308,13 @@ module rcc_wheel_l1_walk
       second_ok[w] = first_ok[w] && !first_pick[w];
       for (int v = 0; v < Walkers; v++) begin
         if (first_pick[v] && (avail_bank[v] == avail_bank[w])) second_ok[w] = 1'b0;
-        if (first_pick[v] && (group_of(WalkerW'(v)) == group_of(WalkerW'(w)))
-            && !room_two[group_of(WalkerW'(w))]) begin
+        if (first_pick[v] && (group_of(
+                WalkerW'(v)
+            ) == group_of(
+                WalkerW'(w)
+            )) && !room_two[group_of(
+                WalkerW'(w)
+            )]) begin
           second_ok[w] = 1'b0;
         end
       end
@@ -324,13 +329,13 @@ module rcc_wheel_l1_walk
     for (int w = 0; w < Walkers; w++) begin
       if (first_pick[w]) begin
         issue_walker[0] = WalkerW'(w);
-        issue_flow[0] = avail_flow[w];
-        issue_bank[0] = avail_bank[w];
+        issue_flow[0]   = avail_flow[w];
+        issue_bank[0]   = avail_bank[w];
       end
       if (second_pick[w]) begin
         issue_walker[1] = WalkerW'(w);
-        issue_flow[1] = avail_flow[w];
-        issue_bank[1] = avail_bank[w];
+        issue_flow[1]   = avail_flow[w];
+        issue_bank[1]   = avail_bank[w];
       end
     end
   end
