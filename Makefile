@@ -24,7 +24,7 @@ MACRO_NAMES = $(basename $(notdir $(filter %/fakeram%,$(MACRO_FILES))))
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run test-order coverage coverage-run mutants model formal synth \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-run test-order coverage coverage-run mutants model formal synth \
 	pnr eqcheck eqcheck-netlist gatesim clean
 all: lint elab test
 
@@ -32,7 +32,7 @@ all: lint elab test
 VERILATOR_LINT := verilator --lint-only -Wall --Mdir $(BUILD)/lint $(WAIVERS)
 SLANG_LINT := slang -Werror --error-limit=0 -q
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR_LINT) --top-module rcc_top -f $(RTL_F) -f $(MACROS_F)
@@ -41,6 +41,16 @@ lint-verilator:
 lint-slang:
 	$(SLANG_LINT) --top rcc_top -f $(RTL_F) -f $(MACROS_F)
 	$(SLANG_LINT) --top rcc_top_layout -f $(LAYOUT_F) -f $(MACROS_F)
+
+# Every RTL file must be exactly as Verible formats it.
+RTL_SV := $(sort $(wildcard rtl/*.sv))
+
+lint-format:
+	@status=0; \
+	for file in $(RTL_SV); do \
+		verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "$$file differs from verible-verilog-format"; status=1; }; \
+	done; \
+	exit $$status
 
 # ELABORATION
 # Synthesis reads each build and refuses latches, combinational loops and
