@@ -69,3 +69,39 @@ class ReadySink:
                 if str(reset_n.value) != "1":
                     ready.value = 0
                     driven = 0
+
+
+class ReadyWatch:
+    """Longest run of cycles in which an input port offers a beat and tready stays low.
+
+    Each watched port has a bound in cycles. A run past it is reported once, when
+    it passes the bound, and again as a figure at the end of the test.
+    """
+
+    def __init__(self, env, bounds):
+        self.env = env
+        dut = env.dut
+        self.ports = {}
+        for name, bound in bounds.items():
+            valid = getattr(dut, f"{name}_tvalid")
+            ready = getattr(dut, f"{name}_tready")
+            self.ports[name] = dict(valid=valid, ready=ready, bound=bound, run=0, worst=0,
+                                    runs_over=0)
+        env.cycle_hooks.append(self.on_cycle)
+
+    def on_cycle(self, cycle):
+        if str(self.env.dut.rst_n.value) != "1":
+            return
+        for name, port in self.ports.items():
+            if str(port["valid"].value) == "1" and str(port["ready"].value) != "1":
+                port["run"] += 1
+                port["worst"] = max(port["worst"], port["run"])
+                if port["run"] == port["bound"] + 1:
+                    port["runs_over"] += 1
+                    self.env.scoreboard.error(f"{name}_tready low for more than "
+                                              f"{port['bound']} cycles with a beat offered")
+            else:
+                port["run"] = 0
+
+    def worst(self, name):
+        return self.ports[name]["worst"]

@@ -48,6 +48,7 @@ class Scoreboard:
         self.model = env.model
         self.errors = []
         self.decisions = 0
+        self.probes = 0
         self.data_decisions = 0
         self.rts_decisions = 0
         self.bytes = 0
@@ -84,6 +85,8 @@ class Scoreboard:
     def on_decision(self, dec, cycle):
         model = self.model
         self.decisions += 1
+        if dec.kind == DecKind.PROBE:
+            self.probes += 1
         if dec.kind == DecKind.PROBE and self.path_checker is not None:
             ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
             self.path_checker.on_probe(dec, ts)
