@@ -99,6 +99,9 @@ TEST_PARTS_test_alias := test_spacing_clamp test_wake_after_alias
 TEST_PARTS_test_pacer_rules := test_far_times test_lag_boundary
 TEST_PARTS_test_probe := test_post_behind_receive_burst
 TEST_PARTS_test_receive_load := test_probe_ack_burst_latency
+TEST_PARTS_test_register_load := test_mtu_under_grants test_quantum_under_load test_hysteresis_under_load \
+	test_sender_class_under_load test_bdp_write_against_posts test_grant_registers_under_load \
+	test_max_lag_under_load
 TEST_PARTS_test_time_base := test_large_steps
 TEST_PARTS_test_timeout := test_rto_backoff+test_disarm_race test_incast_timeouts+test_rts_resend \
 	test_incast_timeouts_loaded test_rto_wakes_with_data_in_flight+test_refresh_storm_one_bank

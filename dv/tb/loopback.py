@@ -32,7 +32,74 @@ class LoopbackRxModel(RxModel):
         self.past_demand = {}  # flow -> deque of (cycle, demand_end before an RTS raise)
         self.late_base = 0
         self.late_grants_after_teardown = 0
+        # Register writes under load, each (B cycle, old, new): a grant within
+        # GRANT_CHOICE_WINDOW cycles and the stalls after B may follow either value.
+        self.mtu_changes = []
+        self._bucket_limit = None
+        self.rate_changes = []
+        self.burst_changes = []
+        self.interval_changes = []
         env.cycle_hooks.insert(0, self.watch_port)
+
+    # REGISTER WRITES UNDER LOAD
+    # A write with BVALID first high in cycle B reaches the grant pacer in B + 1.
+    # The model sees grants at the port, a choice latency and the stalls after
+    # their choice, so where the rule names a choice or commit cycle a grant in
+    # the window after it may follow either value.
+    def note_write(self, changes, b_cycle, old, new):
+        changes.append((b_cycle, old, new))
+
+    def _window(self):
+        return GRANT_CHOICE_WINDOW + self.recent_stalls()
+
+    def _values(self, changes, cycle, current, first_new):
+        """Values at cycle: the old one up to B + first_new - 1, either in the window
+        after that, and the new one later."""
+        if not changes:
+            return {current}
+        values = {changes[0][1]}
+        for b_cycle, _, new in changes:
+            start = b_cycle + first_new
+            if cycle >= start + self._window():
+                values = {new}
+            elif cycle >= start:
+                values = values | {new}
+            else:
+                break
+        return values
+
+    def mtus(self, cycle):
+        """MTU of the pick cycle of a grant at the port in cycle."""
+        return self._values(self.mtu_changes, cycle, self.mtu, 1)
+
+    def interval_for(self, start, cycle):
+        """GRANT_INTERVAL of the spacing after a grant that left the port at start: the
+        value of its commit cycle, 3 cycles before its first offer."""
+        return min(self._values(self.interval_changes, start, self.grant_interval, 4))
+
+    def burst_at(self, cycle):
+        """Most tokens the bucket can hold for a choice behind a grant at the port in cycle."""
+        return max(self._values(self.burst_changes, cycle, self.downlink_burst, 2))
+
+    def refill(self, cycle):
+        """DOWNLINK_RATE summed over cycles 0 to cycle, the new value from B + 1, and the
+        larger of the two in the window after it."""
+        if not self.rate_changes:
+            return self.downlink_rate * cycle
+        total = 0
+        rate = self.rate_changes[0][1]
+        position = 0
+        for b_cycle, old, new in self.rate_changes:
+            window_end = b_cycle + 1 + GRANT_CHOICE_WINDOW
+            for until, value in ((b_cycle + 1, rate), (window_end, max(old, new))):
+                span = min(cycle, until) - position
+                if span > 0:
+                    total += span * value
+                    position += span
+            rate = new
+        if cycle > position:
+            total += (cycle - position) * rate
+        return total
 
     def watch_port(self, cycle):
         dut = self.env.dut
@@ -106,8 +173,9 @@ class LoopbackRxModel(RxModel):
 
         # Start of the grant: granted_end at its choice
         bases = self._recent(self.past_granted, flow, cycle, state.granted_end)
+        mtus = self.mtus(cycle)
         fits = [base for base in bases
-                if 0 < (desc.grant_end - base) & OFFSET_MASK <= self.mtu]
+                if 0 < (desc.grant_end - base) & OFFSET_MASK <= max(mtus)]
         if not fits:
             self.error(f"grant for flow {flow} to {desc.grant_end:#x}: no granted_end of the "
                        f"last {GRANT_CHOICE_WINDOW} cycles lies within one MTU below it "
@@ -121,7 +189,7 @@ class LoopbackRxModel(RxModel):
         if seq_gt(desc.grant_end, state.demand_end):
             self.error(f"grant for flow {flow}: end {desc.grant_end:#x} beyond demand "
                        f"{state.demand_end:#x}")
-        elif length != self.mtu and desc.grant_end not in demands:
+        elif length not in mtus and desc.grant_end not in demands:
             self.error(f"grant for flow {flow} of {length} bytes ends at {desc.grant_end:#x}, "
                        f"neither one MTU nor a demand end")
         outstanding = (base - state.received_end) & OFFSET_MASK
@@ -132,7 +200,8 @@ class LoopbackRxModel(RxModel):
         # Spacing, less the cycles the port held the earlier grant back
         stalls = self.recent_stalls()
         if state.last_grant_cycle is not None:
-            spacing = ceil_div(state.last_grant_len * self.grant_interval, FRAC)
+            interval = self.interval_for(state.last_grant_cycle, cycle)
+            spacing = ceil_div(state.last_grant_len * interval, FRAC)
             gap = cycle - state.last_grant_cycle
             held = getattr(state, "last_grant_stalls", 0)
             if gap + held < spacing:
@@ -159,19 +228,21 @@ class LoopbackRxModel(RxModel):
             listener(cycle, state, length)
 
     def _bucket_check(self, cycle, length):
-        """Bytes over any span stay within DOWNLINK_BURST + rate x (span + stalls)."""
-        rate = self.downlink_rate
+        """Bytes over any span stay within DOWNLINK_BURST + rate x (span + stalls), with
+        the burst in force at the start of the span."""
         # A span that starts at a grant the port held back is longer by its stalls
-        before = self._bytes_sum * FRAC - rate * (cycle - self.recent_stalls())
+        before = self._bytes_sum * FRAC - self.refill(cycle - self.recent_stalls())
         if self._bucket_min is None or before < self._bucket_min:
             self._bucket_min = before
+        limit = before + self.burst_at(cycle) * FRAC
+        if self._bucket_limit is None or limit < self._bucket_limit:
+            self._bucket_limit = limit
         self._bytes_sum += length
-        after = self._bytes_sum * FRAC - rate * cycle
-        excess = after - self._bucket_min
-        self.bucket_worst = max(self.bucket_worst, excess)
-        if excess > self.downlink_burst * FRAC:
+        after = self._bytes_sum * FRAC - self.refill(cycle)
+        self.bucket_worst = max(self.bucket_worst, after - self._bucket_min)
+        if after > self._bucket_limit:
             self.error(f"grants exceed the token bucket by "
-                       f"{(excess - self.downlink_burst * FRAC) / FRAC:.1f} bytes")
+                       f"{(after - self._bucket_limit) / FRAC:.1f} bytes")
 
 
 class CreditLedger:

@@ -246,6 +246,10 @@ class Model:
 
     def reset_state(self):
         self.mtu = 4096
+        # Set by a test that writes MTU or QUANTUM under traffic (reg_timing.History)
+        self.mtu_history = None
+        self.quantum_history = {}
+        self.max_lag_history = {}
         self.classes = [ClassConfig() for _ in range(8)]
         for config in self.classes:
             config.rto_max = min(config.rto_max, 1 << (self.build.stamp_w - 2))
@@ -262,6 +266,21 @@ class Model:
         self.events = 0
         self.discarded = 0
         self.timer.reset()
+
+    def mtus(self, ts):
+        """MTU values that a pass with pass time ts may use."""
+        return self.mtu_history.values(ts) if self.mtu_history is not None else {self.mtu}
+
+    def mtus_between(self, start, end):
+        if self.mtu_history is None:
+            return {self.mtu}
+        return self.mtu_history.values_between(start, end)
+
+    def quanta_between(self, cls, start, end):
+        history = self.quantum_history.get(cls)
+        if history is None:
+            return {self.classes[cls].quantum}
+        return history.values_between(start, end)
 
     def flow(self, flow_id):
         state = self.flows.get(flow_id)
@@ -766,7 +785,10 @@ class Model:
         return -(-(state.elig_lo + slo) // FRAC), -(-(state.elig_hi + shi) // FRAC)
 
     def advance_elig(self, state, ts):
-        max_lag = self.classes[state.cls].max_lag
+        history = self.max_lag_history.get(state.cls)
+        lag_values = history.values(ts) if history is not None else \
+            {self.classes[state.cls].max_lag}
+        lag_low, lag_high = min(lag_values), max(lag_values)
         if state.elig_lo is None or state.last_len == 0:
             state.elig_lo = state.elig_hi = ts * FRAC
             return
@@ -778,10 +800,10 @@ class Model:
         for elig, spacing in ((state.elig_lo, slo), (state.elig_hi, shi)):
             whole, frac = elig >> 24, elig & (FRAC - 1)
             lags.append(((ts - whole) % period) - (-(-(frac + spacing) // FRAC)))
-        if min(lags) > max_lag:
+        if min(lags) > lag_high:
             state.elig_lo = state.elig_hi = ts * FRAC
             return
-        if max(lags) <= max_lag:
+        if max(lags) <= lag_low:
             state.elig_lo, state.elig_hi = next_lo, next_hi
         else:
             state.elig_lo = min(next_lo, ts * FRAC)

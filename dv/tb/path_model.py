@@ -189,6 +189,8 @@ class PathChecker:
         self.model = env.model
         self.stamp_w = env.model.build.stamp_w
         self.hysteresis = hysteresis
+        # Set by a test that writes HYSTERESIS under traffic (reg_timing.History)
+        self.hysteresis_history = None
         self.flowlet_gap = flowlet_gap
         self.shift = shift
         self.threshold = threshold
@@ -226,6 +228,12 @@ class PathChecker:
     # CONFIGURATION
     def set_hysteresis(self, value):
         self.hysteresis = value
+
+    def hysteresis_values(self, ts):
+        """HYSTERESIS values that a choice of a pass at ts may use."""
+        if self.hysteresis_history is None:
+            return {self.hysteresis}
+        return self.hysteresis_history.values(ts)
 
     def set_flowlet_gap(self, value):
         self.flowlet_gap = value
@@ -378,24 +386,25 @@ class PathChecker:
         high = [0] * NUM_PATHS
         for path in range(NUM_PATHS):
             low[path], high[path] = self._ewma_range((dest, path), ts)
-        choice = (up_sets, tx_path, low, high, keeps, tx_down)
+        choice = (up_sets, tx_path, low, high, keeps, tx_down, self.hysteresis_values(ts))
         allowed = set()
         for value in self.lfsr:
             allowed |= self._outcomes(choice, value)
         return allowed, choice
 
     def _outcomes(self, choice, value):
-        up_sets, tx_path, low, high, keeps, tx_down = choice
+        up_sets, tx_path, low, high, keeps, tx_down, hysteresis = choice
         result = set()
         for up, down in zip(up_sets, tx_down):
             if keeps and not down:
                 result.add(tx_path)
                 continue
-            result |= choose_bounds(up, tx_path, low, high, value, self.hysteresis)
+            for margin in hysteresis:
+                result |= choose_bounds(up, tx_path, low, high, value, margin)
         return result
 
     def _advance(self, choice, path):
-        up_sets, tx_path, low, high, keeps, tx_down = choice
+        up_sets, tx_path, low, high, keeps, tx_down, _ = choice
         following = set()
         for value in self.lfsr:
             if path not in self._outcomes(choice, value):

@@ -58,6 +58,7 @@ class Scoreboard:
         self.drr_enabled = False
         self.drr_since = {}
         self.drr_worst = {}
+        self.drr_last = {}
         self.starve_worst = 0
         self.class_bytes = [0] * 8
         self.class_decisions = [0] * 8
@@ -188,11 +189,12 @@ class Scoreboard:
         self.data_decisions += 1
         length = dec.len
         end = seq_add(seq, length)
-        if length == 0 or length > model.mtu:
-            self.error(f"flow {dec.flow}: length {length} outside 1..MTU {model.mtu}")
+        mtus = model.mtus(ts)
+        if length == 0 or length > max(mtus):
+            self.error(f"flow {dec.flow}: length {length} outside 1..MTU {sorted(mtus)}")
         if seq_gt(end, state.post_end):
             self.error(f"flow {dec.flow}: sends to {end:#x} beyond post_end {state.post_end:#x}")
-        elif length != model.mtu and end not in state.post_hist and \
+        elif length not in mtus and end not in state.post_hist and \
                 not (state.modes & {Mode.PULL, Mode.HYBRID} and end in state.grant_hist):
             self.error(f"flow {dec.flow}: short packet {length} ends at {end:#x}, "
                        f"not at a posted end or a grant end")
@@ -375,12 +377,12 @@ class Scoreboard:
         unless the test floods that bank (held_bound).
         """
         model = self.model
-        mtu = model.mtu
+        mtu = max(model.mtus_between(start, end))
         counts = model.valid_count
         cls = state.cls
         own = max(1, counts[cls])
         ahead = READY_STRIPES * own - 1
-        quantum = model.classes[cls].quantum
+        quantum = min(model.quanta_between(cls, start, end))
         if quantum == 0:
             return None
         per_turn = max(1, quantum // mtu)
@@ -391,7 +393,7 @@ class Scoreboard:
             if other == cls or counts[other] <= 0:
                 continue
             shortest = self.len_min[other] or mtu
-            round_pops += ceil_div(model.classes[other].quantum +
+            round_pops += ceil_div(max(model.quanta_between(other, start, end)) +
                                    REFUND_DELAY * (mtu - shortest), shortest)
             holders += 1
         # A turn held with no poppable head is a cycle with no pass, so no decision
@@ -500,12 +502,17 @@ class Scoreboard:
     def _drr(self, cls, length):
         if not self.drr_enabled or cls not in self.drr_since:
             return
-        mtu = self.model.mtu
+        model = self.model
+        # A write in the span may reach the turns of the other class or not
+        end = self.last_ts
+        start = self.drr_last.get(cls, end) - 4 * TX_PIPE_DEPTH
+        self.drr_last[cls] = end
+        mtu = max(model.mtus_between(start, end))
         for other, counts in self.drr_since.items():
             if other != cls:
                 counts[cls] += length
         for other, sent in self.drr_since[cls].items():
-            bound = self.model.classes[other].quantum + mtu * (TX_PIPE_DEPTH + 1)
+            bound = max(model.quanta_between(other, start, end)) + mtu * (TX_PIPE_DEPTH + 1)
             self.drr_worst[cls][other] = max(self.drr_worst[cls][other], sent)
             if sent > bound:
                 self.error(f"class {cls} waited while class {other} sent {sent} bytes, "
