@@ -32,13 +32,15 @@ READY_BOUND = 32
 # QUANTUM from c = B + 1. The feedback pipeline's rate rule takes the class
 # word of cycle i + 2, where i is the issue cycle of the event, 2 to 6 cycles
 # after its transfer T, so an event uses the new value when T >= B - 4 and
-# the old one when T < B - 8.
+# the old one when T < B - 8. TARGET_DELAY is read in cycle i + 1.
 MTU_FROM_B = 4
 HYSTERESIS_FROM_B = -8
 MODE_FROM_B = -1
 QUANTUM_FROM_B = 1
 RATE_RULE_NEW_FROM_B = -4
 RATE_RULE_OLD_BEFORE_B = -8
+# TARGET_DELAY is read a stage earlier, in cycle i + 1
+RATE_RULE_TIMES = {None: (RATE_RULE_NEW_FROM_B, RATE_RULE_OLD_BEFORE_B), "target_delay": (-3, -7)}
 
 def keep_posting(env, host, flows, running, size=(1, 6 * MTU), gap=(150, 700)):
     rng = env.rng
@@ -247,77 +249,127 @@ async def test_hysteresis_under_load(dut):
     env.finish()
 
 
+ARITH_FIELDS = ("rate", "window", "last_dec", "last_dec_lo", "last_dec_hi", "decreases",
+                "increases", "interval_raw", "intervals", "settle_time")
+
+
 class RateRuleTimes:
     """Class registers of the rate rule, each event taking the values of its transfer time.
 
-    An event transferred at T uses a write's new value when T >= B - 4 and the old
-    one when T < B - 8. In between, both values are applied to copies of the
-    flow; where the results differ the flow's rate and window are left undecided,
+    An event transferred at T uses a write's new value from T = B + new_from on and
+    the old one before T = B + old_before. The events of a written class that are
+    transferred while the write is on its way are applied with both values, and
+    once B is known the one that the rule gives is kept. Where the rule allows
+    either and the results differ, the flow's rate and window are left undecided,
     which the model then no longer compares.
     """
 
     def __init__(self, env):
         self.env = env
         self.model = env.model
-        self.history = {}  # (cls, field) -> History of boundary (B - 4)
-        self.writes = []  # (cls, field, B)
+        self.history = {}  # (cls, field) -> History with boundary B + new_from
+        self.writes = []  # (cls, field, first time of either, first time of new)
+        self.pending = None  # (cls, field, value) of the write on its way
+        self.held = []  # (flow, transfer time, state, new-value copy) while it is
         self.undecided = 0
         self.either = 0
+        self.taken_new = 0
+        self.near = []  # (flow, field, transfer less the first time of the new value)
         self.apply_fb = self.model.apply_fb
         self.model.apply_fb = self.apply
 
+    def start(self, cls, field, value):
+        self.pending = (cls, field, value)
+        self.held = []
+
     def note(self, cls, field, b_time, value):
+        new_from, old_before = RATE_RULE_TIMES.get(field, RATE_RULE_TIMES[None])
         key = (cls, field)
         if key not in self.history:
             self.history[key] = History(getattr(self.model.classes[cls], field))
-        self.history[key].write(b_time + RATE_RULE_NEW_FROM_B, value)
-        self.writes.append((cls, field, b_time))
+        self.history[key].write(b_time + new_from, value)
+        self.writes.append((cls, field, b_time + old_before, b_time + new_from))
+        self.pending = None
+        for flow, now, state, trial in self.held:
+            self.near.append((flow, field, now - b_time - new_from))
+            differ = any(getattr(state, name) != getattr(trial, name)
+                         for name in ("rate", "window"))
+            if now < b_time + old_before or not differ:
+                continue
+            if now < b_time + new_from or self.model.flows.get(flow) is not state or \
+                    state.last_arith_event != now:
+                self.either += 1
+                if state.arith_known:
+                    state.arith_known = False
+                    self.undecided += 1
+                continue
+            self.taken_new += 1
+            for name in ARITH_FIELDS:
+                setattr(state, name, copy.deepcopy(getattr(trial, name)))
+            state.arith_known = state.arith_known and trial.arith_known
+        self.held = []
 
-    def _config(self, cls, now, old):
+    def _config(self, cls, now):
         config = self.model.classes[cls]
         for (klass, field), history in self.history.items():
-            if klass != cls:
-                continue
-            values = history.values(now)
-            if len(values) == 1:
-                setattr(config, field, next(iter(values)))
-        for klass, field, b_time in self.writes:
-            if klass == cls and b_time + RATE_RULE_OLD_BEFORE_B <= now < \
-                    b_time + RATE_RULE_NEW_FROM_B:
-                history = self.history[(klass, field)]
-                before = history.values(b_time + RATE_RULE_NEW_FROM_B - 1)
-                after = history.values(b_time + RATE_RULE_NEW_FROM_B)
-                setattr(config, field, next(iter(before if old else after)))
+            if klass == cls:
+                setattr(config, field, next(iter(history.values(now))))
 
-    def ambiguous(self, cls, now):
-        return any(klass == cls and b_time + RATE_RULE_OLD_BEFORE_B <= now <
-                   b_time + RATE_RULE_NEW_FROM_B for klass, _, b_time in self.writes)
+    def _either(self, cls, now):
+        for klass, field, either_from, new_from in self.writes:
+            if klass == cls and either_from <= now < new_from:
+                return field, new_from
+        return None
+
+    def _apply_both(self, desc, now, state, field, old, new):
+        """Apply the event with the old value, and with the new one to a copy."""
+        config = self.model.classes[state.cls]
+        before = copy.deepcopy(state)
+        setattr(config, field, old)
+        reason = self.apply_fb(desc, now)
+        state.last_arith_event = now
+        trial = copy.deepcopy(before)
+        self.model.flows[desc.flow] = trial
+        setattr(config, field, new)
+        # The copy must leave no trace in the counters or the timer model
+        counters = copy.deepcopy(self.model.counters)
+        timer_enabled = self.model.timer.enabled
+        self.model.timer.enabled = False
+        self.apply_fb(desc, now)
+        self.model.timer.enabled = timer_enabled
+        self.model.counters = counters
+        self.model.flows[desc.flow] = state
+        setattr(config, field, old)
+        return reason, trial
 
     def apply(self, desc, now):
         state = self.model.flows.get(desc.flow)
         if state is None or desc.kind not in (FbType.ACK, FbType.NACK, FbType.CNP):
             return self.apply_fb(desc, now)
         cls = state.cls
-        if not self.ambiguous(cls, now):
-            self._config(cls, now, old=False)
-            return self.apply_fb(desc, now)
-        self.either += 1
-        before = copy.deepcopy(state)
-        self._config(cls, now, old=True)
-        self.apply_fb(desc, now)
-        old_result = (state.rate, state.window)
-        # The new values on a copy of the state before the event
-        trial = copy.deepcopy(before)
-        self.model.flows[desc.flow] = trial
-        self._config(cls, now, old=False)
-        counters = copy.deepcopy(self.model.counters)
-        reason = self.apply_fb(desc, now)
-        self.model.counters = counters
-        new_result = (trial.rate, trial.window)
-        self.model.flows[desc.flow] = state
-        if old_result != new_result and state.arith_known:
-            state.arith_known = False
-            self.undecided += 1
+        self._config(cls, now)
+        if self.pending is not None and self.pending[0] == cls:
+            _, field, value = self.pending
+            reason, trial = self._apply_both(desc, now, state, field,
+                                             getattr(self.model.classes[cls], field), value)
+            self.held.append((desc.flow, now, state, trial))
+            return reason
+        window = self._either(cls, now)
+        if window is None:
+            reason = self.apply_fb(desc, now)
+            state.last_arith_event = now
+            return reason
+        field, new_from = window
+        history = self.history[(cls, field)]
+        old = next(iter(history.values(new_from - 1)))
+        new = next(iter(history.values(new_from)))
+        reason, trial = self._apply_both(desc, now, state, field, old, new)
+        self.near.append((desc.flow, field, now - new_from))
+        if (state.rate, state.window) != (trial.rate, trial.window):
+            self.either += 1
+            if state.arith_known:
+                state.arith_known = False
+                self.undecided += 1
         return reason
 
 
@@ -332,6 +384,8 @@ async def test_sender_class_under_load(dut):
     config = dict(bdp=16 * MTU, target_delay=900, md_shift=3, ai_rate=rate_raw(0.5),
                   ai_window=512, rate_max=rate_raw(150), rate_min=rate_raw(8),
                   window_max=24 * MTU)
+    # Short packets, so that ACKs arrive often enough to meet the writes
+    await env.regs.set_mtu(512)
     await env.regs.set_class(2, mode=Mode.SENDER, **config)
     await env.regs.set_class(3, mode=Mode.HYBRID, **config)
     await calibrate_time(env, datapath, host, SCRATCH_FLOW, cls=SCRATCH_CLASS)
@@ -344,7 +398,7 @@ async def test_sender_class_under_load(dut):
                              path=index % 16, policy=Policy.FIXED, rate=rate_raw(40))
     watch = ReadyWatch(env, {"s_axis_fb": READY_BOUND, "s_axis_req": READY_BOUND})
     running = [True]
-    keep_posting(env, host, flows, running, size=(MTU, 8 * MTU), gap=(100, 500))
+    keep_posting(env, host, flows, running, size=(MTU, 4 * MTU), gap=(200, 800))
 
     rng = env.rng
     choices = dict(target_delay=(300, 900, 4000), md_shift=(1, 2, 3, 5),
@@ -364,13 +418,19 @@ async def test_sender_class_under_load(dut):
         else:
             value = rng.choice(choices[field])
         address = Regs.cls_reg(cls, Regs.CLS_SENDER[field])
+        # Events from 8 cycles before B may already take the new value
+        times.start(cls, field, value)
+        await ClockCycles(dut.clk, 12)
         resp, b_time = await writes.write(address, value)
         if b_time is not None:
             times.note(cls, field, b_time, value)
         setattr(current, field, value)
     running[0] = False
     await finish_flows(env, flows, watch)
+    figure("sender_class_decisions", env.scoreboard.data_decisions)
     figure("sender_class_events_in_either_window", times.either)
+    figure("sender_class_events_taken_with_new_value", times.taken_new)
+    figure("sender_class_events_near_writes", times.near)
     figure("sender_class_flows_left_undecided", times.undecided)
     env.finish()
 
