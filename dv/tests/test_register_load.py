@@ -479,7 +479,8 @@ async def test_bdp_write_against_posts(dut):
             continue
         relative = model.time.now(transfer[0]) - b_time
         pair = (result.fb.grant_end, result.fb.unsched_end)
-        seen.append((relative, pair))
+        names = {old: "old", new: "new"}
+        seen.append((relative, "/".join(names.get(value, hex(value)) for value in pair)))
         if relative >= RATE_RULE_NEW_FROM_B:
             allowed = {(new, new)}
         elif relative < RATE_RULE_OLD_BEFORE_B:
@@ -493,7 +494,8 @@ async def test_bdp_write_against_posts(dut):
         # The flow is torn down, so that its decisions do not load the next case
         await env.regs.teardown(flow)
         await ClockCycles(dut.clk, 100)
-    figure("bdp_write_sweep", " ".join(f"{rel}:{pair[0] == pair[1]}" for rel, pair in seen))
+    figure("bdp_write_sweep", " ".join(f"{rel}:{pair}" for rel, pair in seen),
+           "transfer less B: grant_end/unsched_end")
     env.finish()
 
 
