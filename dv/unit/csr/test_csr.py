@@ -331,6 +331,132 @@ async def test_counters(dut):
     bench.finish()
 
 
+async def find_counter(bench, address):
+    """Index of the counter behind a low-word address, found by depositing a marker into every
+    counter and reading the address back. The counters hold 0 when this runs."""
+    count = bench.dut.u_csr.u_count
+    slots = len(count.low_q)
+    await FallingEdge(bench.dut.clk)
+    for index in range(slots):
+        count.low_q[index].value = 0xC0DE0000 + index
+    seen = await bench.rd(address)
+    await FallingEdge(bench.dut.clk)
+    for index in range(slots):
+        count.low_q[index].value = 0
+    index = seen - 0xC0DE0000
+    if not 0 <= index < slots:
+        bench.error(f"no counter found behind {address:#06x} (read {seen:#x})")
+        return None
+    return index
+
+
+async def deposit(bench, index, value):
+    await FallingEdge(bench.dut.clk)
+    count = bench.dut.u_csr.u_count
+    count.low_q[index].value = value & WORD
+    count.high_q[index].value = (value >> 32) & WORD
+
+
+async def read64(bench, address):
+    """Low word, then the latched high word, as the counter read rule asks."""
+    low = await bench.rd(address)
+    high = await bench.rd(address + 4)
+    return (high << 32) | low
+
+
+@cocotb.test()
+async def test_counter_wrap(dut):
+    """Counters deposited near a word boundary and moved past it by real increments: the RTS
+    resend counter past 2^32 and past 2^64, read low word first, then the class 2 byte counter
+    read low word first while it crosses 2^32, with one low read taken while the carry is still
+    owed to the high half."""
+    bench = Bench(dut)
+    await bench.start()
+    mask = (1 << 64) - 1
+    resend = 0x1188
+    resend_index = await find_counter(bench, resend)
+    if resend_index is None:
+        bench.finish()
+
+    # One count a cycle past 2^32, then past 2^64
+    for start, pulses in ((0xFFFFFFFF - 40, 100), (mask - 20, 50)):
+        await deposit(bench, resend_index, start)
+        for _ in range(pulses):
+            await FallingEdge(dut.clk)
+            dut.rts_resend_i.value = 1
+        await FallingEdge(dut.clk)
+        dut.rts_resend_i.value = 0
+        await ClockCycles(dut.clk, 8)
+        want = (start + pulses) & mask
+        seen = await read64(bench, resend)
+        dut._log.info(f"counter {resend:#06x} from {start:#x} after {pulses} counts reads "
+                      f"{seen:#x}")
+        if seen != want:
+            bench.error(f"counter {resend:#06x} from {start:#x} after {pulses} counts reads "
+                        f"{seen:#x}, expected {want:#x}")
+
+    # Class 2 bytes, one decision of 1,000 bytes a cycle, read while the low word wraps
+    bytes_address = 0x1000 + 0x20 * 2 + 0x08
+    bytes_index = await find_counter(bench, bytes_address)
+    if bytes_index is None:
+        bench.finish()
+    count = dut.u_csr.u_count
+    length = 1000
+    state = {"driven": 0, "run": False, "carry_reads": 0}
+
+    async def drive():
+        while True:
+            await FallingEdge(dut.clk)
+            dut.dec_valid_i.value = int(state["run"])
+            if state["run"]:
+                dut.dec_cls_i.value, dut.dec_path_i.value = 2, 0
+                dut.dec_kind_i.value, dut.dec_len_i.value = DEC_DATA, length
+                state["driven"] += 1
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if (int(count.rd_valid_i.value) and int(count.rd_addr_i.value) == bytes_address
+                    and (int(count.carry_q.value) >> bytes_index) & 1):
+                state["carry_reads"] += 1
+
+    drive_task = cocotb.start_soon(drive())
+    watch_task = cocotb.start_soon(watch())
+    high = 0x89ABCDEF
+    snapshots = 0
+    for attempt in range(24):
+        start = (high << 32) | (WORD - length * 30 - 97 * attempt)
+        await deposit(bench, bytes_index, start)
+        state["driven"] = 0
+        state["run"] = True
+        while state["driven"] < 60:
+            before = state["driven"]
+            seen = await read64(bench, bytes_address)
+            after = state["driven"]
+            snapshots += 1
+            # The read samples a value that the counter held while it ran
+            allowed = {(start + length * k) & mask for k in range(max(0, before - 4), after + 1)}
+            if seen not in allowed:
+                bench.error(f"attempt {attempt}: counter {bytes_address:#06x} read {seen:#x} "
+                            f"between counts {before} and {after} from {start:#x}")
+        state["run"] = False
+        await ClockCycles(dut.clk, 8)
+        want = (start + length * state["driven"]) & mask
+        seen = await read64(bench, bytes_address)
+        if seen != want or seen >> 32 != high + 1:
+            bench.error(f"attempt {attempt}: counter {bytes_address:#06x} reads {seen:#x} after "
+                        f"{state['driven']} decisions, expected {want:#x}")
+        if state["carry_reads"]:
+            break
+    drive_task.cancel()
+    watch_task.cancel()
+    dut._log.info(f"FIGURE csr_counter_wrap {snapshots} reads across the carry, "
+                  f"{state['carry_reads']} low reads with the carry owed, {attempt + 1} crossings")
+    if not state["carry_reads"]:
+        bench.error("no low read was taken while the carry was owed to the high half")
+    bench.finish()
+
+
 @cocotb.test()
 async def test_interrupts(dut):
     """Each IRQ_STATUS source sets its bit, irq follows the enable, and a W1C clears it."""
