@@ -71,6 +71,15 @@ module rcc_ingress
   localparam logic [ShareW-1:0] ShareLimit = '1;
   localparam int unsigned SideDepth = 2;
   localparam int unsigned RxBacklog = 16;  // receive beats held behind the output stage
+  localparam int unsigned ProbeDepth = 4;  // covers the registered tready at one beat a cycle
+
+  // Receive places. The backlog refuses a push while full even in a cycle
+  // in which it pops, and it holds beats only behind an output beat, so one
+  // place of the output stage is left out to keep every push clear of a
+  // full backlog.
+  localparam int unsigned RxPlaces = RxBacklog + 1;
+  localparam int unsigned RxPlaceW = $clog2(RxPlaces + 1);
+  localparam int unsigned ProbePlaceW = $clog2(ProbeDepth + 1);
 
   // Most events held ahead of a new one. An event issues within this many
   // cycles of its transfer when nothing blocks the oldest entry, which
@@ -98,6 +107,10 @@ module rcc_ingress
   logic                     req_accept_q;
   logic                     fb_in_fire;
   logic                     req_in_fire;
+  logic                     fb_in_rx;
+  logic                     fb_in_probe;
+  logic                     fb_head_rx;
+  logic                     fb_head_probe;
   logic      [         1:0] fb_entries;
   logic      [         1:0] req_entries;
   logic                     fb_head_valid;
@@ -141,6 +154,10 @@ module rcc_ingress
       .req_in_fire_o    (req_in_fire),
       .fb_entries_o     (fb_entries),
       .req_entries_o    (req_entries),
+      .fb_in_rx_o       (fb_in_rx),
+      .fb_in_probe_o    (fb_in_probe),
+      .fb_head_rx_o     (fb_head_rx),
+      .fb_head_probe_o  (fb_head_probe),
       .fb_head_valid_o  (fb_head_valid),
       .fb_head_ready_i  (fb_head_ready),
       .fb_head_bank_o   (fb_head_bank),
@@ -398,41 +415,60 @@ module rcc_ingress
   end
 
   // RECEIVE-SIDE AND PROBE OUTPUTS
-  logic                              rx_full;
-  logic                              rx_empty;
-  logic                              rx_push;
-  logic                              cmd_rx_push;
-  logic                              fb_rx_push;
-  rx_evt_t                           rx_push_evt;
-  logic                              probe_full;
-  logic                              probe_empty;
-  logic                              probe_push;
-  logic    [$clog2(SideDepth+1)-1:0] rx_count_unused;
-  logic                              rx_out_full;
-  logic                              rx_backlog_empty;
-  logic                              rx_backlog_push;
-  logic                              rx_backlog_pop;
-  rx_evt_t                           rx_backlog_head;
-  logic                              rx_out_push;
-  rx_evt_t                           rx_out_evt;
-  logic    [$clog2(RxBacklog+1)-1:0] rx_backlog_count_unused;
-  logic    [$clog2(SideDepth+1)-1:0] probe_count_unused;
+  logic                               rx_full;
+  logic                               rx_empty;
+  logic                               rx_push;
+  logic                               cmd_rx_push;
+  logic                               cmd_rx_wait;
+  logic                               fb_rx_push;
+  rx_evt_t                            rx_push_evt;
+  logic                               probe_full;
+  logic                               probe_empty;
+  logic                               probe_push;
+  logic    [ $clog2(SideDepth+1)-1:0] rx_count;
+  logic                               rx_out_full;
+  logic                               rx_backlog_empty;
+  logic                               rx_backlog_push;
+  logic                               rx_backlog_pop;
+  rx_evt_t                            rx_backlog_head;
+  logic                               rx_out_push;
+  rx_evt_t                            rx_out_evt;
+  logic    [ $clog2(RxBacklog+1)-1:0] rx_backlog_count;
+  logic    [$clog2(ProbeDepth+1)-1:0] probe_count;
 
-  // Commands are rare and wait for their response, so they go first
-  assign cmd_rx_push     = cmd_to_rx && !rx_full;
-  assign fb_rx_push      = fb_go && fb_to_rx && !rx_full && !cmd_to_rx;
-  assign rx_push         = cmd_rx_push || fb_rx_push;
-  assign rx_push_evt     = cmd_rx_push ? cmd_rx_evt : fb_rx_evt;
-  assign rx_valid_o      = !rx_empty;
+  // Places. A receive or probe beat takes a place from its transfer until
+  // the unit behind takes it or it is dropped, and a receive command from
+  // its push. The feedback port takes a beat only with a place of each kind
+  // free, so a receive or probe beat leaves in its turn and no event behind
+  // it waits for the grant scheduler or the path selector.
+  logic    [            RxPlaceW-1:0] rx_places_q;
+  logic    [            RxPlaceW-1:0] rx_places_next;
+  logic    [         ProbePlaceW-1:0] probe_places_q;
+  logic    [         ProbePlaceW-1:0] probe_places_next;
+  logic                               fb_head_leaves;
+  logic                               rx_open_next;
+  logic                               probe_open_next;
+
+  // A beat in its turn always has its place. A receive command takes a
+  // place that no beat may claim, in a cycle without a receive beat, and
+  // while it waits the feedback port takes nothing, so a run of receive
+  // beats cannot keep it out.
+  assign fb_rx_push = fb_go && fb_to_rx;
+  assign cmd_rx_push     = cmd_to_rx && !fb_rx_push &&
+      RxPlaceW'(rx_places_q) + RxPlaceW'(fb_accept_q) < RxPlaceW'(RxPlaces);
+  assign cmd_rx_wait = cmd_to_rx && !cmd_rx_push;
+  assign rx_push = cmd_rx_push || fb_rx_push;
+  assign rx_push_evt = fb_rx_push ? fb_rx_evt : cmd_rx_evt;
+  assign rx_valid_o = !rx_empty;
 
   // A beat goes straight to the output stage while the backlog is empty. The
   // backlog takes the beats that arrive while the grant scheduler runs its
   // promotions, releases and relists ahead of them, which a burst of RTS over
   // all classes sets off, so that the ports are not held meanwhile.
-  assign rx_backlog_pop  = !rx_backlog_empty && !rx_out_full;
+  assign rx_backlog_pop = !rx_backlog_empty && !rx_out_full;
   assign rx_backlog_push = rx_push && (!rx_backlog_empty || rx_out_full);
-  assign rx_out_push     = rx_backlog_pop || (rx_push && rx_backlog_empty && !rx_out_full);
-  assign rx_out_evt      = rx_backlog_pop ? rx_backlog_head : rx_push_evt;
+  assign rx_out_push = rx_backlog_pop || (rx_push && rx_backlog_empty && !rx_out_full);
+  assign rx_out_evt = rx_backlog_pop ? rx_backlog_head : rx_push_evt;
 
   rcc_fifo #(
       .T    (rx_evt_t),
@@ -446,7 +482,7 @@ module rcc_ingress
       .pop_i  (rx_backlog_pop),
       .data_o (rx_backlog_head),
       .empty_o(rx_backlog_empty),
-      .count_o(rx_backlog_count_unused)
+      .count_o(rx_backlog_count)
   );
 
   rcc_fifo #(
@@ -461,15 +497,15 @@ module rcc_ingress
       .pop_i  (rx_valid_o && rx_ready_i),
       .data_o (rx_evt_o),
       .empty_o(rx_empty),
-      .count_o(rx_count_unused)
+      .count_o(rx_count)
   );
 
-  assign probe_push    = fb_go && fb_to_probe && !probe_full;
+  assign probe_push    = fb_go && fb_to_probe;
   assign probe_valid_o = !probe_empty;
 
   rcc_fifo #(
       .T    (probe_t),
-      .Depth(SideDepth)
+      .Depth(ProbeDepth)
   ) u_probe_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -479,8 +515,29 @@ module rcc_ingress
       .pop_i  (probe_valid_o && probe_ready_i),
       .data_o (probe_o),
       .empty_o(probe_empty),
-      .count_o(probe_count_unused)
+      .count_o(probe_count)
   );
+
+  // Place counts
+  assign fb_head_leaves = fb_head_valid && fb_head_ready;
+  assign rx_places_next = rx_places_q + RxPlaceW'(fb_in_fire && fb_in_rx) +
+      RxPlaceW'(cmd_rx_push) - RxPlaceW'(fb_head_leaves && fb_head_rx && !fb_rx_push) -
+      RxPlaceW'(rx_valid_o && rx_ready_i);
+  assign probe_places_next = probe_places_q + ProbePlaceW'(fb_in_fire && fb_in_probe) -
+      ProbePlaceW'(fb_head_leaves && fb_head_probe && !probe_push) -
+      ProbePlaceW'(probe_valid_o && probe_ready_i);
+  assign rx_open_next = rx_places_next < RxPlaceW'(RxPlaces) && !cmd_rx_wait;
+  assign probe_open_next = probe_places_next < ProbePlaceW'(ProbeDepth);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_places_q    <= '0;
+      probe_places_q <= '0;
+    end else begin
+      rx_places_q    <= rx_places_next;
+      probe_places_q <= probe_places_next;
+    end
+  end
 
   // DROPS
   // Two bad descriptors taken in one cycle are reported in turn, the
@@ -541,7 +598,8 @@ module rcc_ingress
   // PORT ADMISSION
   // tready is registered from the number of events held next cycle, queued
   // or in the skid buffers, so no event is taken behind more than FbAhead,
-  // and from the FB write room of the banks.
+  // and from the FB write room of the banks. The feedback port also needs a
+  // free receive place and a free probe place.
   assign held_next = OccupancyW'(count) - OccupancyW'(issue_valid_o) + OccupancyW'(push) +
       OccupancyW'(fb_entries) + OccupancyW'(fb_in_fire) - OccupancyW'(fb_head_valid && fb_head_ready) +
       OccupancyW'(req_entries) + OccupancyW'(req_in_fire) -
@@ -553,8 +611,9 @@ module rcc_ingress
       fb_accept_q  <= 1'b0;
       req_accept_q <= 1'b0;
     end else begin
-      held_q       <= held_next;
-      fb_accept_q  <= room_ok && spaced_next && held_next <= OccupancyW'(FbAhead);
+      held_q <= held_next;
+      fb_accept_q  <= room_ok && spaced_next && held_next <= OccupancyW'(FbAhead) &&
+          rx_open_next && probe_open_next;
       req_accept_q <= room_ok && spaced_next && held_next <= OccupancyW'(ReqAhead);
     end
   end
@@ -750,31 +809,24 @@ module rcc_ingress
       );
   end
 
-  // Issue bound. It is checked while the time base steps by one and no
-  // receive or probe event has waited for its output in the last
-  // 2 x IssueBound cycles.
+  // Issue bound. It is checked while the time base steps by one.
   localparam int unsigned HistoryW = 2 * IssueBound;
   logic [   TimeW-1:0] now_last_q;
-  logic [HistoryW-1:0] outside_q;
-  logic                outside_stall;
-
-  assign outside_stall = (fb_go && fb_to_rx && (rx_full || cmd_to_rx)) ||
-      (fb_go && fb_to_probe && probe_full);
+  logic [HistoryW-1:0] time_step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_last_q <= '0;
-      outside_q  <= '1;
+      now_last_q  <= '0;
+      time_step_q <= '1;
     end else begin
-      now_last_q <= now_i;
-      outside_q  <= {outside_q[HistoryW-2:0], outside_stall || now_i != now_last_q + TimeW'(1)};
+      now_last_q  <= now_i;
+      time_step_q <= {time_step_q[HistoryW-2:0], now_i != now_last_q + TimeW'(1)};
     end
   end
 
   a_issue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid_o && outside_q == '0 && !outside_stall |->
-      now_i - issue_evt_o.t_in <= TimeW'(IssueBound))
+      issue_valid_o && time_step_q == '0 |-> now_i - issue_evt_o.t_in <= TimeW'(IssueBound))
   else
     $error(
         "rcc_ingress: flow %0d issued %0d cycles after its transfer",
@@ -785,6 +837,57 @@ module rcc_ingress
             now_i - issue_evt_o.t_in
         )
     );
+
+  // Receive and probe places. A beat in its turn finds room behind it, and
+  // the places cover every beat held in the skid buffer and the FIFOs.
+  logic [1:0] fb_rx_held;
+  logic [1:0] fb_probe_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_rx_held    <= '0;
+      fb_probe_held <= '0;
+    end else begin
+      fb_rx_held <= fb_rx_held + 2'(fb_in_fire && fb_in_rx) - 2'(fb_head_leaves && fb_head_rx);
+      fb_probe_held <= fb_probe_held + 2'(fb_in_fire && fb_in_probe) -
+          2'(fb_head_leaves && fb_head_probe);
+    end
+  end
+
+  a_rx_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_push |-> !rx_full)
+  else $error("rcc_ingress: receive beat with no room in the backlog");
+  a_probe_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_push |-> !probe_full)
+  else $error("rcc_ingress: probe beat with no room in the probe FIFO");
+  a_rx_places :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_places_q <= RxPlaceW'(RxPlaces) &&
+      32'(rx_places_q) == 32'(fb_rx_held) + 32'(rx_backlog_count) + 32'(rx_count))
+  else $error("rcc_ingress: %0d receive places held against the beats held", rx_places_q);
+  a_probe_places :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_places_q <= ProbePlaceW'(ProbeDepth) &&
+      32'(probe_places_q) == 32'(fb_probe_held) + 32'(probe_count))
+  else $error("rcc_ingress: %0d probe places held against the beats held", probe_places_q);
+
+  // Port rule. s_axis_fb takes a beat only in a cycle that starts with a
+  // free receive place and a free probe place, and after a cycle in which
+  // no receive command waited. Every cause of a low tready is named here.
+  a_fb_ready_places :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_fb_tready |-> rx_places_q < RxPlaceW'(RxPlaces) &&
+      probe_places_q < ProbePlaceW'(ProbeDepth))
+  else $error("rcc_ingress: feedback beat offered a place that is held");
+  a_fb_ready_command :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_rx_wait |=> !s_axis_fb_tready)
+  else $error("rcc_ingress: feedback port open while a receive command waits");
+  a_fb_ready_causes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && room_ok && spaced_next && held_next <= OccupancyW'(FbAhead) && !cmd_rx_wait ##1
+      port_enable_i && fb_entries != 2'd2 && rx_places_q < RxPlaceW'(RxPlaces) &&
+      probe_places_q < ProbePlaceW'(ProbeDepth) |-> s_axis_fb_tready)
+  else $error("rcc_ingress: feedback port closed for no stated cause");
 
   // Receive beats in the backlog are younger than those in the output stage
   a_rx_backlog_behind :

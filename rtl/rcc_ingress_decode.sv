@@ -32,6 +32,12 @@ module rcc_ingress_decode
     output logic [1:0] fb_entries_o,
     output logic [1:0] req_entries_o,
 
+    // Receive and probe kinds, before the checks
+    output logic fb_in_rx_o,
+    output logic fb_in_probe_o,
+    output logic fb_head_rx_o,
+    output logic fb_head_probe_o,
+
     // Feedback head
     output logic                     fb_head_valid_o,
     input  logic                     fb_head_ready_i,
@@ -109,6 +115,12 @@ module rcc_ingress_decode
   end
 
   assign fb_entries_o = fb_entries_q;
+
+  // Kinds that leave for the grant scheduler or the path selector
+  assign fb_in_rx_o = s_axis_fb_tdata.kind == FbRts || s_axis_fb_tdata.kind == FbRxProg;
+  assign fb_in_probe_o = s_axis_fb_tdata.kind == FbProbeAck;
+  assign fb_head_rx_o = fb_head.kind == FbRts || fb_head.kind == FbRxProg;
+  assign fb_head_probe_o = fb_head.kind == FbProbeAck;
 
   // Feedback decode and checks
   rcc_drop_e fb_reason;

@@ -1,4 +1,5 @@
-"""Unit tests of event ingress: issue order, event time, issue bound and the internal share."""
+"""Unit tests of event ingress: issue order, event time, issue bound, the internal share and the
+receive and probe places."""
 
 import random
 from collections import defaultdict, deque
@@ -24,8 +25,12 @@ DENY_LIMIT = 32  # cycles a bank is kept from the pops before the ports space th
 WAIT_WEIGHT = 4  # a cycle in which pops wait counts this many
 SPACING = 3  # cycles between events taken while spacing
 
+RX_PLACES = 17  # receive beats and commands held from transfer to the grant scheduler
+PROBE_PLACES = 4  # PROBE_ACK beats held from transfer to the path selector
+
 EV_ACK, EV_POST, EV_RTO = 1, 5, 10
 INTERNAL_OPS = {1: 6, 3: 8, 4: 9}  # command op to event kind
+RX_OPS = {5: 2, 6: 3}  # receive command op to receive event kind
 RX_RTS = 0
 
 CMD_ARGS = [("rate", 32), ("dest", 16), ("path", 4), ("policy", 2), ("cls", 3), ("mode", 2)]
@@ -34,6 +39,7 @@ EVT = Struct("rcc_fb_evt_t", [("t_in", 64)] + CMD_ARGS + [
     ("qdepth", 16), ("ts_echo", 64), ("offset", 32), ("flow", 16), ("gen", 8),
     ("path_evt", 4), ("ecn", 1), ("cnp", 1), ("kind", 4)])
 RX_EVT = Struct("rcc_rx_evt_t", [("cls", 3), ("offset", 32), ("flow", 16), ("gen", 8), ("kind", 2)])
+PROBE = Struct("rcc_probe_ack_t", [("dest", 16), ("path", 4)])
 
 
 def bank_of(flow):
@@ -48,6 +54,8 @@ class IngressModel:
     def __init__(self):
         self.pending = defaultdict(deque)  # (flow, internal) -> deque of (key, t_in)
         self.rx = deque()
+        self.rx_cmd = deque()  # receive commands, in order among themselves
+        self.probe = deque()
         self.errors = []
         self.issued = 0
         self.worst = 0
@@ -102,7 +110,16 @@ class Bench:
         self.cmd_on = False
         self.rto_on = False
         self.rts_share = 0.0
+        self.probe_share = 0.0
+        self.rx_cmd_share = 0.0  # commands that go to the receive side
         self.rx_ready = 1.0
+        self.probe_ready = 1.0
+        self.rx_places = 0  # places held at the start of the cycle, counted at the unit's ports
+        self.probe_places = 0
+        self.rx_cmd_waited = False
+        self.rule_errors = 0
+        self.fb_ready_cycles = 0
+        self.req_taken = 0
         self.fb_beat = None
         self.req_beat = None
         self.cmd = None
@@ -135,8 +152,12 @@ class Bench:
     def new_fb(self):
         flow = self.ext_flow()
         key = self.next_seq()
-        if self.rng.random() < self.rts_share:
+        draw = self.rng.random()
+        if draw < self.rts_share:
             return (flow, None, key, pack_fb(FbType.RTS, flow, offset=key))
+        if draw < self.rts_share + self.probe_share:
+            dest, path = self.rng.randrange(4096), self.rng.randrange(16)
+            return (flow, "probe", (dest, path), pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=path))
         return (flow, ("ext", key), key, pack_fb(FbType.ACK, flow, offset=key))
 
     def new_req(self):
@@ -146,8 +167,12 @@ class Bench:
 
     def new_cmd(self):
         flow = self.rng.randrange(EXT_FLOWS, NUM_FLOWS)
-        op = self.rng.choice(sorted(INTERNAL_OPS))
         key = self.next_seq()
+        if self.rng.random() < self.rx_cmd_share:
+            op = self.rng.choice(sorted(RX_OPS))
+            cls = self.rng.randrange(8)
+            return (flow, ("rx", RX_OPS[op], cls), CMD.pack(rate=key, flow=flow, op=op, cls=cls))
+        op = self.rng.choice(sorted(INTERNAL_OPS))
         return (flow, ("cmd", key), CMD.pack(rate=key, flow=flow, op=op))
 
     def new_rto(self):
@@ -211,15 +236,25 @@ class Bench:
                 dut.rto_deadline_i.value = self.rto[1][1]
             rx_ready = int(self.rng.random() < self.rx_ready)
             dut.rx_ready_i.value = rx_ready
+            probe_ready = int(self.rng.random() < self.probe_ready)
+            dut.probe_ready_i.value = probe_ready
             await Timer(1, unit="ns")
 
             # What the next edge takes
             now = int(dut.now_o.value)
             self.cycles += 1
-            if self.fb_beat is not None and int(dut.s_axis_fb_tready.value):
+            fb_ready = int(dut.s_axis_fb_tready.value)
+            self.check_rule(now, fb_ready)
+            if fb_ready:
+                self.fb_ready_cycles += 1
+            if self.fb_beat is not None and fb_ready:
                 flow, key, offset, _ = self.fb_beat
                 if key is None:
                     self.model.rx.append((flow, offset))
+                    self.rx_places += 1
+                elif key == "probe":
+                    self.model.probe.append(offset)
+                    self.probe_places += 1
                 else:
                     self.model.take(flow, False, key, now)
                 self.fb_taken += 1
@@ -227,7 +262,16 @@ class Bench:
             if self.req_beat is not None and int(dut.s_axis_req_tready.value):
                 flow, key, _, _ = self.req_beat
                 self.model.take(flow, False, key, now)
+                self.req_taken += 1
                 self.req_beat = None
+            self.rx_cmd_waited = False
+            if self.cmd is not None and self.cmd[1][0] == "rx":
+                if int(dut.cmd_ready_o.value):
+                    self.model.rx_cmd.append((self.cmd[0], self.cmd[1][1], self.cmd[1][2]))
+                    self.rx_places += 1
+                    self.cmd = None
+                else:
+                    self.rx_cmd_waited = True
             if self.cmd is not None and int(dut.cmd_ready_o.value):
                 self.model.take(self.cmd[0], True, self.cmd[1], now)
                 self.cmd = None
@@ -242,8 +286,17 @@ class Bench:
                 issue_bank = bank_of(evt.flow)
             self.update_room(now, issue_bank)
             if int(dut.rx_valid_o.value) and rx_ready:
+                self.rx_places -= 1
                 rx = RX_EVT.unpack(dut.rx_evt_o.value)
-                if not self.model.rx:
+                if rx.kind in RX_OPS.values():
+                    if not self.model.rx_cmd:
+                        self.model.errors.append(f"cycle {now}: receive command {rx} never sent")
+                    elif (rx.flow, rx.kind, rx.cls) != self.model.rx_cmd[0]:
+                        self.model.errors.append(f"cycle {now}: receive command {rx}, expected "
+                                                 f"{self.model.rx_cmd[0]}")
+                    else:
+                        self.model.rx_cmd.popleft()
+                elif not self.model.rx:
                     self.model.errors.append(f"cycle {now}: receive event of flow {rx.flow} "
                                              "never sent")
                 else:
@@ -251,12 +304,34 @@ class Bench:
                     if (rx.kind, rx.flow, rx.offset) != (RX_RTS, flow, offset):
                         self.model.errors.append(f"cycle {now}: receive event {rx}, expected "
                                                  f"RTS of flow {flow} at {offset}")
+            if int(dut.probe_valid_o.value) and probe_ready:
+                self.probe_places -= 1
+                probe = PROBE.unpack(dut.probe_o.value)
+                if not self.model.probe:
+                    self.model.errors.append(f"cycle {now}: PROBE_ACK {probe} never sent")
+                elif (probe.dest, probe.path) != self.model.probe.popleft():
+                    self.model.errors.append(f"cycle {now}: PROBE_ACK {probe} out of order")
 
             # The transmit side pops outside the held banks and reads next cycle
             hold = int(dut.tx_bank_hold_o.value)
             self.holds.append((now, hold, int(dut.s_axis_fb_tready.value)))
             free = [bank for bank in range(BANKS) if not (hold >> bank) & 1]
             self.tx_read = self.rng.choice(free) if free else None
+
+    def check_rule(self, now, fb_ready):
+        """s_axis_fb takes a beat only in a cycle that starts with a free receive place and a free
+        probe place, and never in the cycle after one in which a receive command waited."""
+        broken = None
+        if fb_ready and self.rx_places >= RX_PLACES:
+            broken = f"{self.rx_places} receive places held"
+        elif fb_ready and self.probe_places >= PROBE_PLACES:
+            broken = f"{self.probe_places} probe places held"
+        elif fb_ready and self.rx_cmd_waited:
+            broken = "a receive command waited in the cycle before"
+        if broken:
+            self.rule_errors += 1
+            if self.rule_errors <= 5:
+                self.model.errors.append(f"cycle {now}: s_axis_fb_tready high with {broken}")
 
     def room_word(self):
         return sum((FB_ROOM - len(held)) << (ROOM_W * bank) for bank, held in enumerate(self.held))
@@ -285,14 +360,20 @@ class Bench:
 
     async def drain(self):
         self.fb_on = self.req_on = self.cmd_on = self.rto_on = False
+        self.rx_ready = self.probe_ready = 1.0
         await self.cycles_wait(100)
 
     def check(self):
         errors = self.model.errors
         if self.model.left():
             errors.append(f"{self.model.left()} events taken but never issued")
-        if self.model.rx:
-            errors.append(f"{len(self.model.rx)} receive events never delivered")
+        if self.model.rx or self.model.rx_cmd:
+            errors.append(f"{len(self.model.rx) + len(self.model.rx_cmd)} receive events never "
+                          "delivered")
+        if self.model.probe:
+            errors.append(f"{len(self.model.probe)} PROBE_ACKs never delivered")
+        if self.rule_errors:
+            errors.append(f"{self.rule_errors} cycles broke the receive and probe place rule")
         for line in errors[:20]:
             self.dut._log.error(line)
         assert not errors, f"{len(errors)} errors"
@@ -399,13 +480,16 @@ async def test_feedback_rate(dut):
 
 @cocotb.test()
 async def test_receive_backpressure(dut):
-    """RTS beats wait for the receive side: order and event time hold, and the beats behind them wait."""
+    """RTS, PROBE_ACK and receive commands while the receive side and the path selector take
+    their events at random: order, event time and the issue bound of every event behind them."""
     bench = Bench(dut, seed=14)
-    bench.model.bound = False
     await bench.start()
     bench.fb_on = bench.req_on = bench.cmd_on = True
     bench.rts_share = 0.2
+    bench.probe_share = 0.1
+    bench.rx_cmd_share = 0.3
     bench.rx_ready = 0.3
+    bench.probe_ready = 0.3
     await bench.cycles_wait(5000)
     await bench.drain()
     dut._log.info(f"FIGURE ingress_receive_backpressure issued {bench.model.issued}, "
@@ -473,4 +557,102 @@ async def test_transmit_share(dut):
     bench.pop_wait = 0
     await bench.drain()
     dut._log.info(f"FIGURE ingress_share_worst_wait {bench.model.worst} cycles")
+    bench.check()
+
+
+@cocotb.test()
+async def test_receive_places(dut):
+    """With the receive side stopped, s_axis_fb takes exactly 17 RTS beats and then nothing,
+    while requests go on within their bound. A receive command waits until the receive side
+    takes an event, and the port stays closed meanwhile. The same for 4 PROBE_ACKs."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    bench.rx_ready = 0.0
+    bench.rts_share = 1.0
+    bench.fb_on = bench.req_on = True
+    await bench.cycles_wait(300)
+    taken, req0 = bench.fb_taken, bench.req_taken
+    await bench.cycles_wait(200)
+    req_rate = (bench.req_taken - req0) / 200
+    dut._log.info(f"FIGURE ingress_receive_places {taken} RTS taken with the receive side "
+                  f"stopped, requests {req_rate:.3f} per cycle meanwhile")
+    if taken != RX_PLACES or bench.fb_taken != taken:
+        bench.model.errors.append(f"{bench.fb_taken} RTS taken with the receive side stopped, "
+                                  f"expected {RX_PLACES}")
+    if req_rate < 0.95:
+        bench.model.errors.append(f"requests taken at {req_rate:.3f} per cycle beside a stopped "
+                                  "receive side")
+
+    # A receive command behind full places goes once the receive side takes one event
+    bench.rx_cmd_share = 1.0
+    bench.cmd_on = True
+    await bench.cycles_wait(100)
+    if bench.model.rx_cmd:
+        bench.model.errors.append("receive command taken with every place held")
+    bench.cmd_on = False
+    bench.rx_ready = 1.0
+    await bench.cycles_wait(100)
+    bench.rx_ready = 0.0
+    await bench.cycles_wait(100)
+    if bench.cmd is not None:
+        bench.model.errors.append("receive command still waiting after the places were freed")
+
+    # PROBE_ACK beats alone
+    bench.fb_on = False
+    bench.rx_ready = 1.0
+    await bench.cycles_wait(50)
+    bench.rts_share, bench.probe_share = 0.0, 1.0
+    bench.probe_ready = 0.0
+    start = bench.fb_taken
+    bench.fb_on = True
+    await bench.cycles_wait(200)
+    taken = bench.fb_taken - start
+    dut._log.info(f"FIGURE ingress_probe_places {taken} PROBE_ACKs taken with the path selector "
+                  "stopped")
+    if taken != PROBE_PLACES:
+        bench.model.errors.append(f"{taken} PROBE_ACKs taken with the path selector stopped, "
+                                  f"expected {PROBE_PLACES}")
+
+    # Both kinds at one per cycle with their outputs free
+    bench.probe_ready = 1.0
+    bench.rts_share, bench.probe_share = 0.5, 0.5
+    await bench.cycles_wait(100)
+    start, cycles0 = bench.fb_taken, bench.cycles
+    await bench.cycles_wait(1000)
+    rate = (bench.fb_taken - start) / (bench.cycles - cycles0)
+    dut._log.info(f"FIGURE ingress_receive_probe_rate {rate:.4f}")
+    if rate < 0.98:
+        bench.model.errors.append(f"RTS and PROBE_ACK taken at {rate:.4f} per cycle with their "
+                                  "outputs free")
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_receive_stall_bound(dut):
+    """Every source busy, a fifth of the feedback RTS and a tenth PROBE_ACK, while the receive
+    side and the path selector stop for up to 400 cycles at a time: every event keeps its issue
+    bound and the request port keeps taking beats during each stop."""
+    bench = Bench(dut, seed=18)
+    await bench.start()
+    bench.fb_on = bench.req_on = bench.cmd_on = bench.rto_on = True
+    bench.rts_share = 0.2
+    bench.probe_share = 0.1
+    bench.rx_cmd_share = 0.2
+    worst_req = 1.0
+    for round_index in range(12):
+        stop = bench.rng.randrange(100, 401)
+        bench.rx_ready = 0.0 if round_index % 3 != 2 else 1.0
+        bench.probe_ready = 0.0 if round_index % 3 != 1 else 1.0
+        req0, cycles0 = bench.req_taken, bench.cycles
+        await bench.cycles_wait(stop)
+        worst_req = min(worst_req, (bench.req_taken - req0) / (bench.cycles - cycles0))
+        bench.rx_ready = bench.probe_ready = 0.5
+        await bench.cycles_wait(bench.rng.randrange(20, 200))
+    await bench.drain()
+    dut._log.info(f"FIGURE ingress_receive_stall issued {bench.model.issued}, worst wait "
+                  f"{bench.model.worst} cycles, requests at least {worst_req:.3f} per cycle "
+                  "during a stop")
+    if worst_req < 0.3:
+        bench.model.errors.append(f"requests taken at {worst_req:.3f} per cycle during a stop")
     bench.check()
