@@ -812,21 +812,21 @@ module rcc_ingress
   // Issue bound. It is checked while the time base steps by one.
   localparam int unsigned HistoryW = 2 * IssueBound;
   logic [   TimeW-1:0] now_last_q;
-  logic [HistoryW-1:0] time_step_q;
+  logic [HistoryW-1:0] time_jump_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_last_q  <= '0;
-      time_step_q <= '1;
+      time_jump_q <= '1;
     end else begin
       now_last_q  <= now_i;
-      time_step_q <= {time_step_q[HistoryW-2:0], now_i != now_last_q + TimeW'(1)};
+      time_jump_q <= {time_jump_q[HistoryW-2:0], now_i != now_last_q + TimeW'(1)};
     end
   end
 
   a_issue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid_o && time_step_q == '0 |-> now_i - issue_evt_o.t_in <= TimeW'(IssueBound))
+      issue_valid_o && time_jump_q == '0 |-> now_i - issue_evt_o.t_in <= TimeW'(IssueBound))
   else
     $error(
         "rcc_ingress: flow %0d issued %0d cycles after its transfer",

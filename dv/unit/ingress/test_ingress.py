@@ -656,3 +656,22 @@ async def test_receive_stall_bound(dut):
     if worst_req < 0.3:
         bench.model.errors.append(f"requests taken at {worst_req:.3f} per cycle during a stop")
     bench.check()
+
+
+@cocotb.test()
+async def test_probe_stall_bound(dut):
+    """ACKs, POSTs and a tenth PROBE_ACK while the path selector stops for 100 to 400 cycles at
+    a time, as a run of samples makes it: every event keeps its issue bound."""
+    bench = Bench(dut, seed=19)
+    await bench.start()
+    bench.fb_on = bench.req_on = True
+    bench.probe_share = 0.1
+    for _ in range(8):
+        bench.probe_ready = 0.0
+        await bench.cycles_wait(bench.rng.randrange(100, 401))
+        bench.probe_ready = 0.5
+        await bench.cycles_wait(bench.rng.randrange(20, 200))
+    await bench.drain()
+    dut._log.info(f"FIGURE ingress_probe_stall issued {bench.model.issued}, worst wait "
+                  f"{bench.model.worst} cycles")
+    bench.check()
