@@ -783,3 +783,64 @@ the README's known issues.
        of patience, judged by the scoreboard, the model's READ and counters,
        the byte bound for the class with the larger quantum and the slow
        class's pace).
+   * - RL35
+     - RTS beats on every cycle for a long time while the grant scheduler
+       runs promotions, releases and relists ahead of receive events. The
+       16-entry receive backlog fills, the next RTS waits at the head of the
+       feedback skid buffer, and every ACK and POST taken behind it waits
+       too. In the unit test an ACK issued 372 cycles after its transfer,
+       and the request port fell to 0.02 beats per cycle. At the top the
+       context store's latency assertion would fire, which the exemption for
+       events behind a receive beat (RL5) did not allow for.
+     - high
+     - Ingress takes a beat on s_axis_fb only while its receive queue has a
+       place for it (17 places, held from transfer until the grant scheduler
+       takes the event). A receive beat then leaves in its turn, and the
+       exemption is gone from the specification.
+     - test_ingress.test_receive_stall_bound,
+       test_ingress.test_receive_backpressure (issue bound now checked),
+       test_ingress.test_receive_places
+   * - RL36
+     - PROBE_ACKs behind a run of back-to-back ACKs, which keep the path
+       selector's update slot busy. The 2-entry probe output fills, a
+       PROBE_ACK waits at the skid head and the events behind it miss their
+       bound, as in RL35. In the unit test an ACK issued 360 cycles after
+       its transfer.
+     - high
+     - Probe places as for receive beats. The probe queue holds 4, which
+       keeps one PROBE_ACK a cycle through the registered tready.
+     - test_ingress.test_probe_stall_bound,
+       test_ingress.test_receive_stall_bound, test_ingress.test_receive_places
+   * - RL37
+     - With receive beats given the queue ahead of receive commands, an
+       RTS on every cycle that the grant scheduler takes as it comes keeps
+       an RX_SETUP out for as long as the run lasts. With commands first, as
+       before, the beat at the skid head waits a cycle and so do the events
+       behind it.
+     - medium
+     - A beat keeps priority. A command takes a place only in a cycle
+       without a receive beat and with a place left beyond one for the
+       port, and s_axis_fb takes nothing while a command waits.
+     - test_ingress.test_receive_places (command behind full places),
+       test_ingress.test_receive_backpressure (receive commands among the
+       beats), assertion a_fb_ready_command
+   * - RL38
+     - Counting all 18 entries of the backlog and the output stage as
+       places. The backlog refuses a push while full even in a cycle in
+       which it pops. After the output stage pops from 2 to 1 with 16 beats
+       in the backlog, 17 places are held, so the port may take one more
+       beat, and that beat meets a full backlog when it arrives.
+     - medium
+     - 17 places, so a push always finds the backlog below 16.
+     - assertions a_rx_beat_room and a_rx_places in every ingress and
+       top-level run, test_ingress.test_receive_places
+   * - RL39
+     - The ingress issue-bound assertion skipped every event within 12
+       cycles of a receive or probe beat that waited, so RL35 and RL36
+       passed it.
+     - low
+     - The assertion checks every issue while the time base steps by one.
+       Further assertions tie tready to the places and name every cause of
+       a low tready on s_axis_fb.
+     - every ingress and top-level run (a_issue_bound, a_fb_ready_places,
+       a_fb_ready_causes)

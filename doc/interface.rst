@@ -977,10 +977,8 @@ Feedback latency
 An event changes FB (the interval included) within 16 cycles of its
 transfer on s_axis_fb or s_axis_req, queueing included, for any traffic on
 the ports. Ingress holds tready low rather than take an event that it could
-not issue in time, so an event that is refused has no latency yet. The one
-exception is an event taken behind a receive or probe beat, as given at the
-end of this section. The budget is split
-between the two units. Ingress issues an event at most 6 cycles after its
+not issue in time, so an event that is refused has no latency yet. The budget
+is split between the two units. Ingress issues an event at most 6 cycles after its
 transfer (2 cycles without queueing), and the feedback pipeline writes FB
 exactly 10 cycles after the issue, whatever the event and the load. The
 write enters the bank's write buffer, where every later read finds it. The
@@ -1120,10 +1118,47 @@ of it and can meet one transmit read, which also gives 6 cycles from
 joining. Spacing only delays events at the ports, so it costs no event its
 bound.
 
-An event that ingress takes behind an RTS, RX_PROG or PROBE_ACK beat waits
-for that beat to leave, and such a beat waits for the receive side or the
-path selector to take it. The 6-cycle bound holds while those outputs take
-their events as they come.
+Receive and probe places
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+RTS and RX_PROG beats go on to the grant scheduler and PROBE_ACK beats to the
+path selector, each through a queue in ingress. Neither unit takes them at a
+fixed rate, because the grant scheduler issues its own promotions, releases
+and relists ahead of receive events, and the path selector takes a PROBE_ACK
+only in a cycle without a sample. Ingress therefore takes such a beat only
+when its queue has a place for it. The beat then leaves the skid buffer in
+its arrival turn, and no event taken after it waits for either unit. The
+places are counted as follows:
+
+- A receive place is held by an RTS or RX_PROG beat from the cycle after its
+  transfer until the grant scheduler takes it or ingress drops it, and by a
+  receive command (RX_SETUP, RX_TEARDOWN) from the cycle after it is accepted
+  until the grant scheduler takes it. There are 17 receive places.
+- A probe place is held by a PROBE_ACK beat from the cycle after its transfer
+  until the path selector takes it or ingress drops it. There are 4 probe
+  places.
+
+The tready of s_axis_fb is low in a cycle that starts with all 17 receive
+places or all 4 probe places held, and in the cycle after one in which a
+receive command waited for a place. A receive command takes a place only in
+a cycle in which no RTS or RX_PROG beat enters the queue, and only if a
+place is left after one for a beat that s_axis_fb may take in that cycle.
+Because the port stays closed while the command waits, a run of receive
+beats cannot keep it out. The tready of s_axis_req does not depend on the
+places.
+
+Together with the admission rules, these are the only reasons for a low
+tready after init. At the ports this means:
+
+- Every ACK, NACK, GRANT, CNP and POST meets the 6-cycle issue bound and the
+  16-cycle latency above, whatever the receive side and the path selector do
+  (FB_LAT_MAX never exceeds 16).
+- An RTS, RX_PROG or PROBE_ACK beat has no latency bound of its own. The
+  port stays closed only while the grant scheduler or the path selector
+  holds back its events, so it is not held without end.
+- Where the admission rules let it, s_axis_fb takes 17 receive beats or 4
+  PROBE_ACKs in a row even when the unit behind takes none of them. When that unit takes its events as they
+  come, the port takes these beats at one per cycle.
 
 Transmit decisions
 ==================
@@ -1497,9 +1532,10 @@ bank are taken at about one per two cycles, while back-to-back events of one
 flow, and events spread over the banks, are taken at one per cycle.
 The grant scheduler runs its promotions, releases and relists ahead of
 receive events, and a burst of RTS over all classes sets off one promotion
-per class. Ingress holds up to 18 receive beats for it (a 2-entry output
-stage and a 16-entry backlog), so such a burst is taken at one per cycle
-while those operations run, and the ports are not held meanwhile.
+per class. Ingress holds up to 17 receive beats and commands for it
+(Receive and probe places), so such a burst is taken at one per cycle while
+those operations run. Under a longer load s_axis_fb closes once the places
+are held, and s_axis_req stays open.
 
 Slots and buckets
 -----------------
