@@ -197,7 +197,7 @@ module rcc_path_choose
   logic         [    NumPaths:0][PathCountW-1:0] c3_low_table_q;
   logic         [  NumPaths-1:0][PathCountW-1:0] c3_high_table_q;
   logic         [     EwmaW-1:0]                 c3_ewma_cur_q;
-  logic         [PathCountW-1:0]                 c3_n_less;
+  logic         [     PathW-1:0]                 c3_n_less;
   logic         [PathCountW-1:0]                 c3_k;
   logic         [PathCountW-1:0]                 c3_i;
   logic         [PathCountW-1:0]                 c3_offset;
@@ -241,12 +241,14 @@ module rcc_path_choose
     end
   end
 
-  // The count is at most NumPaths, so every table index below is in range
+  // The count is at most NumPaths, but its flops hold any value before the
+  // first choice. Only the low PathW bits index the tables, and a count with
+  // its top bit set takes the last entry, so every read stays in range.
   always_comb begin
-    c3_n_less = (c3_n_q == '0) ? '0 : c3_n_q - PathCountW'(1);
+    c3_n_less = (c3_n_q == '0) ? '0 : PathW'(c3_n_q - PathCountW'(1));
     c3_k      = c3_low_table_q[c3_n_less];
-    c3_i      = c3_low_table_q[c3_n_q];
-    c3_offset = c3_high_table_q[c3_n_less[PathW-1:0]];
+    c3_i      = c3_n_q[PathW] ? c3_low_table_q[NumPaths] : c3_low_table_q[c3_n_q[PathW-1:0]];
+    c3_offset = c3_high_table_q[c3_n_less];
     c3_sum    = c3_i + PathCountW'(1) + c3_offset;
     c3_j      = (c3_sum >= c3_n_q) ? c3_sum - c3_n_q : c3_sum;
 
