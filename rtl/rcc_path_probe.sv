@@ -157,16 +157,25 @@ module rcc_path_probe
   // whether it has passed. due_q takes that result a cycle later, which
   // keeps the subtraction off the emit path, and holds it, so a long wait
   // cannot alias it away. An interval of 1 is due at once. The deadline of
-  // an emit in this cycle (now + interval - 1) is summed in the cycle before
-  // from a local copy of now two cycles old, which keeps the adder off the
-  // emit enable and off the load of the time base. A write of the time base
-  // can move the next probe by the size of the jump.
+  // an emit in this cycle (now + interval - 1) is summed over the two cycles
+  // before from now two cycles old, low half first, which keeps the adder
+  // off the emit enable, off the load of the time base and off the register
+  // port. Both halves take the interval of the same cycle. A write of the
+  // time base can move the next probe by the size of the jump.
+  localparam int unsigned HalfW = StampW / 2;
+  localparam int unsigned HighW = StampW - HalfW;
+
   logic [StampW-1:0] now_stamp;
   logic [StampW-1:0] deadline_q;
   logic [StampW-1:0] deadline_ahead_q;  // deadline of an emit in this cycle
   logic [StampW-1:0] since_deadline;
-  logic [StampW-1:0] interval_more_q;  // probe interval + 1
-  logic [StampW-1:0] now_last_q;  // now of the cycle before
+  logic [StampW-1:0] interval_q;
+  logic [ HalfW-1:0] interval_low;
+  logic [   HalfW:0] low_sum;  // low half of the deadline, with its carry
+  logic [   HalfW:0] low_sum_q;
+  logic [ HighW-1:0] high_sum;
+  logic [ HighW-1:0] now_high_q;
+  logic [ HighW-1:0] interval_high_q;
   logic              interval_one_q;
   logic              due_q;
   logic              emit;
@@ -176,18 +185,25 @@ module rcc_path_probe
   logic unused_now;
   assign unused_now     = ^now_i[TimeW-1:StampW];
   assign since_deadline = (now_stamp - deadline_q) & StampMask;
+  assign interval_low   = interval_q[HalfW-1:0];
+  assign low_sum        = {1'b0, now_stamp[HalfW-1:0]} + {1'b0, interval_low} + (HalfW + 1)'(1);
+  assign high_sum       = now_high_q + interval_high_q + HighW'(low_sum_q[HalfW]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_more_q  <= '0;
+      interval_q       <= '0;
       interval_one_q   <= 1'b0;
-      now_last_q       <= '0;
+      low_sum_q        <= '0;
+      now_high_q       <= '0;
+      interval_high_q  <= '0;
       deadline_ahead_q <= '0;
     end else begin
-      interval_more_q  <= probe_interval_i + StampW'(1);
+      interval_q       <= probe_interval_i;
       interval_one_q   <= probe_interval_i == StampW'(1);
-      now_last_q       <= now_stamp;
-      deadline_ahead_q <= (now_last_q + interval_more_q) & StampMask;
+      low_sum_q        <= low_sum;
+      now_high_q       <= now_stamp[StampW-1:HalfW];
+      interval_high_q  <= interval_q[StampW-1:HalfW];
+      deadline_ahead_q <= {high_sum, low_sum_q[HalfW-1:0]} & StampMask;
     end
   end
 
