@@ -220,6 +220,17 @@ package rcc_pkg;
     logic [ClassW-1:0]        cls;
   } rcc_grant_desc_t;
 
+  // TOP-LEVEL PORT WIDTHS
+  localparam int unsigned AxilAddrW = 16;
+  localparam int unsigned AxilDataW = 32;
+  localparam int unsigned AxilStrbW = AxilDataW / 8;
+  localparam int unsigned AxilProtW = 3;
+  localparam int unsigned AxilRespW = 2;
+  localparam int unsigned FbDescW = $bits(rcc_fb_desc_t);
+  localparam int unsigned ReqDescW = $bits(rcc_req_desc_t);
+  localparam int unsigned TxBeatW = $bits(rcc_tx_beat_t);
+  localparam int unsigned GrantDescW = $bits(rcc_grant_desc_t);
+
   // FLOW COMMANDS
   typedef enum logic [2:0] {
     CmdNop        = 3'd0,
