@@ -1004,11 +1004,12 @@ wake, command response and drop report follow one cycle after the write.
    * - 4
      - Rate, window and last_dec, and the deviation of the RTT sample
    * - 5
-     - rttvar, and the reciprocal's normalisation and seed lookup
+     - rttvar, and the reciprocal's normalisation
    * - 6
-     - rto (an RTO's backoff included), and the product of rate and seed
+     - rto (an RTO's backoff included), and the reciprocal's table read (the
+       Newton step's base and slope at the seed)
    * - 7
-     - Newton correction (a product)
+     - Newton product (slope times the mantissa bits below the seed index)
    * - 8
      - Newton sum and rounding
    * - 9
