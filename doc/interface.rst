@@ -1277,8 +1277,9 @@ poppable in that cycle.
 Moving the turn costs no cycle: every class with a due flow that the turn
 passes over gets its QUANTUM in that cycle.
 
-A write to QUANTUM or MTU takes effect one cycle after it. Each pass uses the
-MTU in force at its pop, for its length and for its charge.
+Each pass uses the MTU in force at its pop, for its length and for its
+charge. Writes under traffic gives the cycles in which QUANTUM and MTU writes
+take effect.
 
 A pass ends TxPipeDepth = 14 cycles after its pop, so up to TxPipeDepth + 1
 = 15 passes are in flight at once. The byte bound below, which tests check,
@@ -1928,6 +1929,91 @@ Class c (0 to 7) has a block at 0x0100 + 0x40 x c.
      - RW
      - 90000
      - 1 to 2^(stamp_w-2) cycles
+
+Writes under traffic
+--------------------
+
+A register write is applied in the cycle before its response is offered, so
+the settings hold the new value from the cycle in which bvalid rises (cycle
+B below). All fields of one register change in that cycle. Every class
+register, MTU and HYSTERESIS is a single word, so none of them is ever seen
+half written, and a refused write changes nothing. The pipelines take the
+settings as given below, where "the value of cycle X" is the new value when X
+>= B and the old value otherwise.
+
+In a transmit pass, t is the pass time, which is three cycles after the pop.
+
+.. list-table:: Settings in a transmit pass
+   :header-rows: 1
+   :widths: 28 46 26
+
+   * - Register
+     - Use
+     - Value
+   * - MTU
+     - length, credit checks, charge and refund of the pass
+     - of cycle t - 4
+   * - MODE (both fields), MAX_LAG, RTO_MIN, RTO_MAX
+     - effective mode and policy, restart lag, RTO timer arm
+     - of cycle t + 1
+   * - HYSTERESIS
+     - path choice of a data decision
+     - of cycle t + 8
+   * - QUANTUM
+     - refill of a class whose turn starts, or is passed over, in cycle c
+     - of cycle c - 1
+
+A pass reads each of these registers once and reads no other class register,
+so it never combines an old and a new value of one register.
+
+In a feedback event, i is the issue cycle of the stage table under Feedback
+latency. The context store copies the class registers and MTU into flops, so
+a read in stage k takes the value of cycle i + k - 1.
+
+.. list-table:: Settings in a feedback event
+   :header-rows: 1
+   :widths: 28 46 26
+
+   * - Register
+     - Use
+     - Value
+   * - RATE_MIN, RATE_MAX, AI_RATE, AI_WINDOW, WINDOW_MAX, MD_SHIFT, MTU
+     - rate and window rules
+     - of cycle i + 2
+   * - MODE (mode field)
+     - effective mode of the rules
+     - of cycle i + 2
+   * - TARGET_DELAY
+     - congestion test of the RTT sample
+     - of cycle i + 1
+   * - BDP
+     - snd_una + BDP of the read data
+     - of cycle i + 1
+   * - BDP
+     - offset + BDP, snd_una + BDP and the SETUP window in the rules
+     - of cycle i + 2
+   * - RTO_MIN, RTO_MAX
+     - limits of the apply stage
+     - of cycle i + 1
+   * - RTO_MIN, RTO_MAX
+     - RTO backoff
+     - of cycle i + 4
+   * - RTO_MIN, RTO_MAX
+     - RTO of an RTT sample, span of the timer request
+     - of cycle i + 5
+
+When an older event of the flow is still in the pipeline, the read data of
+stage 2 is replaced by its result, and snd_una + BDP with it. An event issued
+in cycles B - 5 to B - 2 can therefore use the old value of BDP, RTO_MIN or
+RTO_MAX in one step and the new value in a later step. Every other register
+is read once per event.
+
+On the receive side, a grant is cut to the MTU of the cycle in which the
+grant pacer chooses it, and the grant pacer's class refill takes QUANTUM of
+its own cycle. GRANT_LIMIT is compared with the bytes outstanding on every
+slot in every cycle and takes effect one cycle after B. GRANT_TIMEOUT is read
+at each visit of the grant timer scan. Each of these reads takes one whole
+value.
 
 Counters
 --------
