@@ -783,3 +783,60 @@ the README's known issues.
        of patience, judged by the scoreboard, the model's READ and counters,
        the byte bound for the class with the larger quantum and the slow
        class's pace).
+   * - RL45
+     - Synthesis of the full build at the slow corner. The reciprocal's
+       Newton correction, a 13 x 15 product, missed the clock inside the
+       context store (-65.8 ps in the whole block, -108.7 ps with the context
+       store alone), the product of rate and seed missed by 34.2 ps, and the
+       reciprocal alone missed its input budget by 57.1 ps, because the
+       normalising shift and the seed table sat behind a rate that arrives a
+       third into the cycle.
+     - high
+     - The Newton step is computed as x1 = (2 x0 - m_hi x0^2) - x0^2 m_lo,
+       with the base and the slope of every seed in the table and one 14 x
+       11 product. The first stage only normalises, and the table is read in
+       the second. The reciprocal keeps its 5 stages, so FB is still written
+       10 cycles after the issue. Its worst relative error is 2^-16.98.
+     - test_rate_unit (every seed interval at every exponent and 30,000
+       random rates), make synth SYNTH_TOP=rcc_rate_unit (slack 148.7 ps)
+       and SYNTH_TOP=rcc_ctx_store (no failing end point in the reciprocal).
+   * - RL46
+     - Synthesis of the full build. The path selector's probe deadline, the
+       sum of now and the probe interval plus one, was a 32-bit add in one
+       cycle and missed the clock by 128.6 ps at 3 end points.
+     - high
+     - The sum is split over the two cycles before its use, low half and
+       carry first. Both halves take the interval of the same cycle, and the
+       interval is registered at the port before any arithmetic.
+     - test_path_sel, test_paths, test_paths_fail, test_paths_random, make
+       synth SYNTH_TOP=rcc_path_sel (deadline slack 809.8 ps).
+   * - RL47
+     - Before the first choice, the flops of the path choice's up-path count
+       hold any value. A count of 17 to 31 read the 17-entry candidate table
+       past its end, which simulation gives as X and a netlist as any value,
+       so the two could differ from a random initial state.
+     - low
+     - The tables are indexed by the low four bits only, and a count with
+       its top bit set takes the last entry, so every index is in range.
+     - test_path_sel, make synth SYNTH_TOP=rcc_path_sel (no warning of a
+       read past an array's end).
+   * - RL48
+     - A class register write under traffic. A feedback event reads BDP in
+       stages 2 and 3, and RTO_MIN and RTO_MAX in stages 2, 5 and 6, from a
+       copy that follows the registers one cycle behind. An event issued 2
+       to 5 cycles before the write's response uses the old value in one
+       step and the new value in a later one.
+     - low
+     - None yet. The specification gives the cycle of every read. Taking
+       the class word once per event, with the read data, and carrying the
+       fields in the pipeline would give one value per event.
+     - planned
+   * - RL49
+     - An MTU write that lowers MTU, applied in the cycle between a grant's
+       choice and its emission. The grant pacer cut the grant to the old MTU,
+       and its length assertion compares it with the new MTU, so the
+       assertion fires on legal input.
+     - medium
+     - None yet. The assertion should compare the length with the MTU taken
+       at the choice.
+     - planned
