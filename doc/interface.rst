@@ -1938,8 +1938,8 @@ the settings hold the new value from the cycle in which bvalid rises (cycle
 B below). All fields of one register change in that cycle. Every class
 register, MTU and HYSTERESIS is a single word, so none of them is ever seen
 half written, and a refused write changes nothing. The pipelines take the
-settings as given below, where "the value of cycle X" is the new value when X
->= B and the old value otherwise.
+settings as given below. A cycle is named by the value of now in it, and "the
+value of cycle X" is the new value when X >= B and the old value otherwise.
 
 In a transmit pass, t is the pass time, which is three cycles after the pop.
 
