@@ -24,6 +24,7 @@ module rcc_tx_pacer_time
     input logic [1:0][ FlowW-1:0] op_flow_i,
     input logic [1:0][StampW-1:0] op_stamp_i,
     input logic [1:0][ClassW-1:0] op_cls_i,
+    input logic                   op_listed_i,  // the wake's op restarts a listed flow
 
     input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
 
@@ -89,6 +90,7 @@ module rcc_tx_pacer_time
 
   typedef struct packed {
     time_op_e               op;
+    logic                   listed;
     logic [FlowW-1:0] flow;
     logic [StampW-1:0]      stamp;
     logic [ClassW-1:0]      cls;
@@ -134,7 +136,11 @@ module rcc_tx_pacer_time
 
   // OP QUEUES
   // Stores and reads of one bank stay in order in its queue, so a wake reads
-  // the time stored by the sleep before it.
+  // the time stored by the sleep before it. Each queue keeps its oldest op in
+  // a register in front of the rest, so the issue starts from flops. An op
+  // pushed into an empty queue goes straight to that register. One pushed in
+  // the cycle in which the only op issues waits a cycle behind it, which keeps
+  // the issue off the push path.
   time_op_t [1:0] op_in;
   logic [TimeBanks-1:0] tq_push_first;
   logic [TimeBanks-1:0] tq_push_second;
@@ -161,6 +167,7 @@ module rcc_tx_pacer_time
     for (int i = 0; i < 2; i++) begin
       op_in[i].op = op_far_i[i] ? OpStoreFar : op_read_i[i] ? OpRead
                   : op_insert_i[i] ? OpStoreInsert : OpStore;
+      op_in[i].listed = (i == 1) && op_listed_i;
       op_in[i].flow = op_flow_i[i];
       op_in[i].stamp = op_stamp_i[i];
       op_in[i].cls = op_cls_i[i];
@@ -171,21 +178,74 @@ module rcc_tx_pacer_time
     end
   end
 
+  logic [TimeBanks-1:0] head_valid_q;
+  time_op_t [TimeBanks-1:0] head_op_q;
+  logic [TimeBanks-1:0] head_from_push;
+  logic [TimeBanks-1:0] body_push_first;
+  logic [TimeBanks-1:0] body_push_second;
+  time_op_t [TimeBanks-1:0] body_first_data;
+  logic [TimeBanks-1:0] body_pop;
+  logic [TimeBanks-1:0] body_empty;
+  time_op_t [TimeBanks-1:0] body_head;
+  logic [TimeBanks-1:0][TimeCountW-1:0] body_count;
+
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      head_from_push[j] = !head_valid_q[j] && body_empty[j];
+      if (head_from_push[j]) begin
+        body_push_first[j]  = tq_push_first[j] && tq_push_second[j];
+        body_first_data[j]  = op_in[1];
+        body_push_second[j] = 1'b0;
+      end else begin
+        body_push_first[j]  = tq_push_first[j];
+        body_first_data[j]  = op_in[0];
+        body_push_second[j] = tq_push_second[j];
+      end
+      body_pop[j] = !body_empty[j] && (!head_valid_q[j] || tq_pop[j]);
+      tq_head[j]  = head_op_q[j];
+      tq_empty[j] = !head_valid_q[j];
+      tq_count[j] = body_count[j] + TimeCountW'(head_valid_q[j]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+    end else begin
+      for (int j = 0; j < TimeBanks; j++) begin
+        if (body_pop[j]) begin
+          head_valid_q[j] <= 1'b1;
+        end else if (head_from_push[j] && (tq_push_first[j] || tq_push_second[j])) begin
+          head_valid_q[j] <= 1'b1;
+        end else if (tq_pop[j]) begin
+          head_valid_q[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      if (body_pop[j]) head_op_q[j] <= body_head[j];
+      else if (head_from_push[j]) head_op_q[j] <= tq_push_first[j] ? op_in[0] : op_in[1];
+    end
+  end
+
   for (genvar j = 0; j < TimeBanks; j++) begin : g_time_bank
     rcc_fifo_dual_push #(
         .T    (time_op_t),
-        .Depth(TimeQueueDepth)
+        .Depth(TimeQueueDepth - 1)
     ) u_time_queue (
         .clk          (clk),
         .rst_n        (rst_n),
-        .push_first_i (tq_push_first[j]),
-        .data_first_i (op_in[0]),
-        .push_second_i(tq_push_second[j]),
+        .push_first_i (body_push_first[j]),
+        .data_first_i (body_first_data[j]),
+        .push_second_i(body_push_second[j]),
         .data_second_i(op_in[1]),
-        .pop_i        (tq_pop[j]),
-        .data_o       (tq_head[j]),
-        .empty_o      (tq_empty[j]),
-        .count_o      (tq_count[j])
+        .pop_i        (body_pop[j]),
+        .data_o       (body_head[j]),
+        .empty_o      (body_empty[j]),
+        .count_o      (body_count[j])
     );
 
     rcc_ram_sp #(
@@ -294,11 +354,80 @@ module rcc_tx_pacer_time
 
   assign hold_o = hold_q;
 
+  // RESTARTS OF LISTED FLOWS
+  // The store of a restart on a listed flow keeps the walkers off its bank
+  // until it issues. The mark is taken from a register, so the bank counts as
+  // crowded from the second cycle after the push, and the walkers chose their
+  // reads a cycle ahead. A walker read in either of the two cycles after the
+  // push therefore takes the restart's time and class from here instead of
+  // the RAM.
+  localparam int unsigned RestartStages = 2;
+  logic [TimeBanks-1:0][TimeCountW-1:0] listed_count_q;
+  logic [RestartStages-1:0] restart_valid_q;
+  logic [RestartStages-1:0][FlowW-1:0] restart_flow_q;
+  logic [RestartStages-1:0][StampW-1:0] restart_stamp_q;
+  logic [RestartStages-1:0][ClassW-1:0] restart_cls_q;
+  logic [TimeBanks-1:0] restart_hit;
+  logic [TimeBanks-1:0][StampW-1:0] restart_hit_stamp;
+  logic [TimeBanks-1:0][ClassW-1:0] restart_hit_cls;
+  logic [ReadDelay-1:0][TimeBanks-1:0] forward_valid_q;
+  logic [ReadDelay-1:0][TimeBanks-1:0][StampW-1:0] forward_stamp_q;
+  logic [ReadDelay-1:0][TimeBanks-1:0][ClassW-1:0] forward_cls_q;
+
+  // The newest restart of the flow wins.
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
-      crowded_o[j]  = (tq_count[j] >= TimeCountW'(CrowdedLevel));
-      rd_stamp_o[j] = time_rdata[j].stamp;
-      rd_cls_o[j]   = time_rdata[j].cls;
+      restart_hit[j] = 1'b0;
+      restart_hit_stamp[j] = restart_stamp_q[0];
+      restart_hit_cls[j] = restart_cls_q[0];
+      for (int k = RestartStages - 1; k >= 0; k--) begin
+        if (restart_valid_q[k] && (time_bank(
+                restart_flow_q[k]
+            ) == TimeBankW'(j)) && (restart_flow_q[k][FlowW-1:TimeBankW] == walk_row_i[j])) begin
+          restart_hit[j] = 1'b1;
+          restart_hit_stamp[j] = restart_stamp_q[k];
+          restart_hit_cls[j] = restart_cls_q[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_count_q  <= '0;
+      restart_valid_q <= '0;
+      forward_valid_q <= '0;
+    end else begin
+      for (int j = 0; j < TimeBanks; j++) begin
+        listed_count_q[j] <= listed_count_q[j] +
+            TimeCountW'(restart_valid_q[0] && (time_bank(restart_flow_q[0]) == TimeBankW'(j))) -
+            TimeCountW'(tq_pop[j] && tq_head[j].listed);
+      end
+      restart_valid_q <= {restart_valid_q[0], op_valid_i[1] && op_listed_i};
+      forward_valid_q[0] <= walk_req_i & restart_hit;
+      for (int k = 1; k < ReadDelay; k++) forward_valid_q[k] <= forward_valid_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    restart_flow_q <= {restart_flow_q[0], op_flow_i[1]};
+    restart_stamp_q <= {restart_stamp_q[0], op_stamp_i[1]};
+    restart_cls_q <= {restart_cls_q[0], op_cls_i[1]};
+    forward_stamp_q[0] <= restart_hit_stamp;
+    forward_cls_q[0] <= restart_hit_cls;
+    for (int k = 1; k < ReadDelay; k++) begin
+      forward_stamp_q[k] <= forward_stamp_q[k-1];
+      forward_cls_q[k]   <= forward_cls_q[k-1];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < TimeBanks; j++) begin
+      crowded_o[j] = (tq_count[j] >= TimeCountW'(CrowdedLevel)) || (listed_count_q[j] != '0);
+      rd_stamp_o[j] = forward_valid_q[ReadDelay-1][j] ? forward_stamp_q[ReadDelay-1][j]
+                                                      : time_rdata[j].stamp;
+      rd_cls_o[j] = forward_valid_q[ReadDelay-1][j] ? forward_cls_q[ReadDelay-1][j]
+                                                    : time_rdata[j].cls;
     end
   end
 
@@ -381,6 +510,10 @@ module rcc_tx_pacer_time
     end
   end
 
+  // Insert-making ops are never restarts of listed flows.
+  logic unused_granted_listed;
+  assign unused_granted_listed = granted_op.listed;
+
   assign wake_word = wake_pipe_read_q[ReadDelay-1] ? time_rdata[wake_pipe_bank_q[ReadDelay-1]]
                                                    : wake_pipe_word_q[ReadDelay-1];
   always_comb begin
@@ -452,10 +585,9 @@ module rcc_tx_pacer_time
   assert property (one_beside_insert_p)
   else $error("rcc_tx_pacer_time: far store and put-back granted together");
 
-  // Op shadow per flow: queued ops in order, each marked when it is the plain
-  // store of a wake (a restart on a listed flow, or the store beside a direct
-  // restart). Those may still be queued when a walker reads the flow, which
-  // then takes the old time (see the restart rule of the pacer levels).
+  // Op shadow per flow: queued ops in order, each marked when it is the store
+  // beside a direct restart, which no walker can meet because the flow was
+  // idle.
   localparam int unsigned ShadowOps = 8;
   localparam int unsigned ShadowOpW = $clog2(ShadowOps + 1);
   logic [ShadowOps-1:0] shadow_wake_store[Cfg.num_flows];
@@ -508,7 +640,7 @@ module rcc_tx_pacer_time
       end
       for (int i = 0; i < 2; i++) begin
         if (op_valid_i[i] && (op_flow_i[i] == event_flow[e]) && (32'(count) < ShadowOps)) begin
-          marks[count[ShadowOpW-2:0]] = (i == 1) && (op_in[i].op == OpStore);
+          marks[count[ShadowOpW-2:0]] = (i == 1) && (op_in[i].op == OpStore) && !op_listed_i;
           count = count + 1'b1;
         end
       end
@@ -534,10 +666,11 @@ module rcc_tx_pacer_time
   end
 
   // A walker never reads the time of a flow whose listing op is still
-  // queued. The op would write or read the time that the walker takes.
+  // queued, unless the read takes the time of a restart queued in one of the
+  // two cycles before.
   for (genvar j = 0; j < TimeBanks; j++) begin : g_walk_checks
     property walk_after_ops_p;
-      @(posedge clk) disable iff (!rst_n) walk_req_i[j] |-> !walk_guarded[j];
+      @(posedge clk) disable iff (!rst_n) walk_req_i[j] |-> !walk_guarded[j] || restart_hit[j];
     endproperty
     assert property (walk_after_ops_p)
     else

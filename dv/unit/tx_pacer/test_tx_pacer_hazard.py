@@ -108,3 +108,83 @@ async def test_restart_at_cascade(dut):
         cocotb.log.info(f"restart {delta:+d} cycles from the cascade start: left after {left} "
                         f"cycles, old time {old} cycles ahead")
     bench.finish()
+
+
+async def restart_in_walk_round(bench, probe, companions, delta, log):
+    """List probe first and then companions at one level-1 time, all in one
+    time RAM bank, and restart probe delta cycles after the cascade of their
+    slot starts, while the walkers read that bank for the companions."""
+    rng = bench.rng
+    target = bench.now + 4 * L1_SLOT + rng.randint(L1_SLOT // 2, L1_SLOT - 1)
+    started = set()
+
+    def chooser(flow, cls_now):
+        if flow in started:
+            return SLEEP, bench.now + 50
+        started.add(flow)
+        return REINSERT, target
+
+    # The probe goes in first, so it ends its list and is read late in the walk.
+    await bench.step(wake=(probe, 0, True), done=bench.next_done(chooser))
+    while probe not in started or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+    for flow in companions:
+        await bench.step(wake=(flow, 0, True), done=bench.next_done(chooser))
+    while len(started) < len(companions) + 1 or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+
+    cascade = ((target >> 9) - 1) * L1_SLOT + CASCADE_LEAD
+    restart_at = cascade + delta
+    if restart_at - bench.now > 40:
+        await bench.skip(restart_at - bench.now - 30)
+    while bench.now < restart_at:
+        await bench.step(done=bench.next_done(chooser))
+    restart_now = bench.now
+    await bench.step(wake=(probe, 3, True), done=bench.next_done(chooser))
+
+    popped = {}
+    original = bench.model.pop
+
+    def watch(now, flow, pop_cls, bank_ok):
+        popped.setdefault(flow, now)
+        original(now, flow, pop_cls, bank_ok)
+
+    bench.model.pop = watch
+    await run_until_empty(bench, chooser, 8 * L1_SLOT)
+    bench.model.pop = original
+    if probe not in popped:
+        bench.model.error(f"restarted flow {probe} never left (delta {delta})")
+        return
+    left = popped[probe]
+    log.append((delta, left - restart_now, target - restart_now))
+    # The walk reads one flow of the bank per cycle and the probe last of its
+    # list, so every restart here comes before the read of the probe, which
+    # must take it. The flow is then due within the walk and leaves with the
+    # companions that are cascaded before it, far ahead of its old time.
+    if left > restart_now + RESTART_WALK_BOUND:
+        bench.model.error(f"restarted flow {probe} left at {left}, {left - restart_now} cycles after "
+                          f"its restart (old time {target}, delta {delta})")
+    for flow in companions:
+        if flow not in popped:
+            bench.model.error(f"companion flow {flow} never left (delta {delta})")
+
+
+# A restart read by the walk leaves within this many cycles of the restart.
+RESTART_WALK_BOUND = 160
+
+
+@cocotb.test()
+async def test_restart_in_walk(dut):
+    """A restart of a level-1 flow while the cascade of its slot walks its time
+    RAM bank, before the walk reads the flow, takes effect at that read."""
+    bench = Bench(dut, seed=71, budget=200000)
+    await bench.reset()
+    bank_flows = [flow for flow in range(2000, 9000) if time_bank(flow) == 2]
+    log = []
+    for index, delta in enumerate(range(2, 26, 2)):
+        group = bank_flows[index * 48:(index + 1) * 48]
+        await restart_in_walk_round(bench, group[0], group[1:], delta, log)
+    for delta, left, old in log:
+        cocotb.log.info(f"restart {delta:+d} cycles from the cascade start: left after {left} "
+                        f"cycles, old time {old} cycles ahead")
+    bench.finish()
