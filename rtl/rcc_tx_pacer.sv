@@ -350,6 +350,7 @@ module rcc_tx_pacer
       .op_flow_i          (op_flow),
       .op_stamp_i         (op_stamp),
       .op_cls_i           (op_cls),
+      .op_listed_i        (wake_listed),
       .room_i             (level0_room),
       .l1_credit_i        (l1_credit),
       .l1_reappend_want_i (l1_reappend_want),
