@@ -275,8 +275,13 @@ module rcc_wheel_l1
   end
 
   // QUEUE ROOM
-  // A far store or a put-back waits a cycle in the entry stage, so its
-  // kind is formed from registers. It holds its entry meanwhile.
+  // A wake insert, and a far store or a put-back, each wait a cycle in an
+  // entry stage, so their kind is formed from registers and the late level
+  // choice of a wake insert stops at a register. Each holds its entry
+  // meanwhile.
+  logic wake_stage_valid_q;
+  logic [FlowW-1:0] wake_stage_flow_q;
+  logic [StampW-1:0] wake_stage_stamp_q;
   logic stage_valid_q;
   logic [FlowW-1:0] stage_flow_q;
   logic [StampW-1:0] stage_stamp_q;
@@ -285,7 +290,7 @@ module rcc_wheel_l1
   always_comb begin
     room_left = (QueueCountW + 3)'(QueueDepth - 1) - (QueueCountW + 3)'(queue_count)
         - (QueueCountW + 3)'(reserved_i) - (QueueCountW + 3)'(stage_valid_q)
-        + (QueueCountW + 3)'(!queue_empty);
+        - (QueueCountW + 3)'(wake_stage_valid_q) + (QueueCountW + 3)'(!queue_empty);
     if (room_left < 0) credit_o = '0;
     else if (room_left > 3) credit_o = 2'd3;
     else credit_o = 2'(room_left);
@@ -361,15 +366,15 @@ module rcc_wheel_l1
   kind_e stage_kind;
 
   always_comb begin
-    wake_kind = kind_of(ins_stamp_i[0], now_stamp_i);
+    wake_kind = kind_of(wake_stage_stamp_q, now_stamp_i);
     stage_kind = kind_of(stage_stamp_q, now_stamp_i);
-    source[0].flow = ins_flow_i[0];
+    source[0].flow = wake_stage_flow_q;
     source[0].over = (wake_kind == KindOver);
-    source[0].slot = (wake_kind == KindNear) ? near_slot : slot_of(ins_stamp_i[0]);
+    source[0].slot = (wake_kind == KindNear) ? near_slot : slot_of(wake_stage_stamp_q);
     source[1].flow = stage_flow_q;
     source[1].over = (stage_kind == KindOver);
     source[1].slot = (stage_kind == KindNear) ? near_slot : slot_of(stage_stamp_q);
-    source_valid = {stage_valid_q, ins_valid_i[0]};
+    source_valid = {stage_valid_q, wake_stage_valid_q};
     push_first = (source_valid != '0);
     push_second = (source_valid == 2'b11);
     queue_first = source_valid[0] ? source[0] : source[1];
@@ -380,13 +385,17 @@ module rcc_wheel_l1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
+      wake_stage_valid_q <= 1'b0;
     end else begin
       stage_valid_q <= ins_valid_i[1] || reappend_valid;
+      wake_stage_valid_q <= ins_valid_i[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_flow_q  <= ins_valid_i[1] ? ins_flow_i[1] : reappend_flow;
+    wake_stage_flow_q <= ins_flow_i[0];
+    wake_stage_stamp_q <= ins_stamp_i[0];
+    stage_flow_q <= ins_valid_i[1] ? ins_flow_i[1] : reappend_flow;
     stage_stamp_q <= ins_valid_i[1] ? ins_stamp_i[1] : reappend_stamp;
   end
 
@@ -623,7 +632,8 @@ module rcc_wheel_l1
 
   property queue_reserve_p;
     @(posedge clk) disable iff (!rst_n)
-      (32'(queue_count) + 32'(reserved_i) + 32'(stage_valid_q)) <= QueueDepth - 1;
+      (32'(queue_count) + 32'(reserved_i) + 32'(stage_valid_q) + 32'(wake_stage_valid_q))
+      <= QueueDepth - 1;
   endproperty
   assert property (queue_reserve_p)
   else $error("rcc_wheel_l1: insert queue and reserved entries beyond its room");

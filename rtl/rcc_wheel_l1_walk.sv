@@ -91,6 +91,7 @@ module rcc_wheel_l1_walk
   logic [Walkers-1:0] walk_busy_q;
   logic [Walkers-1:0] walk_pend_q;
   logic [Walkers-1:0][FlowW-1:0] walk_cur_q;
+  logic [Walkers-1:0][BankW-1:0] walk_bank_q;
   logic [Lanes-1:0][ReadDelay-1:0] lane_valid_q;
   logic [Lanes-1:0][ReadDelay-1:0][WalkerW-1:0] lane_walker_q;
   logic [Lanes-1:0][ReadDelay-1:0][FlowW-1:0] lane_flow_q;
@@ -138,79 +139,144 @@ module rcc_wheel_l1_walk
   end
 
   // OUTPUT REGISTERS
-  // Each queue head moves into a register that keeps its distance ahead of
-  // now, formed on the load and counted down every cycle, so the level tests
-  // of a cascaded flow start from flops. The register reloads in the cycle
-  // it is taken, so a group still hands over one flow per cycle.
+  // Each queue head moves first into a plain register and then into one
+  // that keeps its distance ahead of now, formed on the load from flops and
+  // counted down every cycle, so neither the queue read nor the subtract
+  // stands before the level tests of a cascaded flow. Both registers reload
+  // in the cycle they are emptied, so a group still hands over one flow per
+  // cycle.
+  logic [1:0] early_valid_q;
+  out_entry_t [1:0] early_q;
   logic [1:0] head_valid_q;
   out_entry_t [1:0] head_q;
   logic [1:0][StampW-1:0] head_diff_q;
+  logic [1:0] head_fits_q;
   logic [1:0] head_take;
   logic [1:0] head_load;
+  logic [1:0] early_load;
+
+  // PUT-BACK BUFFER
+  // Heads that level 0 cannot take wait here for a level-1 entry. A head
+  // enters only while the buffer has room by its registered count, so the
+  // grant of the time RAM, which is formed late, reaches no head register.
+  localparam int unsigned PutBackDepth = 2;
+  logic putback_push;
+  out_entry_t putback_in;
+  logic putback_empty;
+  out_entry_t putback_head;
+  logic [$clog2(PutBackDepth+1)-1:0] putback_count;
+  logic putback_room;
+
+  rcc_fifo_dual_push #(
+      .T    (out_entry_t),
+      .Depth(PutBackDepth)
+  ) u_putback_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_first_i (putback_push),
+      .data_first_i (putback_in),
+      .push_second_i(1'b0),
+      .data_second_i(putback_in),
+      .pop_i        (reappend_ok_i),
+      .data_o       (putback_head),
+      .empty_o      (putback_empty),
+      .count_o      (putback_count)
+  );
+
+  assign putback_room = (putback_count < ($clog2(PutBackDepth + 1))'(PutBackDepth));
 
   // Heads that level 0 takes go there, others back into this wheel, one per
   // cycle. A near time of a class whose level-0 cursor lags too far goes to
-  // the next slot to cascade and is tried again then.
+  // the next slot to cascade and is tried again then. The fit is tested a
+  // cycle ahead against the room of that cycle, which can shrink by one, so
+  // nothing from level 0 reaches the offer to level 0 within a cycle.
   logic [1:0] out_fits;
+  logic [1:0][StampW-1:0] load_diff;
+  logic [1:0][StampW-1:0] hold_diff;
+  logic [1:0] load_fits;
+  logic [1:0] hold_fits;
+
+  function automatic logic fits_ahead(logic [StampW-1:0] diff, logic [DelayW-1:0] room);
+    return is_near(diff) && (delay_of(diff) < room);
+  endfunction
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      load_diff[g] = (early_q[g].stamp - now_next_i) & StampMask;
+      hold_diff[g] = (head_diff_q[g] - 1'b1) & StampMask;
+      load_fits[g] = fits_ahead(load_diff[g], room_i[ClassW'(32'(early_q[g].cls)%Cfg.num_classes)]);
+      hold_fits[g] = fits_ahead(hold_diff[g], room_i[ClassW'(32'(head_q[g].cls)%Cfg.num_classes)]);
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       out_delay_o[g] = delay_of(head_diff_q[g]);
-      out_fits[g] = is_near(head_diff_q[g]) &&
-          (out_delay_o[g] <= room_i[ClassW'(32'(head_q[g].cls)%Cfg.num_classes)]);
+      out_fits[g] = head_fits_q[g];
       out_valid_o[g] = head_valid_q[g] && out_fits[g];
       out_flow_o[g] = head_q[g].flow;
       out_cls_o[g] = head_q[g].cls;
     end
-    reappend_want_o = (head_valid_q[0] && !out_fits[0]) || (head_valid_q[1] && !out_fits[1]);
     reappend = '0;
-    if (head_valid_q[0] && !out_fits[0] && reappend_ok_i) begin
+    if (head_valid_q[0] && !out_fits[0] && putback_room) begin
       reappend[0] = 1'b1;
-    end else if (head_valid_q[1] && !out_fits[1] && reappend_ok_i) begin
+    end else if (head_valid_q[1] && !out_fits[1] && putback_room) begin
       reappend[1] = 1'b1;
     end
+    putback_push = (reappend != '0);
+    putback_in   = reappend[1] ? head_q[1] : head_q[0];
     for (int g = 0; g < 2; g++) begin
-      head_take[g] = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
-      head_load[g] = !out_empty[g] && (!head_valid_q[g] || head_take[g]);
-      out_pop[g]   = head_load[g];
+      head_take[g]  = (out_valid_o[g] && out_ready_i[g]) || reappend[g];
+      head_load[g]  = early_valid_q[g] && (!head_valid_q[g] || head_take[g]);
+      early_load[g] = !out_empty[g] && (!early_valid_q[g] || head_load[g]);
+      out_pop[g]    = early_load[g];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q <= '0;
+      early_valid_q <= '0;
+      head_valid_q  <= '0;
     end else begin
       for (int g = 0; g < 2; g++) begin
-        head_valid_q[g] <= head_load[g] || (head_valid_q[g] && !head_take[g]);
+        early_valid_q[g] <= early_load[g] || (early_valid_q[g] && !head_load[g]);
+        head_valid_q[g]  <= head_load[g] || (head_valid_q[g] && !head_take[g]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < 2; g++) begin
+      if (early_load[g]) early_q[g] <= out_head[g];
       if (head_load[g]) begin
-        head_q[g] <= out_head[g];
-        head_diff_q[g] <= (out_head[g].stamp - now_next_i) & StampMask;
+        head_q[g] <= early_q[g];
+        head_diff_q[g] <= load_diff[g];
+        head_fits_q[g] <= load_fits[g];
       end else begin
-        head_diff_q[g] <= (head_diff_q[g] - 1'b1) & StampMask;
+        head_diff_q[g] <= hold_diff[g];
+        head_fits_q[g] <= hold_fits[g];
       end
     end
   end
 
-  assign reappend_valid_o = (reappend != '0);
-  assign reappend_flow_o  = reappend[1] ? head_q[1].flow : head_q[0].flow;
-  assign reappend_stamp_o = reappend[1] ? head_q[1].stamp : head_q[0].stamp;
+  assign reappend_want_o  = !putback_empty;
+  assign reappend_valid_o = !putback_empty && reappend_ok_i;
+  assign reappend_flow_o  = putback_head.flow;
+  assign reappend_stamp_o = putback_head.stamp;
 
   // Re-appended flows keep their class in the time RAM.
   logic unused_reappend_cls;
-  assign unused_reappend_cls = ^{head_q[0].cls, head_q[1].cls};
+  assign unused_reappend_cls = ^putback_head.cls;
 
-  // Each walker follows one list, one step per read latency. A step reads
-  // the link and the stored time of its flow in the bank of that flow. Two
-  // steps issue per cycle, in banks free of link writes and not crowded by
-  // the pacer's own time RAM ops.
+  // Each walker follows one list. A step reads the link and the stored time
+  // of its flow in the bank of that flow. Two steps issue per cycle, in banks
+  // free of link writes and not crowded by the pacer's own time RAM ops. A
+  // link or head that arrives is registered before its step can be chosen,
+  // so the choice starts from flops and not from the RAM outputs.
   logic [Walkers-1:0] avail;
   logic [Walkers-1:0][FlowW-1:0] avail_flow;
+  logic [Walkers-1:0] arrive;
+  logic [Walkers-1:0][FlowW-1:0] arrive_flow;
   logic [Walkers-1:0] ended;
   logic [Lanes-1:0] ret_valid;
   logic [Lanes-1:0][WalkerW-1:0] ret_walker;
@@ -232,24 +298,26 @@ module rcc_wheel_l1_walk
     for (int w = 0; w < Walkers; w++) begin
       avail[w] = walk_busy_q[w] && !walk_pend_q[w];
       avail_flow[w] = walk_cur_q[w];
+      arrive[w] = 1'b0;
+      arrive_flow[w] = walk_cur_q[w];
       ended[w] = 1'b0;
       if (w < Stripes) begin
         if (load_i[w]) begin
-          avail[w] = 1'b1;
-          avail_flow[w] = head_i[w];
+          arrive[w] = 1'b1;
+          arrive_flow[w] = head_i[w];
         end
       end
       for (int l = 0; l < Lanes; l++) begin
         if (ret_valid[l] && (ret_walker[l] == WalkerW'(w))) begin
-          avail[w] = (ret_next[l] != ret_flow[l]);
-          avail_flow[w] = ret_next[l];
+          arrive[w] = (ret_next[l] != ret_flow[l]);
+          arrive_flow[w] = ret_next[l];
           ended[w] = (ret_next[l] == ret_flow[l]);
         end
       end
     end
     if (over_start_i) begin
-      avail[OverWalker] = 1'b1;
-      avail_flow[OverWalker] = over_head_i;
+      arrive[OverWalker] = 1'b1;
+      arrive_flow[OverWalker] = over_head_i;
     end
   end
 
@@ -258,6 +326,8 @@ module rcc_wheel_l1_walk
   // formed for every walker at once, so no choice waits on another.
   logic [TimeBanks-1:0] bank_taken;
   logic [1:0][OutCountW+1:0] group_load;
+  logic [1:0][2:0] inflight_q;  // steps of a group between choice and return
+  logic [1:0][2:0] inflight_next;
   logic [Walkers-1:0][BankW-1:0] avail_bank;
   logic [Walkers-1:0] rr_upper;
   logic [Walkers-1:0] first_ok;
@@ -282,23 +352,13 @@ module rcc_wheel_l1_walk
     bank_taken = time_crowded_i;
     if (next_write_valid_i) bank_taken[next_write_bank_i] = 1'b1;
     for (int g = 0; g < 2; g++) begin
-      group_load[g] = (OutCountW + 2)'(out_count[g]);
-      for (int l = 0; l < Lanes; l++) begin
-        if (req_valid_q[l] && (group_of(req_walker_q[l]) == g[0])) begin
-          group_load[g] = group_load[g] + 1'b1;
-        end
-        for (int j = 0; j < ReadDelay; j++) begin
-          if (lane_valid_q[l][j] && (group_of(lane_walker_q[l][j]) == g[0])) begin
-            group_load[g] = group_load[g] + 1'b1;
-          end
-        end
-      end
-      room_one[g] = group_load[g] < (OutCountW + 2)'(OutDepth);
-      room_two[g] = group_load[g] < (OutCountW + 2)'(OutDepth - 1);
+      group_load[g] = (OutCountW + 2)'(out_count[g]) + (OutCountW + 2)'(inflight_q[g]);
+      room_one[g]   = group_load[g] < (OutCountW + 2)'(OutDepth);
+      room_two[g]   = group_load[g] < (OutCountW + 2)'(OutDepth - 1);
     end
 
     for (int w = 0; w < Walkers; w++) begin
-      avail_bank[w] = bank_of_flow(avail_flow[w]);
+      avail_bank[w] = walk_bank_q[w];
       rr_upper[w]   = (WalkerW'(w) >= walk_rr_q);
       first_ok[w]   = avail[w] && !bank_taken[avail_bank[w]] && room_one[group_of(WalkerW'(w))];
     end
@@ -340,6 +400,22 @@ module rcc_wheel_l1_walk
     end
   end
 
+  // Steps of each group in flight, counted so that the room test starts from
+  // flops
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      inflight_next[g] = inflight_q[g];
+      for (int l = 0; l < Lanes; l++) begin
+        if (issue_valid[l] && (group_of(issue_walker[l]) == g[0])) begin
+          inflight_next[g] = inflight_next[g] + 1'b1;
+        end
+        if (ret_valid[l] && (group_of(ret_walker[l]) == g[0])) begin
+          inflight_next[g] = inflight_next[g] - 1'b1;
+        end
+      end
+    end
+  end
+
   // Returned steps enter the output queue of their group.
   always_comb begin
     for (int g = 0; g < 2; g++) begin
@@ -364,12 +440,13 @@ module rcc_wheel_l1_walk
       lane_valid_q <= '0;
       walk_rr_q <= '0;
       req_valid_q <= '0;
+      inflight_q <= '0;
     end else begin
       for (int w = 0; w < Walkers; w++) begin
         if (issued[w]) begin
           walk_busy_q[w] <= 1'b1;
           walk_pend_q[w] <= 1'b1;
-        end else if (avail[w]) begin
+        end else if (arrive[w]) begin
           walk_busy_q[w] <= 1'b1;
           walk_pend_q[w] <= 1'b0;
         end else if (ended[w]) begin
@@ -383,13 +460,17 @@ module rcc_wheel_l1_walk
         lane_valid_q[l][0] <= req_valid_q[l];
         for (int j = 1; j < ReadDelay; j++) lane_valid_q[l][j] <= lane_valid_q[l][j-1];
       end
+      inflight_q <= inflight_next;
       if (issued != '0) walk_rr_q <= (walk_rr_q == WalkerW'(Walkers - 1)) ? '0 : walk_rr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int w = 0; w < Walkers; w++) begin
-      if (avail[w]) walk_cur_q[w] <= avail_flow[w];
+      if (arrive[w]) begin
+        walk_cur_q[w]  <= arrive_flow[w];
+        walk_bank_q[w] <= bank_of_flow(arrive_flow[w]);
+      end
     end
     for (int l = 0; l < Lanes; l++) begin
       req_walker_q[l] <= issue_walker[l];
@@ -415,6 +496,28 @@ module rcc_wheel_l1_walk
     endproperty
     assert property (out_room_p)
     else $error("rcc_wheel_l1_walk: output queue %0d overflow", g);
+  end
+
+  // The running count matches the steps in the request and lane stages.
+  for (genvar g = 0; g < 2; g++) begin : g_inflight_checks
+    logic [2:0] staged;
+    always_comb begin
+      staged = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (req_valid_q[l] && (group_of(req_walker_q[l]) == g[0])) staged = staged + 1'b1;
+        for (int j = 0; j < ReadDelay; j++) begin
+          if (lane_valid_q[l][j] && (group_of(lane_walker_q[l][j]) == g[0])) staged = staged + 1'b1;
+        end
+      end
+    end
+    property inflight_count_p;
+      @(posedge clk) disable iff (!rst_n) inflight_q[g] == staged;
+    endproperty
+    assert property (inflight_count_p)
+    else
+      $error(
+          "rcc_wheel_l1_walk: group %0d in-flight count %0d, %0d staged", g, inflight_q[g], staged
+      );
   end
 
   property lanes_distinct_p;
