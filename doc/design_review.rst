@@ -747,14 +747,23 @@ the README's known issues.
        lost or listed twice, and the first pass stays within the 2^21
        cycles of Timing bounds.
      - low
-     - Not fixed. The fix would mark the store of a restart on a listed
-       flow and report a bank that holds one as crowded, so that the
-       walkers leave the bank from the next cycle. Stores of direct
-       restarts must not crowd a bank, because a setup burst brings them
-       at one per cycle.
-     - test_tx_pacer_hazard.test_restart_at_cascade (checks the bound, not
-       the stricter rule), and the time RAM assertion walk_after_ops_p,
-       which leaves out exactly this store.
+     - The pacer marks the store of a restart on a listed flow. A time RAM
+       bank counts as crowded for the walkers from the second cycle after
+       such a store is queued until it issues, and a walker read in either
+       of the two cycles after the push takes the restart's time and class
+       from the store. The restart so takes effect at the first read of the
+       entry after the pacer takes the wake, as Pacer levels now states.
+       Stores of direct restarts are not marked, because a setup burst
+       brings them at one per cycle and no walker can meet them.
+     - test_tx_pacer_hazard.test_restart_in_walk (12 restarts from 2 to 24
+       cycles after the cascade start, the probe last of its list behind 47
+       flows of its time bank; on a copy of the RTL without the fix every
+       one left after its old time, up to 977 cycles after the restart),
+       test_tx_pacer_hazard.test_restart_at_cascade, and the time RAM
+       assertion walk_after_ops_p, which now takes these stores in.
+       test_pacer_rules.test_setup_during_cascade checks the rule at the
+       top level but passed on the RTL without the fix as well, because the
+       walk there left the bank for two cycles after the store was queued.
    * - RL24
      - Eight RTS beats for receive entries in eight classes, spread over the
        receive banks, then a ninth receive beat, on consecutive cycles. The
@@ -783,3 +792,51 @@ the README's known issues.
        of patience, judged by the scoreboard, the model's READ and counters,
        the byte bound for the class with the larger quantum and the slow
        class's pace).
+   * - RL25
+     - Synthesized alone at the full configuration, the transmit pacer
+       missed 450 MHz at the level-1 walkers' head registers by 175.7 ps.
+       A head took the output queue read and a 32-bit subtract, and through
+       the put-back grant it also waited on the time RAM queue heads, their
+       delay tests and grants. After routing, on older RTL, the walkers'
+       step choice missed by 322.8 ps from the time base to the round-robin
+       register, because each step was chosen from the link and head RAM
+       data of the same cycle.
+     - medium
+     - A link or head that arrives is registered before its next step is
+       chosen, so a list advances by at most one entry per 4 cycles, and
+       the steps in flight of each output group are counted in a register.
+       A cascaded flow passes a plain register and then the register of its
+       distance ahead of now, whose fit in level 0 is tested a cycle ahead
+       against the room of that cycle with one cycle of margin. Flows that
+       level 0 cannot take wait in a put-back buffer of 2 entries, which
+       takes them by its registered count, so the time RAM grant reaches no
+       head register. Pacer levels gives the stages.
+     - ``make synth SYNTH_TOP=rcc_tx_pacer`` (no failing path starts in the
+       walkers, and the fit register misses by 9.3 ps from the pacer's now
+       register), test_tx_pacer, test_tx_pacer_long, test_throughput.
+   * - RL26
+     - Each time RAM bank took its next op from its 44-entry queue through
+       the queue's read multiplexer, and the delay tests, grants and pops
+       followed it. Synthesized alone, the pacer missed at the queue count
+       (113.0 ps), the wake pipe (139.3 ps) and the level-1 entry stage
+       (86.9 ps), and the full build at the queue count and read pointer
+       (126.4 ps).
+     - medium
+     - Each queue keeps its oldest op in a register. An op pushed into an
+       empty queue goes to that register at once, and one pushed in the
+       cycle in which the only op of its bank issues reaches it a cycle
+       later. The write side still takes the wake's op as the pacer
+       resolves it, late in the cycle (known issue).
+     - ``make synth SYNTH_TOP=rcc_tx_pacer`` (no path from a queue head
+       fails), test_tx_pacer, test_tx_pacer_long, test_tx_pacer_hazard.
+   * - RL27
+     - The pacer chooses the level of a wake insert from the time RAM's read
+       data, and that choice reached the level-1 insert queue count and the
+       cascade fence in the same cycle (71.0 ps short in one run of the
+       pacer alone).
+     - medium
+     - A wake insert for level 1 waits a cycle in an entry stage of its own,
+       as far stores and put-backs already did, and holds its queue entry
+       meanwhile.
+     - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_tx_pacer_long
+       (time-base and sweep cases), test_time_base.

@@ -2412,13 +2412,22 @@ Level 1 has 2,048 slots of 512
 cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
 goes to an overflow list that is walked once per level-1 revolution. No flow
 is released before its time. A restart wake of a flow whose old entry sits in
-level 1 or the overflow list makes it due when its slot is cascaded or the
-list is walked, so the first pass after such a SETUP comes within 2^21
-cycles.
+level 1 or the overflow list makes it due at the first read of that entry
+by a cascade or an overflow walk after the cycle in which the pacer takes
+the wake, which is no later than the completion of the SETUP. A walk
+that read the entry before that passes it on at its old time. Either way
+the first pass after such a SETUP comes within 2^21 cycles.
 
 Level-1 slot k+1 is cascaded into level 0 while slot k is served, from 64
 cycles into slot k. Each slot holds eight lists, and the cascade follows them
-at up to two flows per cycle. With every flow of the full build listed
+at up to two flows per cycle. Each list is read from its newest entry. The
+link of an entry is registered before the next step of its list is chosen, so
+one list advances by at most one entry per 4 cycles. A cascaded flow then
+passes two registers before it is offered to level 0, the second of which
+holds its distance ahead of now. A flow that level 0 cannot take waits in a
+put-back buffer of 2 entries for a level-1 entry, and a cascaded flow is
+taken from the walk only while that buffer has room. With every flow of the
+full build listed
 through level 1 at intervals of 16,700 cycles and pops free to take one flow
 per cycle, a flow is popped no later than 16 cycles after its time (`make
 test`, test_tx_pacer.test_all_flows_level1, where the flows are set up one
@@ -2434,16 +2443,24 @@ they alternate when only one is. A near reinsert or a restart wake uses a
 port in every cycle at full load, so a group tied to one port would stop its
 walkers and every later cascade.
 
-The pacer keeps the stored times in four time RAM banks, each with a queue
-of ops. A done adds at most one op (the store of a sleep or a far
-reinsert), and so does a wake (the read of a plain wake on an idle flow, or
-the store of a restart). A restart on an idle flow is inserted into level 0
-directly, in a cycle in which no reinsert takes the port and its class has
-room. Otherwise the restart queues an op that stores its time and then
-inserts it. Each bank issues its ops in order, one per cycle. Over all banks,
-one op that inserts issues per cycle, and beside it either one far store or
-the put-back of a cascaded flow. The level-1 walkers read the same banks and
-skip a bank while its queue holds 4 or more ops.
+The pacer keeps the stored times in four time RAM banks, each with a queue of
+ops. The bank of a flow is the XOR of the 2-bit groups of its number. A done
+adds at most one op (the store of a sleep or a far reinsert), and so does a
+wake (the read of a plain wake on an idle flow, or the store of a restart). A
+restart on an idle flow is inserted into level 0 directly, in a cycle in
+which no reinsert takes the port and its class has room. Otherwise the
+restart queues an op that stores its time and then inserts it. Each bank
+issues its ops in order, one per cycle. Over all banks, one op that inserts
+issues per cycle, and beside it either one far store or the put-back of a
+cascaded flow. Each queue keeps its oldest op in a register in front of the
+others. An op queued in the cycle in which the only op of its bank issues
+reaches that register a cycle later than it would in an empty queue. The
+level-1 walkers read the same banks. They skip a bank while its queue holds 4
+or more ops, and also while it holds the store of a restart on a listed flow,
+from the second cycle after that store is queued. Walkers choose their reads
+a cycle ahead, so a read in either of the two cycles after the store is
+queued takes the time and class of the restart from the store instead of the
+RAM.
 
 A stored time that is not ahead of now when it is written is marked due,
 and a wake that reads it lists the flow at once. Such a time is stored by
@@ -2458,8 +2475,10 @@ Level 1 takes one insert per cycle from a queue of 8 entries. An op that may
 insert into level 1 issues only when an entry is free for it and holds that
 entry until its insert leaves the time RAM. A far store and a put-back
 (a cascaded flow that level 0 cannot take yet) enter the queue one cycle
-after their grant and hold their entry for that cycle. Queued and held
-entries stay below 8, so an entry frees in every cycle. Inserts come first.
+after their grant, and a wake insert for level 1 one cycle after it leaves
+the time RAM. Each holds its entry for that cycle in an entry stage of its
+own. Queued and held entries stay below 8, so an entry frees in every
+cycle. Inserts come first.
 A put-back goes ahead of the far stores while no time RAM queue holds 6 or
 more ops, and after them otherwise.
 

@@ -525,3 +525,109 @@ async def test_time_write_listed(dut):
             if not busy:
                 await env.regs.teardown(flow)
     env.finish()
+
+
+# SETUP DURING THE CASCADE OF THE OLD ENTRY
+
+L1_SLOT = 512
+CASCADE_LEAD = 64
+# A cascade reads each list of a slot from its newest entry, one entry per
+# LIST_STEP cycles or slower.
+LIST_STEP = 4
+LISTS = 8
+
+
+def time_bank(flow):
+    """Time RAM bank of a flow in the pacer."""
+    fold = 0
+    while flow:
+        fold ^= flow & 3
+        flow >>= 2
+    return fold
+
+
+@cocotb.test()
+async def test_setup_during_cascade(dut):
+    """A flow set up again while the cascade of its old entry's level-1 slot walks the
+    other flows of its time RAM bank, before the walk can reach the entry, passes at
+    that cascade instead of at the entry's old time."""
+    spacing = 3000
+    companions_count = 120
+    offsets = (-4, 8)
+    env, datapath, rx, host = await bench(dut, seed=706, budget=200000, tx_stall=0.0,
+                                          receiver=False)
+    pool = [flow for flow in range(32, 1024) if time_bank(flow) == 2]
+    rate = rate_raw(MTU / spacing)
+    # The probe's entry is the oldest of its slot and so the last of its list.
+    # Every list holds at least list_floor entries, the probe's list included.
+    list_floor = companions_count // LISTS - 1
+    read_earliest = CASCADE_LEAD + LIST_STEP * (list_floor - 1)
+
+    for round_index, offset in enumerate(offsets):
+        members = pool[round_index * (companions_count + 1):
+                       (round_index + 1) * (companions_count + 1)]
+        probe = members[0]
+        companions = members[1:]
+        # The companions spread over the classes, so that level 0 takes the
+        # cascade as fast as the walk reads the bank.
+        for index, flow in enumerate(members):
+            cls = 1 if index == 0 else index % 8
+            await env.regs.setup(flow, mode=Mode.PULL, cls=cls, dest=1, path=1, rate=rate)
+            env.model.flow(flow).record = []
+        await adopt_intervals(env, members)
+
+        # The probe's next time early in a slot
+        latency = 40
+        while (env.now() + latency + spacing) % L1_SLOT != 16:
+            await ClockCycles(dut.clk, 1)
+        state = env.model.flow(probe)
+        host.post(probe, 2 * MTU)
+        if not await wait_decisions(env, probe, 1, 2000):
+            env.scoreboard.error(f"round {round_index}: probe {probe} sent nothing")
+            break
+        for flow in companions:
+            host.post(flow, 2 * MTU)
+        for flow in companions:
+            if not await wait_decisions(env, flow, 1, 4000):
+                env.scoreboard.error(f"round {round_index}: flow {flow} sent nothing")
+        _, old_time = env.model.next_elig_bounds(state)
+        slot = old_time // L1_SLOT
+        same_slot = 0
+        for flow in companions:
+            _, due = env.model.next_elig_bounds(env.model.flow(flow))
+            same_slot += due // L1_SLOT == slot
+        if same_slot < companions_count - LISTS:
+            env.scoreboard.error(f"round {round_index}: only {same_slot} companions share "
+                                 f"the probe's slot")
+        cascade = (slot - 1) * L1_SLOT + CASCADE_LEAD
+
+        # Set the probe up again around the cascade start
+        await env.regs.teardown(probe)
+        await ClockCycles(dut.clk, max(1, cascade + offset - env.now()))
+        result = await env.regs.setup(probe, mode=Mode.PULL, cls=1, dest=1, path=1, rate=rate)
+        state = env.model.flow(probe)
+        host.post(probe, MTU)
+        while not state.record and env.now() < old_time + 4000:
+            await ClockCycles(dut.clk, 10)
+        if not state.record:
+            env.scoreboard.error(f"round {round_index}: new generation of {probe} sent nothing")
+            break
+        first = state.record[0][0]
+        figure(f"setup_during_cascade_round{round_index}",
+               f"SETUP done {result.done_now - cascade:+d}, first pass {first - cascade:+d}",
+               f"cycles from the cascade start, old entry at {old_time - cascade:+d}, "
+               f"{same_slot} companions in its slot")
+        # The wake has reached the pacer when the command completes, before
+        # the walk can have read the probe's entry, so the walk takes it.
+        if result.done_now - (slot - 1) * L1_SLOT <= read_earliest and first >= old_time:
+            env.scoreboard.error(f"round {round_index}: SETUP done {result.done_now - cascade} "
+                                 f"cycles after the cascade start, before the walk reaches "
+                                 f"the entry, and the first pass waited for the old time "
+                                 f"({first - cascade} and {old_time - cascade} cycles)")
+        while any(len(env.model.flow(flow).record) < 2 for flow in companions):
+            await ClockCycles(dut.clk, 100)
+        await env.drain(limit=10000, quiet_cycles=500)
+        for flow in members:
+            await env.regs.teardown(flow)
+    await env.drain(limit=10000, quiet_cycles=1000)
+    env.finish()
