@@ -210,8 +210,13 @@ foreach {key value} [lsort -stride 2 -real -index {1 1} [dict get $groups]] {
 close $channel
 
 # Full paths to the ten worst registers, one each
+# An end point of a unit synthesized alone can be one of its output ports.
 foreach end [lrange $worst_ends 0 9] {
-  report_checks -path_count 1 -digits 1 -to [get_pins $end] >> $out_dir/register_paths.txt
+  set target [get_pins -quiet $end]
+  if {[llength $target] == 0} {
+    set target [get_ports $end]
+  }
+  report_checks -path_count 1 -digits 1 -to $target >> $out_dir/register_paths.txt
 }
 
 foreach unit [lsort [dict keys $units_failing]] {
