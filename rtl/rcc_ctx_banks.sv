@@ -53,13 +53,19 @@ module rcc_ctx_banks
 );
 
   // SIZES
+  // The write buffers are shared by the banks. Each holds the most writes
+  // that can wait while the two banks read in a cycle keep every entry from
+  // draining, and one more for the write of that cycle.
   localparam int unsigned Rows = Cfg.num_flows / CtxBanks;
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned WbufDepth = Cfg.wbuf_depth;
   localparam int unsigned FbDepth = Cfg.fb_wbuf_depth;
-  localparam int unsigned CountW = $clog2(WbufDepth + 1);
+  localparam int unsigned FbDrainLevel = 4;  // buffered FB writes that hold off transmit pops
+  localparam int unsigned FbEntries = (FbDepth - 1) + FbDrainLevel + 2;
+  localparam int unsigned TxEntries = 2 * WbufDepth + 2;
   localparam int unsigned FbCountW = $clog2(FbDepth + 1);
-  localparam int unsigned FbDrainLevel = 4;  // buffered FB writes that hold off transmit reads
+  localparam int unsigned FbEntryCountW = $clog2(FbEntries + 1);
+  localparam int unsigned TxEntryCountW = $clog2(TxEntries + 1);
   localparam int unsigned FreeW = 3;
 
   // Read request to data, which every read port takes from the RAM data
@@ -69,6 +75,7 @@ module rcc_ctx_banks
   localparam int unsigned NumPorts = 2;
   localparam int unsigned PortTx = 0;
   localparam int unsigned PortFb = 1;
+  localparam int unsigned Lanes = 3;  // RAM writes of each write buffer a cycle
 
   if (Rows < 2 || Rows * CtxBanks != Cfg.num_flows) begin : g_rows_check
     $error(
@@ -140,6 +147,14 @@ module rcc_ctx_banks
   assign rd_fire[PortFb] = fb_rd_fire;
   assign rd_flow[PortFb] = fb_rd_flow_i;
 
+  logic [CtxBanks-1:0] bank_tx_rd;
+  logic [CtxBanks-1:0] bank_fb_rd;
+  logic [CtxBanks-1:0] bank_read;
+
+  assign bank_tx_rd = tx_rd_fire ? CtxBanks'(1) << tx_rd_bank : '0;
+  assign bank_fb_rd = fb_rd_fire ? fb_rd_bank_i : '0;
+  assign bank_read  = bank_tx_rd | bank_fb_rd;
+
   // FB WRITE
   logic                fb_wr_fire;
   logic [CtxBankW-1:0] fb_wr_bank;
@@ -149,48 +164,130 @@ module rcc_ctx_banks
   assign fb_wr_bank    = bank_of(fb_wr_flow_i);
   assign fb_wr_younger = fb_wr_pin_i != '0;
 
-  // WRITE-BUFFER ROOM
-  // An event of a flow that already holds room, by an older event in flight
-  // or a buffered write, gives back the room it took at issue. A buffered
-  // write that it found stays pinned until it has written.
-  logic [CtxBanks-1:0] fb_follow;
-  logic [CtxBanks-1:0] fb_hold;
-  logic [CtxBanks-1:0] fb_push_hit;
-  logic [CtxBankW-1:0] room_bank;
+  // WRITE BUFFERS
+  // Each read port searches both buffers in the cycle after its read, when
+  // every write issued up to the read cycle is in them. The FB search of
+  // the feedback port pins the entry of an event entering stage 1.
+  logic    [     NumPorts-1:0][      FlowIdW-1:0] search_flow;
+  logic    [     NumPorts-1:0]                    fb_search_hit;
+  fb_ctx_t [     NumPorts-1:0]                    fb_search_data;
+  logic    [     NumPorts-1:0]                    tx_search_hit;
+  tx_ctx_t [     NumPorts-1:0]                    tx_search_data;
+  logic                                           fb_push_hit;
+  logic    [        Lanes-1:0]                    fb_drain;
+  logic    [        Lanes-1:0][     CtxBanks-1:0] fb_drain_bank;
+  logic    [        Lanes-1:0][      FlowIdW-1:0] fb_drain_flow;
+  fb_ctx_t [        Lanes-1:0]                    fb_drain_data;
+  logic    [        Lanes-1:0]                    fb_drain_release;
+  logic    [     CtxBanks-1:0][FbEntryCountW-1:0] fb_count;
+  logic    [FbEntryCountW-1:0]                    fb_total;
+  logic                                           tx_push_hit;
+  logic    [        Lanes-1:0]                    tx_drain;
+  logic    [        Lanes-1:0][     CtxBanks-1:0] tx_drain_bank;
+  logic    [        Lanes-1:0][      FlowIdW-1:0] tx_drain_flow;
+  tx_ctx_t [        Lanes-1:0]                    tx_drain_data;
+  logic    [        Lanes-1:0]                    tx_drain_release;
+  logic    [     CtxBanks-1:0][TxEntryCountW-1:0] tx_count;
+  logic    [TxEntryCountW-1:0]                    tx_total;
+  logic    [     NumPorts-1:0]                    fb_search_pin;
 
-  assign room_bank = bank_of(room_flow_i);
+  assign fb_search_pin[PortTx] = 1'b0;
+  assign fb_search_pin[PortFb] = room_valid_i;
 
-  // BANKS
-  logic    [CtxBanks-1:0]               bank_tx_rd;
-  logic    [CtxBanks-1:0]               bank_fb_rd;
-  logic    [CtxBanks-1:0]               bank_read;
-  logic    [CtxBanks-1:0]               fb_drain;
-  logic    [CtxBanks-1:0]               tx_drain;
-  logic    [CtxBanks-1:0]               fb_full;
-  logic    [CtxBanks-1:0][FbCountW-1:0] fb_resv_q;  // in flight plus buffered
-  logic    [CtxBanks-1:0]               fb_search_hit;
-  fb_ctx_t [CtxBanks-1:0]               fb_search_data;
-  logic    [CtxBanks-1:0]               tx_search_hit;
-  tx_ctx_t [CtxBanks-1:0]               tx_search_data;
+  rcc_ctx_wbuf #(
+      .Depth (FbEntries),
+      .Banks (CtxBanks),
+      .FlowW (FlowIdW),
+      .data_t(fb_ctx_t),
+      .Ports (NumPorts),
+      .Pins  (1'b1),
+      .PinW  (PinW),
+      .Lanes (Lanes)
+  ) u_fb_wbuf (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_i             (fb_wr_fire),
+      .push_flow_i        (fb_wr_flow_i),
+      .push_bank_i        (fb_wr_bank),
+      .push_data_i        (fb_wr_data_i),
+      .push_pin_i         (fb_wr_pin_i),
+      .push_hit_o         (fb_push_hit),
+      .search_flow_i      (search_flow),
+      .search_pin_i       (fb_search_pin),
+      .search_pin_cycles_i(PinW'(HoldCycles)),
+      .search_hit_o       (fb_search_hit),
+      .search_data_o      (fb_search_data),
+      .drain_enable_i     (init_done_o),
+      .read_i             (bank_read),
+      .drain_o            (fb_drain),
+      .drain_bank_o       (fb_drain_bank),
+      .drain_flow_o       (fb_drain_flow),
+      .drain_data_o       (fb_drain_data),
+      .drain_release_o    (fb_drain_release),
+      .bank_count_o       (fb_count),
+      .count_o            (fb_total)
+  );
+
+  rcc_ctx_wbuf #(
+      .Depth (TxEntries),
+      .Banks (CtxBanks),
+      .FlowW (FlowIdW),
+      .data_t(tx_ctx_t),
+      .Ports (NumPorts),
+      .Pins  (1'b0),
+      .PinW  (PinW),
+      .Lanes (Lanes)
+  ) u_tx_wbuf (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_i             (tx_wr_fire),
+      .push_flow_i        (tx_wr_flow_i),
+      .push_bank_i        (tx_wr_bank),
+      .push_data_i        (tx_wr_data_i),
+      .push_pin_i         ('0),
+      .push_hit_o         (tx_push_hit),
+      .search_flow_i      (search_flow),
+      .search_pin_i       ('0),
+      .search_pin_cycles_i('0),
+      .search_hit_o       (tx_search_hit),
+      .search_data_o      (tx_search_data),
+      .drain_enable_i     (init_done_o),
+      .read_i             (bank_read),
+      .drain_o            (tx_drain),
+      .drain_bank_o       (tx_drain_bank),
+      .drain_flow_o       (tx_drain_flow),
+      .drain_data_o       (tx_drain_data),
+      .drain_release_o    (tx_drain_release),
+      .bank_count_o       (tx_count),
+      .count_o            (tx_total)
+  );
+
   fb_ctx_t [CtxBanks-1:0]               fb_rdata;
   tx_ctx_t [CtxBanks-1:0]               tx_rdata;
 
+  // RESERVATIONS
+  // A flow holds one FB write reservation of its bank while it has an event
+  // in flight or a buffered write. An event takes one at issue and gives it
+  // back in stage 1 if its flow already holds one. A flow gives its
+  // reservation back when its youngest event writes nothing and it has no
+  // buffered write, or when its buffered write drains with no event of the
+  // flow in flight.
+  logic    [CtxBanks-1:0]               fb_follow;
+  logic    [CtxBanks-1:0]               fb_full;
+  logic    [CtxBanks-1:0][FbCountW-1:0] fb_resv_q;
+  logic    [CtxBankW-1:0]               room_bank;
+
+  assign room_bank = bank_of(room_flow_i);
+
   for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_bank
-    row_t                   read_row;
-    row_t                   search_row_q;
-    logic                   fb_empty;
-    logic                   fb_head_pinned;
-    logic                   fb_drainable;
-    row_t                   fb_head_row;
-    fb_ctx_t                fb_head_data;
-    logic    [FbCountW-1:0] fb_count;
-    logic                   tx_empty;
-    logic                   tx_push_hit;  // TX writes do not coalesce
-    logic                   tx_head_pinned;
-    logic                   unused_tx_pins;
-    row_t                   tx_head_row;
-    tx_ctx_t                tx_head_data;
-    logic    [  CountW-1:0] tx_count;
+    logic                   fb_issue;
+    logic                   fb_release;
+    logic                   fb_drain_back;
+    logic    [FbCountW-1:0] fb_resv_base;
+    logic                   fb_write;
+    logic                   tx_write;
+    row_t                   fb_drain_row;
+    row_t                   tx_drain_row;
     logic                   fb_ram_req;
     logic                   fb_ram_we;
     row_t                   fb_ram_addr;
@@ -199,111 +296,32 @@ module rcc_ctx_banks
     logic                   tx_ram_we;
     row_t                   tx_ram_addr;
     tx_ctx_t                tx_ram_wdata;
-    logic                   fb_issue;
-    logic                   fb_release;
-    logic                   fb_idle_drain;
-    logic    [FbCountW-1:0] fb_resv_base;
-    logic    [FbCountW-1:0] fb_resv_read;
-    logic    [FbCountW-1:0] fb_resv_drain;
-    row_t                   fb_base_addr;
-    row_t                   tx_base_addr;
 
-    assign bank_tx_rd[bank] = tx_rd_fire && (tx_rd_bank == CtxBankW'(bank));
-    assign bank_fb_rd[bank] = fb_rd_fire && fb_rd_bank_i[bank];
-    assign bank_read[bank]  = bank_tx_rd[bank] || bank_fb_rd[bank];
-    assign read_row         = bank_tx_rd[bank] ? tx_rd_row : fb_rd_row;
+    assign fb_follow[bank] = room_valid_i && (room_bank == CtxBankW'(bank)) &&
+        (room_older_i || fb_search_hit[PortFb]);
 
-    // Write buffers drain in cycles without a read. Pinned FB entries wait,
-    // and so does every FB entry while an event in stage 1 is about to pin
-    // one.
-    assign fb_drainable     = !fb_empty && !fb_head_pinned && !fb_hold[bank];
-    assign fb_drain[bank]   = init_done_o && !bank_read[bank] && fb_drainable;
-    assign tx_drain[bank]   = init_done_o && !bank_read[bank] && !tx_empty;
-
-    rcc_ctx_wbuf #(
-        .Depth   (FbDepth),
-        .RowW    (RowW),
-        .data_t  (fb_ctx_t),
-        .Coalesce(1'b1),
-        .PinW    (PinW)
-    ) u_fb_wbuf (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .push_i             (fb_wr_fire && (fb_wr_bank == CtxBankW'(bank))),
-        .push_row_i         (row_of(fb_wr_flow_i)),
-        .push_data_i        (fb_wr_data_i),
-        .push_pin_i         (fb_wr_pin_i),
-        .push_hit_o         (fb_push_hit[bank]),
-        .pop_i              (fb_drain[bank]),
-        .empty_o            (fb_empty),
-        .head_pinned_o      (fb_head_pinned),
-        .head_row_o         (fb_head_row),
-        .head_data_o        (fb_head_data),
-        .count_o            (fb_count),
-        .search_row_i       (search_row_q),
-        .search_hit_o       (fb_search_hit[bank]),
-        .search_data_o      (fb_search_data[bank]),
-        .search_pin_i       (fb_hold[bank]),
-        .search_pin_cycles_i(PinW'(HoldCycles))
-    );
-
-    rcc_ctx_wbuf #(
-        .Depth (WbufDepth),
-        .RowW  (RowW),
-        .data_t(tx_ctx_t)
-    ) u_tx_wbuf (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .push_i             (tx_wr_fire && (tx_wr_bank == CtxBankW'(bank))),
-        .push_row_i         (row_of(tx_wr_flow_i)),
-        .push_data_i        (tx_wr_data_i),
-        .push_pin_i         ('0),
-        .push_hit_o         (tx_push_hit),
-        .pop_i              (tx_drain[bank]),
-        .empty_o            (tx_empty),
-        .head_pinned_o      (tx_head_pinned),
-        .head_row_o         (tx_head_row),
-        .head_data_o        (tx_head_data),
-        .count_o            (tx_count),
-        .search_row_i       (search_row_q),
-        .search_hit_o       (tx_search_hit[bank]),
-        .search_data_o      (tx_search_data[bank]),
-        .search_pin_i       (1'b0),
-        .search_pin_cycles_i('0)
-    );
-
-    // The buffers are searched the cycle after the read, when every write
-    // issued up to the read cycle is in them. The row loads in every cycle
-    // because its search is only used after a read of the bank, and the
-    // read decision is late.
-    always_ff @(posedge clk) begin
-      search_row_q <= read_row;
+    assign fb_issue = bank_fb_rd[bank];
+    assign fb_release = fb_wr_valid_i && !fb_wr_write_i && !fb_wr_younger && !fb_push_hit &&
+        (fb_wr_bank == CtxBankW'(bank));
+    always_comb begin
+      fb_drain_back = 1'b0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        fb_drain_back = fb_drain_back || (fb_drain_release[lane] && fb_drain_bank[lane][bank]);
+      end
     end
 
-    assign tx_wbuf_free_o[bank] = FreeW'(WbufDepth) - FreeW'(tx_count);
-    assign unused_tx_pins = ^{tx_push_hit, tx_head_pinned};
-
-    // Room for the FB write of every flow with events in flight or a
-    // buffered write in this bank. An event takes room at issue and gives it
-    // back in stage 1 when its flow already holds some.
-    assign fb_issue = bank_fb_rd[bank];
-    assign fb_release = fb_wr_valid_i && !fb_wr_write_i && !fb_wr_younger &&
-        !fb_push_hit[bank] && (fb_wr_bank == CtxBankW'(bank));
-
-    // Every outcome of the reads is summed ahead of them, because both
-    // reads are decided late in the cycle.
-    assign fb_idle_drain = init_done_o && !bank_tx_rd[bank] && fb_drainable;
+    // The count without this cycle's reads is formed ahead of them, because
+    // both reads and the drain choice are decided late in the cycle. A bank
+    // that is issued to does not drain.
     assign fb_resv_base = fb_resv_q[bank] - FbCountW'(fb_release) - FbCountW'(fb_follow[bank]);
-    assign fb_resv_read = fb_resv_base + FbCountW'(1);
-    assign fb_resv_drain = fb_resv_base - FbCountW'(1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fb_resv_q[bank] <= '0;
       end else if (fb_issue) begin
-        fb_resv_q[bank] <= fb_resv_read;
-      end else if (fb_idle_drain) begin
-        fb_resv_q[bank] <= fb_resv_drain;
+        fb_resv_q[bank] <= fb_resv_base + FbCountW'(1);
+      end else if (fb_drain_back) begin
+        fb_resv_q[bank] <= fb_resv_base - FbCountW'(1);
       end else begin
         fb_resv_q[bank] <= fb_resv_base;
       end
@@ -312,31 +330,53 @@ module rcc_ctx_banks
     assign fb_full[bank] = fb_resv_q[bank] >= FbCountW'(FbDepth);
     assign fb_room_o[bank] = RoomW'(FbDepth) - RoomW'(fb_resv_q[bank]);
 
-    // A bank whose FB buffer fills is kept from the transmit pops, so that
-    // its writes drain in the cycles that the feedback reads leave free.
-    // Transmit reads have no latency bound, and feedback writes do.
-    assign drain_hold_o[bank] = fb_count >= FbCountW'(FbDrainLevel);
-    assign bank_block_o[bank] = !init_done_o || fb_full[bank] ||
-        (tx_rd_valid_i && (tx_rd_bank == CtxBankW'(bank)));
+    // A bank with four buffered FB writes is kept from the transmit pops, so
+    // that its writes drain in the cycles that the feedback reads leave
+    // free. Transmit reads have no latency bound, and feedback writes do.
+    assign drain_hold_o[bank] = fb_count[bank] >= FbEntryCountW'(FbDrainLevel);
+    assign bank_block_o[bank] = !init_done_o || fb_full[bank] || bank_tx_rd[bank];
+    assign tx_wbuf_free_o[bank] = FreeW'(WbufDepth) - FreeW'(tx_count[bank]);
 
     // RAM access: init, then a read, else a drain. Both reads are decided
-    // late in the cycle, so the address is an AND-OR of the three sources,
-    // and each RAM's write enable is its own drain, which needs no mux.
-    // The write enable only matters with the request, and a read always
-    // leaves it low.
-    assign fb_base_addr = init_active_q ? init_row_q : fb_head_row;
-    assign tx_base_addr = init_active_q ? init_row_q : tx_head_row;
+    // late in the cycle, so the address is an AND-OR of the three sources.
+    // A drain never meets a read of its bank.
+    // Each lane offers a distinct bank, so a bank's word and row come from
+    // the lane that offers it, whether or not the lane writes.
+    always_comb begin
+      fb_write     = 1'b0;
+      tx_write     = 1'b0;
+      fb_drain_row = '0;
+      tx_drain_row = '0;
+      fb_ram_wdata = '0;
+      tx_ram_wdata = '0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        fb_write = fb_write || (fb_drain[lane] && fb_drain_bank[lane][bank]);
+        tx_write = tx_write || (tx_drain[lane] && tx_drain_bank[lane][bank]);
+        fb_drain_row = fb_drain_row |
+            ({RowW{fb_drain_bank[lane][bank]}} & row_of(fb_drain_flow[lane]));
+        tx_drain_row = tx_drain_row |
+            ({RowW{tx_drain_bank[lane][bank]}} & row_of(tx_drain_flow[lane]));
+        fb_ram_wdata = fb_ram_wdata |
+            ({$bits(fb_ctx_t) {fb_drain_bank[lane][bank]}} & fb_drain_data[lane]);
+        tx_ram_wdata = tx_ram_wdata |
+            ({$bits(tx_ctx_t) {tx_drain_bank[lane][bank]}} & tx_drain_data[lane]);
+      end
+      if (init_active_q) begin
+        fb_drain_row = init_row_q;
+        tx_drain_row = init_row_q;
+        fb_ram_wdata = '0;
+        tx_ram_wdata = '0;
+      end
+    end
 
-    assign fb_ram_req = init_active_q || bank_read[bank] || fb_drainable;
-    assign fb_ram_we = init_active_q || fb_drain[bank];
+    assign fb_ram_req = init_active_q || bank_read[bank] || fb_write;
+    assign fb_ram_we = init_active_q || fb_write;
     assign fb_ram_addr = ({RowW{bank_fb_rd[bank]}} & fb_rd_row) |
-        ({RowW{bank_tx_rd[bank]}} & tx_rd_row) | ({RowW{!bank_read[bank]}} & fb_base_addr);
-    assign fb_ram_wdata = init_active_q ? '0 : fb_head_data;
-    assign tx_ram_req = init_active_q || bank_read[bank] || !tx_empty;
-    assign tx_ram_we = init_active_q || tx_drain[bank];
+        ({RowW{bank_tx_rd[bank]}} & tx_rd_row) | ({RowW{!bank_read[bank]}} & fb_drain_row);
+    assign tx_ram_req = init_active_q || bank_read[bank] || tx_write;
+    assign tx_ram_we = init_active_q || tx_write;
     assign tx_ram_addr = ({RowW{bank_fb_rd[bank]}} & fb_rd_row) |
-        ({RowW{bank_tx_rd[bank]}} & tx_rd_row) | ({RowW{!bank_read[bank]}} & tx_base_addr);
-    assign tx_ram_wdata = init_active_q ? '0 : tx_head_data;
+        ({RowW{bank_tx_rd[bank]}} & tx_rd_row) | ({RowW{!bank_read[bank]}} & tx_drain_row);
 
     rcc_ram_sp #(
         .Depth(Rows),
@@ -363,11 +403,9 @@ module rcc_ctx_banks
     );
   end
 
-  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_follow
-    assign fb_hold[bank] = room_valid_i && (room_bank == CtxBankW'(bank)) && fb_search_hit[bank];
-    assign fb_follow[bank] = room_valid_i && (room_bank == CtxBankW'(bank)) &&
-        (room_older_i || fb_search_hit[bank]);
-  end
+  logic unused_wbuf;
+
+  assign unused_wbuf = ^{tx_push_hit, tx_drain_release, fb_drain, tx_drain, fb_total, tx_total};
 
   // READ PORTS
   // Port 0 serves the transmit pipeline and port 1 the feedback pipeline.
@@ -392,10 +430,10 @@ module rcc_ctx_banks
     tx_ctx_t [StageData-1:1]               tx_word;
 
     always_comb begin
-      fb_hit[1]  = fb_search_hit[bank_q[1]];
-      fb_word[1] = fb_search_data[bank_q[1]];
-      tx_hit[1]  = tx_search_hit[bank_q[1]];
-      tx_word[1] = tx_search_data[bank_q[1]];
+      fb_hit[1]  = fb_search_hit[port];
+      fb_word[1] = fb_search_data[port];
+      tx_hit[1]  = tx_search_hit[port];
+      tx_word[1] = tx_search_data[port];
       for (int unsigned stage = 2; stage < StageData; stage++) begin
         fb_hit[stage]  = fb_hit_q[stage];
         fb_word[stage] = fb_q[stage];
@@ -439,6 +477,7 @@ module rcc_ctx_banks
       end
     end
 
+    assign search_flow[port] = flow_q[1];
     assign port_valid[port] = valid_q[StageData];
     assign port_fb[port] = fb_hit_q[StageData] ? fb_q[StageData] : fb_rdata[bank_q[StageData]];
     assign port_tx[port] = tx_hit_q[StageData] ? tx_q[StageData] : tx_rdata[bank_q[StageData]];
@@ -491,14 +530,14 @@ module rcc_ctx_banks
     else $error("rcc_ctx_banks: FB write-buffer reservations beyond its depth");
 
     a_resv_covers_buffer :
-    assert property (@(posedge clk) disable iff (!rst_n) g_bank[bank].fb_count <= fb_resv_q[bank])
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(fb_count[bank]) <= 32'(fb_resv_q[bank]))
     else $error("rcc_ctx_banks: FB write buffer holds more than its reservations");
   end
 
   // Room is never given up while an event of the flow is in stage 1
   a_room_release_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fb_wr_valid_i && !fb_wr_write_i && !fb_wr_younger && !fb_push_hit[fb_wr_bank] |->
+      fb_wr_valid_i && !fb_wr_write_i && !fb_wr_younger && !fb_push_hit |->
       !(room_valid_i && room_flow_i == fb_wr_flow_i))
   else $error("rcc_ctx_banks: room of flow %0h released under an event in stage 1", fb_wr_flow_i);
 
@@ -556,106 +595,70 @@ module rcc_ctx_banks
     else $error("rcc_ctx_banks: port %0d read of flow %0h returned a stale TX word", port, flow);
   end
 
-  // Every accepted TX write lands in the TX RAM exactly once, in the order its
-  // bank took it, so a newer write of a row is never overwritten by an older
-  // one. A shadow FIFO per bank holds the accepted writes that have not
-  // landed yet.
-  localparam int unsigned LandSlots = WbufDepth + 1;
-  localparam int unsigned LandPtrW = $clog2(LandSlots);
-  localparam int unsigned LandCountW = $clog2(LandSlots + 1);
+  // A write is pending from its push until its flow's entry drains. The
+  // buffer must find every pending write, and a drain must write the
+  // newest word of its flow.
+  logic fb_pending[Cfg.num_flows];
+  logic tx_pending[Cfg.num_flows];
 
-  typedef struct packed {
-    row_t    row;
-    tx_ctx_t data;
-  } tx_land_t;
-
-  function automatic logic [LandPtrW-1:0] land_next(logic [LandPtrW-1:0] ptr);
-    return (ptr == LandPtrW'(LandSlots - 1)) ? '0 : ptr + LandPtrW'(1);
-  endfunction
-
-  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_tx_land_check
-    tx_land_t [ LandSlots-1:0] pending_q;
-    logic     [  LandPtrW-1:0] head_q;
-    logic     [  LandPtrW-1:0] tail_q;
-    logic     [LandCountW-1:0] count_q;
-    logic                      accept;
-    logic                      land;
-    tx_land_t                  head;
-    tx_land_t                  entry;
-    logic                      row_found;
-    tx_ctx_t                   row_oldest;
-
-    assign accept = tx_wr_fire && (tx_wr_bank == CtxBankW'(bank));
-    assign land   = !init_active_q && g_bank[bank].tx_ram_req && g_bank[bank].tx_ram_we;
-    assign head   = pending_q[head_q];
-
-    always_comb begin
-      entry.row  = row_of(tx_wr_flow_i);
-      entry.data = tx_wr_data_i;
-    end
-
-    // Oldest pending write of the row that the RAM writes
-    always_comb begin
-      logic [LandPtrW-1:0] index;
-      row_found  = 1'b0;
-      row_oldest = '0;
-      index      = head_q;
-      for (int unsigned age = 0; age < LandSlots; age++) begin
-        if (!row_found && age < count_q && pending_q[index].row == g_bank[bank].tx_ram_addr) begin
-          row_found  = 1'b1;
-          row_oldest = pending_q[index].data;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned flow = 0; flow < Cfg.num_flows; flow ++) begin
+        fb_pending[flow] <= 1'b0;
+        tx_pending[flow] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (fb_drain[lane]) begin
+          fb_pending[fb_drain_flow[lane][FlowIndexW-1:0]] <= 1'b0;
         end
-        index = land_next(index);
+        if (tx_drain[lane]) begin
+          tx_pending[tx_drain_flow[lane][FlowIndexW-1:0]] <= 1'b0;
+        end
+      end
+      if (fb_wr_fire) begin
+        fb_pending[fb_wr_flow_i[FlowIndexW-1:0]] <= 1'b1;
+      end
+      if (tx_wr_fire) begin
+        tx_pending[tx_wr_flow_i[FlowIndexW-1:0]] <= 1'b1;
       end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_q  <= '0;
-        tail_q  <= '0;
-        count_q <= '0;
-      end else begin
-        if (land && count_q != '0) begin
-          head_q <= land_next(head_q);
-        end
-        if (accept) begin
-          pending_q[tail_q] <= entry;
-          tail_q            <= land_next(tail_q);
-        end
-        count_q <= count_q + LandCountW'(accept) - LandCountW'(land && count_q != '0);
-      end
-    end
+  a_fb_pending_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_wr_valid_i |-> fb_push_hit == fb_pending[fb_wr_flow_i[FlowIndexW-1:0]])
+  else $error("rcc_ctx_banks: FB write buffer lost the pending write of flow %0h", fb_wr_flow_i);
 
-    a_tx_land_expected :
-    assert property (@(posedge clk) disable iff (!rst_n) land |-> count_q != '0)
-    else $error("rcc_ctx_banks: bank %0d TX RAM written with no accepted write pending", bank);
+  a_tx_pending_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_wr_fire |-> tx_push_hit == tx_pending[tx_wr_flow_i[FlowIndexW-1:0]])
+  else $error("rcc_ctx_banks: TX write buffer lost the pending write of flow %0h", tx_wr_flow_i);
 
-    a_tx_land_row_order :
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_check
+    logic [FlowIndexW-1:0] fb_flow;
+    logic [FlowIndexW-1:0] tx_flow;
+
+    assign fb_flow = fb_drain_flow[lane][FlowIndexW-1:0];
+    assign tx_flow = tx_drain_flow[lane][FlowIndexW-1:0];
+
+    a_fb_drain_newest :
     assert property (@(posedge clk) disable iff (!rst_n)
-        land |-> row_found && g_bank[bank].tx_ram_wdata == row_oldest)
+        fb_drain[lane] |-> fb_pending[fb_flow] && fb_drain_data[lane] == shadow_fb[fb_flow])
     else
-      $error(
-          "rcc_ctx_banks: bank %0d TX RAM row %0h written with other than its oldest write",
-          bank,
-          g_bank[bank].tx_ram_addr
-      );
+      $error("rcc_ctx_banks: FB RAM of flow %0h written with other than its newest word", fb_flow);
 
-    a_tx_land_oldest :
+    a_tx_drain_newest :
     assert property (@(posedge clk) disable iff (!rst_n)
-        land && count_q != '0 |->
-        g_bank[bank].tx_ram_addr == head.row && g_bank[bank].tx_ram_wdata == head.data)
-    else $error("rcc_ctx_banks: bank %0d TX RAM write is not the oldest accepted write", bank);
-
-    a_tx_none_dropped :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(count_q) == 32'(g_bank[bank].tx_count) && 32'(count_q) <= WbufDepth)
+        tx_drain[lane] |-> tx_pending[tx_flow] && tx_drain_data[lane] == shadow_tx[tx_flow])
     else
-      $error(
-          "rcc_ctx_banks: bank %0d holds %0d TX writes, %0d accepted and not landed",
-          bank,
-          g_bank[bank].tx_count,
-          count_q
-      );
+      $error("rcc_ctx_banks: TX RAM of flow %0h written with other than its newest word", tx_flow);
+  end
+
+  for (genvar bank = 0; bank < CtxBanks; bank++) begin : g_tx_count_check
+    a_tx_bank_count :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(tx_count[bank]) <= WbufDepth)
+    else $error("rcc_ctx_banks: more than %0d TX writes of bank %0d buffered", WbufDepth, bank);
   end
 `endif
 

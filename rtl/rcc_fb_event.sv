@@ -156,12 +156,12 @@ module rcc_fb_event
   assign ev_o       = ev_q;
 
   // WRITE-BUFFER ROOM
-  // A flow holds room for one FB write in its bank from its first event in
-  // flight until its buffered write drains, and every later write of the
-  // flow replaces the buffered one in place. A buffered write stays pinned
-  // until the youngest event of its flow in flight has written, so it is
-  // there to be replaced. One flow can then be hit every cycle while
-  // holding room for one write.
+  // A flow holds one FB write reservation of its bank from its first event
+  // in flight until it has no event in flight and no buffered write, and
+  // every later write of the flow replaces the buffered one in place. The
+  // write's pin tells the buffer how long a younger event of the flow stays
+  // in flight. One flow can then be hit every cycle while holding one
+  // reservation.
   logic [FlowIdW-1:0] write_flow;
 
   assign follow_flow_o = ev_q[1].flow;
