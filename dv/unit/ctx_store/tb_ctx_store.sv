@@ -12,6 +12,9 @@ module tb_ctx_store
     input  rcc_fb_evt_t                           issue_evt_i,
     output logic         [     CtxBanks-1:0]      bank_block_o,
     output logic         [     CtxBanks-1:0]      drain_hold_o,
+    output logic         [     CtxBanks-1:0][4:0] fb_room_o,
+    output logic         [                  4:0]  fb_wbuf_used_o,
+    output logic         [                  3:0]  tx_wbuf_used_o,
     input  logic                                  tx_rd_valid_i,
     input  logic         [      FlowIdW-1:0]      tx_rd_flow_i,
     output logic                                  tx_rd_data_valid_o,
@@ -93,6 +96,7 @@ module tb_ctx_store
       .issue_bank_i      (CtxBanks'(1) << bank_of(issue_evt_i.flow)),
       .bank_block_o      (bank_block_o),
       .drain_hold_o      (drain_hold_o),
+      .fb_room_o         (fb_room_o),
       .tx_rd_valid_i     (tx_rd_valid_i),
       .tx_rd_flow_i      (tx_rd_flow_i),
       .tx_rd_data_valid_o(tx_rd_data_valid_o),
@@ -138,5 +142,9 @@ module tb_ctx_store
   assign fb_wr_valid_o = u_dut.u_banks.fb_wr_fire;
   assign fb_wr_flow_o  = u_dut.write_result.flow;
   assign fb_wr_data_o  = u_dut.write_fb;
+
+  // Writes waiting in the shared write buffers
+  assign fb_wbuf_used_o = u_dut.u_banks.fb_total;
+  assign tx_wbuf_used_o = u_dut.u_banks.tx_total;
 
 endmodule

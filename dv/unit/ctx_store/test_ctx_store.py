@@ -17,6 +17,10 @@ WRITE_DELAY = 10  # event issue to its FB write
 EFFECT_DELAY = WRITE_DELAY + 1  # event issue to wake, response, drop and latency
 INGRESS_WAIT = 6  # most cycles from transfer to issue
 LATENCY_BOUND = 16  # transfer to FB write
+FB_RESERVATIONS = 16  # FB write reservations of a bank
+FB_DRAIN_LEVEL = 4  # buffered FB writes of a bank that keep transmit reads off it
+TX_PLACES = 6  # TX writes of a bank in the buffer at most
+ROOM_W = 5  # bits of a bank's room count
 RECIP_BOUND = Fraction(1, 1 << 16)
 STAMP_MASK = (1 << STAMP_W) - 1
 SAMPLE_MAX = (1 << 24) - 1
@@ -417,7 +421,12 @@ class Bench:
         self.last_issue = {}
         self.cmd_busy = False
         self.counts = {"timer": 0, "reads": 0, "writes": 0, "events": 0, "wakes": 0, "rsps": 0, "drops": 0,
-                       "blocked": 0, "back_to_back": 0, "fb_writes": 0, "worst_latency": 0}
+                       "blocked": 0, "back_to_back": 0, "fb_writes": 0, "worst_latency": 0,
+                       "held": 0, "fb_buffered_peak": 0, "tx_buffered_peak": 0}
+        # Transmit reads follow the pops a cycle later, and a pop avoids a
+        # bank with drain_hold_o set, so a read looks at the previous cycle's
+        self.hold_now = 0
+        self.hold_prev = 0
         self.last_t_in = {}
         self.last_flow = None
         self.drop_reasons = {}
@@ -481,6 +490,11 @@ class Bench:
     def check_outputs(self):
         dut = self.dut
         now_cycle = self.cycle
+        self.hold_prev = self.hold_now
+        self.hold_now = int(dut.drain_hold_o.value)
+        counts = self.counts
+        counts["fb_buffered_peak"] = max(counts["fb_buffered_peak"], int(dut.fb_wbuf_used_o.value))
+        counts["tx_buffered_peak"] = max(counts["tx_buffered_peak"], int(dut.tx_wbuf_used_o.value))
         flow = self.pending_reads.pop(now_cycle, None)
         data_valid = int(dut.tx_rd_data_valid_o.value)
         assert data_valid == (flow is not None), f"cycle {now_cycle}: read data valid {data_valid}"
@@ -693,6 +707,10 @@ class Bench:
             dut.tx_rd_valid_i.value = 0
             if rng.random() < p_read:
                 read_flow = rng.choice(read_flows)
+                if self.hold_prev >> bank_of(read_flow) & 1:
+                    self.counts["held"] += 1
+                    read_flow = None
+            if read_flow is not None:
                 dut.tx_rd_valid_i.value = 1
                 dut.tx_rd_flow_i.value = read_flow
                 self.pending_reads[self.cycle + READ_LATENCY] = read_flow
@@ -743,6 +761,15 @@ class Bench:
     async def drain(self):
         await self.idle(EFFECT_DELAY + READ_LATENCY + 2)
         assert not self.expect and not self.pending_reads and not self.pending_events
+        # Idle banks write every buffered word to the RAM and give back every
+        # reservation
+        dut = self.dut
+        rooms = int(dut.fb_room_o.value)
+        for bank in range(BANKS):
+            room = (rooms >> (ROOM_W * bank)) & ((1 << ROOM_W) - 1)
+            assert room == FB_RESERVATIONS, f"bank {bank} idle with FB room {room}"
+        assert int(dut.fb_wbuf_used_o.value) == 0, "FB writes still buffered when idle"
+        assert int(dut.tx_wbuf_used_o.value) == 0, "TX writes still buffered when idle"
 
     async def setup_flows(self, flows, mode=None):
         for flow in flows:
@@ -898,6 +925,54 @@ async def test_one_bank(dut):
     dut._log.info("counts %s", bench.counts)
     assert bench.counts["events"] > 3000 // 6, bench.counts
     assert bench.counts["blocked"] > 0, bench.counts
+
+
+@cocotb.test()
+async def test_two_banks_loaded(dut):
+    """Events of one bank on every cycle that it takes one, while transmit reads take a second
+    bank on every cycle, so writes of both banks wait in the shared buffers at once."""
+    bench = await start(dut, 12)
+    event_flows = [f for f in range(NUM_FLOWS) if bank_of(f) == 2][:24]
+    read_flows = [f for f in range(NUM_FLOWS) if bank_of(f) == 9][:16]
+    await bench.setup_flows(event_flows + read_flows)
+    await bench.run(4000, event_flows * 3 + read_flows, p_read=1.0, p_write=0.9, p_event=1.0,
+                    p_cmd=0.02, read_flows=read_flows, p_repeat=0.5)
+    await bench.drain()
+    counts = bench.counts
+    dut._log.info("counts %s", counts)
+    assert counts["blocked"] > 100, counts
+    assert counts["fb_buffered_peak"] >= 2 * FB_DRAIN_LEVEL, counts
+    assert counts["tx_buffered_peak"] >= TX_PLACES, counts
+
+
+@cocotb.test()
+async def test_pinned_drain_release(dut):
+    """An event that writes nothing follows a write of its flow by ten cycles, so the buffered
+    write drains in an idle bank while that event has it pinned. The flow must give back its
+    reservation when the event ends, for a dropped GRANT, a READ and an RTO check."""
+    bench = await start(dut, 13)
+    flow = 0x1B6
+    await bench.setup_flows([flow], MODE_SENDER)
+    for second in (EV_GRANT, EV_READ, EV_RTO):
+        await bench.drain()
+        start_fb = bench.model.get_fb(flow)
+        grant = bench.run_event(EV_GRANT, flow, start_fb["gen"], start_fb, 0)
+        if second == EV_GRANT:
+            follow = dict(grant)  # not beyond the new grant_end: Duplicate
+        elif second == EV_READ:
+            follow = bench.command(EV_READ, flow)
+        else:
+            follow = bench.run_event(EV_RTO, flow, start_fb["gen"], start_fb, 0)
+        for event in (grant, follow):
+            await FallingEdge(dut.clk)
+            bench.check_outputs()
+            bench.drive_idle()
+            bench.issue(dict(event))
+            bench.tick()
+            await bench.idle(WRITE_DELAY - 1)
+    await bench.drain()
+    dut._log.info("counts %s drops %s", bench.counts, bench.drop_reasons)
+    assert bench.drop_reasons.get(DROP_DUP, 0) == 1, bench.drop_reasons
 
 
 @cocotb.test()
