@@ -783,3 +783,104 @@ the README's known issues.
        of patience, judged by the scoreboard, the model's READ and counters,
        the byte bound for the class with the larger quantum and the slow
        class's pace).
+
+Write buffers
+-------------
+
+The FB write buffers of 16 entries per bank gave way to one buffer of 21
+entries that the banks share, and the TX buffers of six entries per bank to
+one of 14 (see Feedback latency). The sizing argument was reviewed by an
+engineer who had not written it, against runs of distinct flows of one bank,
+runs of one flow, a crowded slot of one bank's flows, and RTO checks and
+commands in the same cycles as port beats. The review found no overflow and
+no event that missed its write. The rows below are its findings and two from
+synthesis of the first build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WB1
+     - A crowded slot of bank 0 flows with their ACKs under transmit-share
+       spacing leaves bank 0 one unread cycle in three, and its TX writes
+       arrive at that rate. With one drain a cycle in rotating order, that
+       cycle can go to another bank's leftover write that comes first in
+       the rotation, and every such cycle costs bank 0 a pop for good. The
+       review's model of the rule gave bank 0 0.314 pops per cycle against
+       0.333 with per-bank buffers.
+     - medium
+     - Each buffer offers a write of each of three banks a cycle and writes
+       every one whose bank is not read. Banks with two or more buffered
+       writes are offered first. Bank 0 then misses its free cycle only
+       when three other banks come first.
+     - test_pacing_bank.test_crowded_slot_one_bank and
+       test_pacing_bank.test_crowded_slot_one_bank_flood, and the buffer's
+       assertion a_drain_progress in every run. The review's model was not
+       run on the rule as built.
+   * - WB2
+     - Distinct flows of bank 0 issue every other cycle while other banks
+       take the odd cycles and the transmit reads. An odd cycle whose drain
+       goes to another bank is lost to bank 0, its buffered writes creep up
+       to 6, its reservations reach 10, and the room rule closes both ports
+       (342 to 399 closed cycles in 20,000 in the review's model).
+     - low
+     - The fix of WB1. A bank with two buffered writes goes ahead of those
+       without a backlog.
+     - test_bank_runs.test_bank_run_short, test_bank_run_long and
+       test_bank_hot_flow (FB latency at most 12 cycles).
+   * - WB3
+     - The specification outside the rewritten paragraphs still spoke of a
+       write buffer per bank (transmit share, service bound term H, requests
+       that meet), and did not say that the FB and TX words of a bank are in
+       separate RAMs, which the two buffers need to write one bank in the
+       same cycle.
+     - low
+     - Those places now count FB writes, TX write places and reservations
+       per bank, and Feedback latency states the separate RAMs.
+     - Document only.
+   * - WB4
+     - A buffered FB write drains while an event of its flow that writes
+       nothing (a Duplicate GRANT, a READ or an RTO check that does not act)
+       has it pinned. If the flow then gave its reservation back only at a
+       drain, the reservation would be lost, and seven such losses in one
+       bank close the ports for good. The note under review did not say how
+       this ends.
+     - high if open
+     - The write stage of an event that writes nothing gives the flow's
+       reservation back when no younger event of the flow is in flight and
+       the flow has no buffered write, so the case ends with the
+       reservation returned. The specification now says so.
+     - test_ctx_store.test_pinned_drain_release (all three kinds), and the
+       check after every idle drain of test_ctx_store that each bank holds
+       no reservation and neither buffer holds a write.
+   * - WB5
+     - The first build of the shared buffers chose its drain candidates
+       after the bank of the transmit read, which arrives a third of the
+       way into the cycle. The choice chain to the reservation counts and
+       the RAM write data missed 450 MHz by about 2 ns in synthesis, and a
+       second build that chose four candidate banks from registers and the
+       lanes among them after the reads still missed by 0.5 ns, and so did a
+       third that grouped the banks in fours.
+     - high
+     - The three lanes' banks are ranked from registers alone by a prefix
+       count in log depth, and the reads only gate the RAM writes, as they
+       did with a buffer per bank.
+     - Synthesis of rcc_ctx_store alone at the layout configuration, as the
+       equivalence rule of ``make eqcheck`` synthesizes it: the estimate of
+       the layout meets 2,220 ps with 37 ps to spare. The full
+       configuration was not synthesized.
+   * - WB6
+     - Synthesis warned that reads of the six-entry TX buffers could pass
+       the end of their arrays, where simulation gives X and the netlist any
+       value.
+     - low
+     - The shared buffer selects every entry by a one-hot AND-OR and has no
+       binary index.
+     - The synthesis log of rcc_ctx_store at the layout configuration has no
+       such warning for the write buffers.
+

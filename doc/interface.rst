@@ -983,7 +983,7 @@ end of this section. The budget is split
 between the two units. Ingress issues an event at most 6 cycles after its
 transfer (2 cycles without queueing), and the feedback pipeline writes FB
 exactly 10 cycles after the issue, whatever the event and the load. The
-write enters the bank's write buffer, where every later read finds it. The
+write enters the FB write buffer, where every later read finds it. The
 wake, command response and drop report follow one cycle after the write.
 
 .. list-table:: Feedback pipeline stages
@@ -1033,21 +1033,45 @@ A transmit pass whose read comes after the write uses the new values, so a
 decision with ts at least 16 + TxPipeDepth cycles after the transfer of a mark
 reflects it.
 
-Each bank's FB write buffer has 16 entries (fb_wbuf_depth), apart from the
-six of its TX write buffer. An event takes an entry of its bank at issue. If
-its flow already holds one, by an older event in flight or a buffered write,
-it gives the new entry back a cycle later, and its write replaces the
-buffered one. The entry is not written to the RAM while an event of its
-flow is in flight, and the other entries of the bank are written around it
-in any order. One flow can therefore be hit on every cycle while it holds
-one entry. Sixteen entries cover the 11 cycles from an issue to the earliest
-RAM write of its result, so events of distinct flows of one bank can issue
-on consecutive cycles.
+Each bank has 16 FB write reservations (fb_wbuf_depth). An event takes a
+reservation of its bank at issue. If its flow already holds one, by an
+older event in flight or a buffered write, it gives the new one back a
+cycle later. A flow keeps its reservation until it has no event in flight
+and no buffered write, so one flow hit on every cycle holds one
+reservation. Sixteen reservations cover the 11 cycles from an issue to the
+earliest RAM write of its result, so events of distinct flows of one bank
+can issue on consecutive cycles.
 
-A buffered write reaches the RAM only in a cycle without a read of its bank.
-While four or more FB writes wait in a bank's buffer, the transmit pipeline
-does not pop a flow of that bank, so the cycles that feedback reads leave
-free go to the buffer.
+The FB writes wait in one write buffer of 21 entries that the 16 banks
+share. An entry holds a flow ID, its bank, the FB word and the cycles until
+the youngest event of the flow in flight writes. Only writes that have left
+the write stage and have not yet reached the RAM take an entry. A write of
+a flow that has an entry replaces the buffered word, so a flow has at most
+one entry. The TX writes wait in a second shared buffer of 14 entries,
+which holds a flow ID, its bank and the TX word, and replaces in the same
+way. Both buffers are in flops, because in one cycle they are searched by
+the feedback read and the transmit read, take a write and drain up to
+three entries, which no single-port macro allows.
+
+Every read searches both buffers for its flow a cycle after the RAM read.
+Each cycle a buffer offers one buffered write of each of three banks,
+chosen before the reads of the cycle are known: banks with two or more
+buffered writes first, and the others in an order that rotates past the
+last bank written. An offered write reaches the RAM unless its bank is
+read in that cycle. At most two banks are read in a cycle, so a buffer
+writes at least one entry whenever it holds a write of a bank that is not
+read. The FB and TX words of a bank are in separate RAMs, so both buffers
+can write one bank in the same cycle. A buffered FB write can
+reach the RAM while an event of its flow is in flight. The flow then keeps
+its reservation, and that event's write takes a new entry. An event that
+writes nothing (a drop, a READ or an RTO check that does not act) gives
+its flow's reservation back at its write stage when no younger event of
+the flow is in flight and the flow has no buffered write.
+
+While four or more FB writes of a bank wait, the transmit pipeline does not
+pop a flow of that bank, so the cycles that feedback reads leave free go to
+the buffer. A pop also needs one of the six TX write places of its bank
+(wbuf_depth) for every pass of that bank in flight.
 
 Ingress holds the events of both stream ports, the flow commands and the RTO
 checks in one queue of six entries, of which the oldest four may issue. Each
@@ -1069,7 +1093,7 @@ issues within 6 cycles of joining.
 Admission
 ~~~~~~~~~
 
-An event of a flow with no entry in the FB write buffer takes two cycles of
+An event of a flow with no buffered FB write takes two cycles of
 its bank, one for the read and one for the RAM write. A bank therefore keeps
 up with at most one such event every two cycles, and more than that must be
 refused at the ports. The first two rules below keep every event that
@@ -1077,9 +1101,9 @@ ingress has taken within its 6 cycles, and the third keeps a share of each
 bank for the transmit pops:
 
 - Room. Both ports take a beat, and a command or RTO check joins, only if
-  every bank had at least 7 free FB write-buffer entries in the cycle
+  every bank had at least 7 free FB write reservations in the cycle
   before. The 7 cover the three events that a beat may have ahead of it, one
-  issue not yet counted in the entries, and the three events (two beats and
+  issue not yet counted in the reservations, and the three events (two beats and
   a command or check) that can join in one cycle.
 - Bank hold. Every event holds its bank from the cycle after its transfer,
   or after it joins, until the cycle in which it issues or leaves ingress.
@@ -1087,7 +1111,7 @@ bank for the transmit pops:
   a pop makes a cycle later never meets an event of the ports in ingress. A
   command or check can meet one such read, in the cycle after it joins.
 - Transmit share. A bank is kept from the transmit pops while it is held
-  or four FB writes wait in its buffer. When the cycles in which a bank was
+  or four of its FB writes are buffered. When the cycles in which a bank was
   kept in a row add up to 32, where a cycle in which the arbiter had due
   flows listed and decision room but popped none counts four, both ports
   and the internal sources space their events for the next 64 cycles. While
@@ -1098,15 +1122,45 @@ bank for the transmit pops:
   therefore kept from waiting pops for 8 cycles before the spacing starts,
   and the events already taken then issue within their 6 cycles.
 
-The argument for the room rule is a count. Let R be the used entries of a
-bank and H the events held in ingress (queued or in the skid buffers). An
-issue moves one event from H to R, a RAM write or a returned entry lowers R,
-and R grows by at most one a cycle. New events join only while H is at most
-four and R was at most 9 a cycle earlier, and at most three join in one
-cycle, so R + H never exceeds 16. Every event in ingress therefore finds a
-free entry when it issues, and no event waits for write-buffer room. Events
-of distinct flows of one bank are taken at about one every two cycles
-during a long run, and the ports are closed for the rest.
+The argument for the room rule is a count. Let R be the reservations held
+in a bank and H the events held in ingress (queued or in the skid
+buffers). An issue moves one event from H to R, a returned reservation
+lowers R, and R grows by at most one a cycle. New events join only while H
+is at most four and R was at most 9 a cycle earlier, and at most three join
+in one cycle, so R + H never exceeds 16. Every event in ingress therefore
+finds a reservation when it issues, and no event waits for write-buffer
+room. Events of distinct flows of one bank are taken at about one every two
+cycles during a long run, and the ports are closed for the rest.
+
+The write buffers are sized by a second count. Let B(b) be the FB writes of
+bank b in the buffer at the start of a cycle, and S their sum over the
+banks.
+
+- B(b) is at most R of bank b, because every buffered write holds the
+  reservation of its flow.
+- An event issues to bank b only while its R is at most 15.
+- The transmit pipeline reads bank c a cycle after it pops a flow of c, and
+  it pops only while B(c) is at most 3, so B(c) is at most 4 in the cycle
+  of the read.
+- In a cycle at most two banks are read, the bank of the feedback issue and
+  the bank of the transmit read, which are never the same. At most one
+  write enters the buffer, and at least one leaves whenever a buffered
+  write belongs to a bank that is not read.
+
+S grows only in a cycle in which every buffered write belongs to a bank
+read in that cycle, where S is at most 15 + 4 = 19. S therefore never
+exceeds 20, and a write that enters finds one of the 21 entries free. The
+same count for TX, with at most six TX writes of a bank buffered, gives S
+at most 13 and 14 entries.
+
+No write waits for an entry, so every event writes FB exactly 10 cycles
+after its issue. A buffered write leaves in a cycle in which its bank is
+not read, unless three other banks come first in the drain order. Events
+of distinct flows of one bank at one every two cycles leave every other
+cycle of that bank free, and a bank with two buffered writes goes ahead of
+the banks without a backlog. The bank then holds five events in flight
+and, unless other banks keep a backlog of their own, one or two buffered
+writes, 7 reservations at most.
 
 With the room and bank hold rules, a port event is never kept from issuing
 by its bank. The queue then issues in every cycle in which it holds an
@@ -1368,9 +1422,9 @@ The terms are as follows:
   of all classes. Each takes one pop and no deficit.
 - H counts the cycles in which f's context bank is not ok or the pacer
   holds pops. A bank is not ok while ingress holds an event of it, while
-  four FB writes wait in its write buffer, or while the passes in flight and
-  the TX writes not yet in the RAM take all six entries of its TX write
-  buffer. H is not seen at the ports, and the bound assumes it is 0 when no
+  four of its FB writes wait in the write buffer, or while the passes in
+  flight and the TX writes not yet in the RAM take all six TX write places
+  of the bank. H is not seen at the ports, and the bound assumes it is 0 when no
   bank is held.
 
 With 8 classes of 2,048 flows, QUANTUM = MTU and len = MTU in every class,
@@ -1597,14 +1651,14 @@ Two events of one flow on one port
    the first.
 Events of distinct flows on one context bank
    Each takes a read and a RAM write of the bank. The ports refuse beats
-   while any bank is short of FB write-buffer room (see Admission), so every
+   while any bank is short of FB write reservations (see Admission), so every
    event taken keeps its 16-cycle bound, and the events apply in transfer
    order as usual.
 An event and a transmit pop on one context bank
    The event has the bank. A pop avoids a bank while ingress holds an event
-   of it or four FB writes wait in its write buffer, and while the passes in
-   flight and unwritten TX writes take all six entries of its TX write
-   buffer. A bank kept from the
+   of it or four of its FB writes wait in the write buffer, and while the
+   passes in flight and unwritten TX writes take all six TX write places of
+   the bank. A bank kept from the
    pops for 32 cycles in a row, or about 8 while pops wait, makes the ports
    space their events for 64 cycles, so the pops get one cycle in three of
    every bank (see Admission).
