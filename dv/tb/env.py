@@ -105,8 +105,11 @@ class Env:
         self.wake_event = Event()
         self.start_cycle = None
 
+        # The clock starts low, so its first rising edge comes half a period
+        # after reset is asserted. From random initial values both could start
+        # at 0, and a rising edge at time 0 would then race the reset.
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self._monitor())
 
     def set_stall(self, tx_stall, grant_stall=0.0):
