@@ -107,7 +107,10 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        # Reset is asserted before the clock's first rising edge, which comes
+        # half a period in, whatever the initial values
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
         for name in self.pulses + ["cmd_error_i"]:
             getattr(dut, name).value = 0
         for name in ("ev_cls_i", "ev_kind_i", "ev_mark_i", "dec_cls_i", "dec_path_i",
