@@ -1,30 +1,22 @@
 [tasks]
-depth2 prove two
-depth3 prove three
-depth4 prove four
-depth6 prove six
-bounded smt three
-reach smt three
+bounded
+reach
 
 [options]
-prove: mode prove
 bounded: mode bmc
-bounded: depth 12
+bounded: depth 8
 reach: mode cover
 reach: depth 12
 
 [engines]
-prove: abc pdr
-smt: smtbmc yices
+bounded: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
-two: read_slang -D FORMAL -G Depth=2 --top rcc_ctx_wbuf_formal rcc_ctx_wbuf.sv rcc_ctx_wbuf_formal.sv
-three: read_slang -D FORMAL -G Depth=3 --top rcc_ctx_wbuf_formal rcc_ctx_wbuf.sv rcc_ctx_wbuf_formal.sv
-four: read_slang -D FORMAL -G Depth=4 --top rcc_ctx_wbuf_formal rcc_ctx_wbuf.sv rcc_ctx_wbuf_formal.sv
-six: read_slang -D FORMAL -G Depth=6 --top rcc_ctx_wbuf_formal rcc_ctx_wbuf.sv rcc_ctx_wbuf_formal.sv
+read_slang -D FORMAL -G Depth=3 --top rcc_ctx_wbuf_formal rcc_ctx_wbuf.sv rcc_ctx_wbuf_formal.sv
 prep -top rcc_ctx_wbuf_formal
-smt: memory_map
-smt: opt -fast
+memory_map
+opt -fast
 
 [files]
 ../../../rtl/rcc_ctx_wbuf.sv

@@ -1,76 +1,154 @@
-// Proof harness of rcc_ctx_wbuf, with one tracked write of arbitrary row, value and position.
+// Proof harness of rcc_ctx_wbuf, the write buffer shared by the banks, against a map of every flow.
 module rcc_ctx_wbuf_formal #(
     parameter int unsigned Depth = 3,
-    parameter int unsigned RowW  = 2,
-    parameter int unsigned DataW = 2
+    parameter int unsigned Banks = 4,
+    parameter int unsigned FlowW = 3,
+    parameter int unsigned DataW = 2,
+    parameter int unsigned Ports = 2,
+    parameter int unsigned PinW  = 2,
+    parameter int unsigned Lanes = 3
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       push_i,
-    input  logic [           RowW-1:0] push_row_i,
-    input  logic [          DataW-1:0] push_data_i,
-    input  logic                       mark_i,        // track the write pushed this cycle
-    input  logic                       pop_i,
-    output logic                       empty_o,
-    output logic [           RowW-1:0] head_row_o,
-    output logic [          DataW-1:0] head_data_o,
-    output logic [$clog2(Depth+1)-1:0] count_o,
-    input  logic [           RowW-1:0] search_row_i,
-    output logic                       search_hit_o,
-    output logic [          DataW-1:0] search_data_o
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        push_i,
+    input  logic [           FlowW-1:0]                 push_flow_i,
+    input  logic [   $clog2(Banks)-1:0]                 push_bank_i,
+    input  logic [           DataW-1:0]                 push_data_i,
+    input  logic [            PinW-1:0]                 push_pin_i,
+    output logic                                        push_hit_o,
+    input  logic [           Ports-1:0][     FlowW-1:0] search_flow_i,
+    input  logic [           Ports-1:0]                 search_pin_i,
+    input  logic [            PinW-1:0]                 search_pin_cycles_i,
+    output logic [           Ports-1:0]                 search_hit_o,
+    output logic [           Ports-1:0][     DataW-1:0] search_data_o,
+    input  logic                                        drain_enable_i,
+    input  logic [           Banks-1:0]                 read_i,
+    output logic [           Lanes-1:0]                 drain_o,
+    output logic [           Lanes-1:0][     Banks-1:0] drain_bank_o,
+    output logic [           Lanes-1:0][     FlowW-1:0] drain_flow_o,
+    output logic [           Lanes-1:0][     DataW-1:0] drain_data_o,
+    output logic [           Lanes-1:0]                 drain_release_o,
+    output logic [           Banks-1:0][$clog2(Depth+1)-1:0] bank_count_o,
+    output logic [$clog2(Depth+1)-1:0]                  count_o
 );
 
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned Flows = 1 << FlowW;
+  localparam int unsigned SumW = FlowW + 1;  // counts of flows, which can exceed Depth
 
   typedef logic [DataW-1:0] data_t;
 
   rcc_ctx_wbuf #(
       .Depth (Depth),
-      .RowW  (RowW),
-      .data_t(data_t)
+      .Banks (Banks),
+      .FlowW (FlowW),
+      .data_t(data_t),
+      .Ports (Ports),
+      .Pins  (1'b1),
+      .PinW  (PinW),
+      .Lanes (Lanes)
   ) u_wbuf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_i       (push_i),
-      .push_row_i   (push_row_i),
-      .push_data_i  (push_data_i),
-      .pop_i        (pop_i),
-      .empty_o      (empty_o),
-      .head_row_o   (head_row_o),
-      .head_data_o  (head_data_o),
-      .count_o      (count_o),
-      .search_row_i (search_row_i),
-      .search_hit_o (search_hit_o),
-      .search_data_o(search_data_o)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_i             (push_i),
+      .push_flow_i        (push_flow_i),
+      .push_bank_i        (push_bank_i),
+      .push_data_i        (push_data_i),
+      .push_pin_i         (push_pin_i),
+      .push_hit_o         (push_hit_o),
+      .search_flow_i      (search_flow_i),
+      .search_pin_i       (search_pin_i),
+      .search_pin_cycles_i(search_pin_cycles_i),
+      .search_hit_o       (search_hit_o),
+      .search_data_o      (search_data_o),
+      .drain_enable_i     (drain_enable_i),
+      .read_i             (read_i),
+      .drain_o            (drain_o),
+      .drain_bank_o       (drain_bank_o),
+      .drain_flow_o       (drain_flow_o),
+      .drain_data_o       (drain_data_o),
+      .drain_release_o    (drain_release_o),
+      .bank_count_o       (bank_count_o),
+      .count_o            (count_o)
   );
 
-  // REFERENCE ROWS
-  // Rows of the writes held, oldest first, kept as a shift register.
-  logic [CountW-1:0]           held_q;
-  logic [ Depth-1:0][RowW-1:0] rows_q;
-  logic [ Depth-1:0][RowW-1:0] rows_next;
-  logic [CountW-1:0]           slot;
-  logic                        row_held;
-
-  assign slot = held_q - CountW'(pop_i);
+  // REFERENCE MAP
+  // Every flow's newest write, its bank and its pin count. A flow is held
+  // from its first write until a drain takes it without a write in the same
+  // cycle.
+  logic  [ Flows-1:0]            held_q;
+  data_t [ Flows-1:0]            data_q;
+  logic  [ Flows-1:0][BankW-1:0] bank_q;
+  logic  [ Flows-1:0][ PinW-1:0] pin_q;
+  logic  [ Flows-1:0][ PinW-1:0] pin_next;
+  logic  [ Flows-1:0]            drained;  // a lane drains the flow this cycle
+  logic  [  SumW-1:0]            held_count;
+  logic  [ Banks-1:0][  SumW-1:0] bank_held;
+  logic                          bank_counts_match;
+  logic                          idle_held;  // a held flow whose bank is not read
+  logic  [ Lanes-1:0]            lane_right;  // the lane drains a held flow's newest word
+  logic  [ Lanes-1:0]            release_right;
+  logic                          lanes_apart;
+  logic  [ BankW:0]              reads;
 
   always_comb begin
-    rows_next = rows_q;
-    if (pop_i) begin
-      for (int unsigned i = 0; i + 1 < Depth; i++) begin
-        rows_next[i] = rows_q[i+1];
+    held_count = '0;
+    bank_held  = '0;
+    idle_held  = 1'b0;
+    reads      = '0;
+    for (int unsigned flow = 0; flow < Flows; flow++) begin
+      held_count = held_count + SumW'(held_q[flow]);
+      if (held_q[flow]) begin
+        bank_held[bank_q[flow]] = bank_held[bank_q[flow]] + SumW'(1);
+        if (!read_i[bank_q[flow]]) begin
+          idle_held = 1'b1;
+        end
       end
     end
-    if (push_i) begin
-      rows_next[slot] = push_row_i;
+    bank_counts_match = 1'b1;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      reads = reads + (BankW + 1)'(read_i[bank]);
+      if (SumW'(bank_count_o[bank]) != bank_held[bank]) begin
+        bank_counts_match = 1'b0;
+      end
     end
   end
 
   always_comb begin
-    row_held = 1'b0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      if (CountW'(i) < held_q && rows_q[i] == search_row_i) begin
-        row_held = 1'b1;
+    for (int unsigned flow = 0; flow < Flows; flow++) begin
+      pin_next[flow] = (held_q[flow] && pin_q[flow] != '0) ? pin_q[flow] - PinW'(1) : '0;
+      if (push_i && push_flow_i == FlowW'(flow) && push_pin_i > pin_next[flow]) begin
+        pin_next[flow] = push_pin_i;
+      end
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (search_pin_i[port] && held_q[flow] && search_flow_i[port] == FlowW'(flow) &&
+            search_pin_cycles_i > pin_next[flow]) begin
+          pin_next[flow] = search_pin_cycles_i;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    drained     = '0;
+    lanes_apart = 1'b1;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [FlowW-1:0] flow;
+      logic             leaves;
+      flow                = drain_flow_o[lane];
+      leaves              = drain_o[lane] && !(push_i && push_flow_i == flow);
+      lane_right[lane]    = !drain_o[lane] || (drain_enable_i && held_q[flow] &&
+          drain_data_o[lane] == data_q[flow] && drain_bank_o[lane] == Banks'(1) << bank_q[flow] &&
+          !read_i[bank_q[flow]]);
+      release_right[lane] = drain_release_o[lane] == (leaves && pin_next[flow] == '0);
+      if (drain_o[lane]) begin
+        drained[flow] = 1'b1;
+      end
+      for (int unsigned other = lane + 1; other < Lanes; other++) begin
+        if ((drain_bank_o[lane] & drain_bank_o[other]) != '0) begin
+          lanes_apart = 1'b0;
+        end
       end
     end
   end
@@ -78,73 +156,53 @@ module rcc_ctx_wbuf_formal #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-      rows_q <= '0;
+      data_q <= '0;
+      bank_q <= '0;
+      pin_q  <= '0;
     end else begin
-      held_q <= held_q + CountW'(push_i) - CountW'(pop_i);
-      rows_q <= rows_next;
+      pin_q  <= pin_next;
+      held_q <= held_q & ~drained;
+      if (push_i) begin
+        held_q[push_flow_i] <= 1'b1;
+        data_q[push_flow_i] <= push_data_i;
+        bank_q[push_flow_i] <= push_bank_i;
+      end
     end
   end
 
-  // TRACKED WRITE
-  // Held until it drains, then landed until a newer write of its row arrives.
-  typedef enum logic [1:0] {
-    TrackIdle,
-    TrackHeld,
-    TrackLanded
-  } track_e;
+  // INVARIANTS
+  // Each valid entry holds a held flow's newest word, bank and pin
+  logic entries_match;
 
-  track_e              track_q;
-  logic   [  RowW-1:0] watch_row_q;
-  logic   [ DataW-1:0] watch_data_q;
-  logic   [CountW-1:0] ahead_q;
-  logic                newer_q;  // a later write of the tracked row was pushed
-  logic                held;
-  logic                landed;
-  logic                track_pop;
-  logic                same_row_push;
-
-  assign held          = (track_q == TrackHeld);
-  assign landed        = (track_q == TrackLanded);
-  assign track_pop     = held && pop_i && (ahead_q == '0);
-  assign same_row_push = push_i && (push_row_i == watch_row_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_q      <= TrackIdle;
-      watch_row_q  <= '0;
-      watch_data_q <= '0;
-      ahead_q      <= '0;
-      newer_q      <= 1'b0;
-    end else begin
-      unique case (track_q)
-        TrackIdle: begin
-          if (push_i && mark_i) begin
-            track_q      <= TrackHeld;
-            watch_row_q  <= push_row_i;
-            watch_data_q <= push_data_i;
-            ahead_q      <= slot;
-            newer_q      <= 1'b0;
-          end
+  always_comb begin
+    logic [SumW-1:0] valid_count;
+    entries_match = 1'b1;
+    valid_count   = '0;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      valid_count = valid_count + SumW'(u_wbuf.valid_q[entry]);
+    end
+    if (valid_count != held_count) begin
+      entries_match = 1'b0;
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (u_wbuf.occupied_q[bank] != (bank_held[bank] != '0) ||
+          u_wbuf.backlog_q[bank] != (bank_held[bank] >= SumW'(2))) begin
+        entries_match = 1'b0;
+      end
+    end
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      logic [FlowW-1:0] flow;
+      flow = u_wbuf.flow_q[entry];
+      if (u_wbuf.valid_q[entry] && (!held_q[flow] || u_wbuf.data_q[entry] != data_q[flow] ||
+          u_wbuf.bank_q[entry] != Banks'(1) << bank_q[flow] ||
+          u_wbuf.g_pins.pin_q[entry] != pin_q[flow])) begin
+        entries_match = 1'b0;
+      end
+      for (int unsigned other = entry + 1; other < Depth; other++) begin
+        if (u_wbuf.valid_q[entry] && u_wbuf.valid_q[other] && u_wbuf.flow_q[other] == flow) begin
+          entries_match = 1'b0;
         end
-        TrackHeld: begin
-          if (track_pop) begin
-            track_q <= (newer_q || same_row_push) ? TrackIdle : TrackLanded;
-          end else if (pop_i) begin
-            ahead_q <= ahead_q - CountW'(1);
-          end
-          if (same_row_push) begin
-            newer_q <= 1'b1;
-          end
-        end
-        TrackLanded: begin
-          if (same_row_push) begin
-            track_q <= TrackIdle;
-          end
-        end
-        default: begin
-          track_q <= TrackIdle;
-        end
-      endcase
+      end
     end
   end
 
@@ -159,70 +217,100 @@ module rcc_ctx_wbuf_formal #(
   m_reset_first :
   assume property (@(posedge clk) started_q || !rst_n);
   m_no_overflow :
-  assume property (@(posedge clk) !rst_n || !push_i || pop_i || held_q < CountW'(Depth));
-  m_no_underflow :
-  assume property (@(posedge clk) !rst_n || !pop_i || held_q != '0);
+  assume property (@(posedge clk) !rst_n || !push_i || push_hit_o || count_o < CountW'(Depth));
+  m_two_reads :
+  assume property (@(posedge clk) !rst_n || reads <= (BankW + 1)'(2));
+  m_flow_bank :
+  assume property (@(posedge clk) !rst_n || !push_i || !held_q[push_flow_i] ||
+      push_bank_i == bank_q[push_flow_i]);
 
-  f_empty :
-  assert property (@(posedge clk) !rst_n || empty_o == (held_q == '0));
   f_count :
-  assert property (@(posedge clk) !rst_n || count_o == held_q);
-  f_drain_order :
-  assert property (@(posedge clk) !rst_n || !track_pop ||
-      (head_row_o == watch_row_q && head_data_o == watch_data_q));
-  f_no_stale_drain :
-  assert property (@(posedge clk) !rst_n || !landed || !pop_i || head_row_o != watch_row_q);
+  assert property (@(posedge clk) !rst_n || SumW'(count_o) == held_count);
+  f_bank_count :
+  assert property (@(posedge clk) !rst_n || bank_counts_match);
+  f_push_hit :
+  assert property (@(posedge clk) !rst_n || push_hit_o == held_q[push_flow_i]);
   f_search_newest :
-  assert property (@(posedge clk) !rst_n || !held || newer_q ||
-      search_row_i != watch_row_q || (search_hit_o && search_data_o == watch_data_q));
-  f_search_hit :
-  assert property (@(posedge clk) !rst_n || search_hit_o == row_held);
+  assert property (@(posedge clk) !rst_n || (search_hit_o[0] == held_q[search_flow_i[0]] &&
+      (!search_hit_o[0] || search_data_o[0] == data_q[search_flow_i[0]]) &&
+      search_hit_o[1] == held_q[search_flow_i[1]] &&
+      (!search_hit_o[1] || search_data_o[1] == data_q[search_flow_i[1]])));
+  f_drain_newest :
+  assert property (@(posedge clk) !rst_n || lane_right == '1);
+  f_lanes_apart :
+  assert property (@(posedge clk) !rst_n || lanes_apart);
+  f_release :
+  assert property (@(posedge clk) !rst_n || release_right == '1);
+  f_progress :
+  assert property (@(posedge clk) !rst_n || !drain_enable_i || !idle_held || drain_o != '0);
+  h_entries :
+  assert property (@(posedge clk) !rst_n || entries_match);
 
-  f_cover_newest :
-  cover property (@(posedge clk) rst_n && held && !newer_q && ahead_q != '0 &&
-      search_row_i == watch_row_q && held_q == CountW'(Depth) && row_held);
-  f_cover_landed :
-  cover property (@(posedge clk) rst_n && landed && held_q == CountW'(Depth));
-  f_cover_full_swap :
-  cover property (@(posedge clk) rst_n && push_i && pop_i &&
-      held_q == CountW'(Depth) && search_row_i == push_row_i && row_held);
+  f_cover_replace_drain :
+  cover property (@(posedge clk) rst_n && held_count == SumW'(Depth) && push_i && push_hit_o &&
+      drain_o[0] && push_flow_i == drain_flow_o[0]);
+  f_cover_three_lanes :
+  cover property (@(posedge clk) rst_n && drain_o == '1);
+  f_cover_backlog :
+  cover property (@(posedge clk) rst_n && bank_held[0] == SumW'(2) && drain_o[0] &&
+      drain_bank_o[0] == Banks'(1));
 `endif
 
   // SIMULATION FORM
 `ifndef FORMAL
-  s_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) empty_o == (held_q == '0))
-  else $error("rcc_ctx_wbuf_formal: empty does not match the writes held");
-
   s_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count_o == held_q)
-  else $error("rcc_ctx_wbuf_formal: count does not match the writes held");
+  assert property (@(posedge clk) disable iff (!rst_n) SumW'(count_o) == held_count)
+  else $error("rcc_ctx_wbuf_formal: count does not match the flows held");
 
-  s_drain_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_pop |-> head_row_o == watch_row_q && head_data_o == watch_data_q)
-  else $error("rcc_ctx_wbuf_formal: tracked write drained with the wrong row, data or position");
+  s_bank_count :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_counts_match)
+  else $error("rcc_ctx_wbuf_formal: bank counts do not match the flows held");
 
-  s_no_stale_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) landed && pop_i |-> head_row_o != watch_row_q)
-  else $error("rcc_ctx_wbuf_formal: an older write drained over the newest one of its row");
+  s_push_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) push_hit_o == held_q[push_flow_i])
+  else $error("rcc_ctx_wbuf_formal: push hit does not match the flows held");
 
-  s_search_newest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      held && !newer_q && search_row_i == watch_row_q |-> search_hit_o && search_data_o == watch_data_q)
-  else $error("rcc_ctx_wbuf_formal: search missed the newest write of its row");
+  for (genvar port = 0; port < Ports; port++) begin : g_port_check
+    s_search_newest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        search_hit_o[port] == held_q[search_flow_i[port]] &&
+        (search_hit_o[port] -> search_data_o[port] == data_q[search_flow_i[port]]))
+    else $error("rcc_ctx_wbuf_formal: search port %0d missed the newest write of its flow", port);
+  end
 
-  s_search_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) search_hit_o == row_held)
-  else $error("rcc_ctx_wbuf_formal: search hit does not match the rows held");
+  s_drain_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_right == '1)
+  else $error("rcc_ctx_wbuf_formal: a lane drained a word that is not its flow's newest");
+
+  s_lanes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_apart)
+  else $error("rcc_ctx_wbuf_formal: two lanes offer one bank");
+
+  s_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_right == '1)
+  else $error("rcc_ctx_wbuf_formal: a release does not match the flow leaving unpinned");
+
+  s_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_enable_i && idle_held |-> drain_o != '0)
+  else $error("rcc_ctx_wbuf_formal: no drain with a write of a bank that is not read");
+
+  s_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_match)
+  else $error("rcc_ctx_wbuf_formal: an entry does not hold its flow's newest word");
 
   s_caller_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) push_i && !pop_i |-> held_q < CountW'(Depth))
-  else $error("rcc_ctx_wbuf_formal: stimulus wrote into a full buffer");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_i && !push_hit_o |-> count_o < CountW'(Depth))
+  else $error("rcc_ctx_wbuf_formal: stimulus wrote a new flow into a full buffer");
 
-  s_caller_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> held_q != '0)
-  else $error("rcc_ctx_wbuf_formal: stimulus drained an empty buffer");
+  s_caller_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads <= (BankW + 1)'(2))
+  else $error("rcc_ctx_wbuf_formal: stimulus read more than two banks");
+
+  s_caller_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_i && held_q[push_flow_i] |-> push_bank_i == bank_q[push_flow_i])
+  else $error("rcc_ctx_wbuf_formal: stimulus moved a held flow to another bank");
 `endif
 
 endmodule
