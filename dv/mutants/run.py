@@ -175,11 +175,20 @@ def make_copy(folder, row=None):
         line = lines[place[2] - 1]
         lines[place[2] - 1] = line[:len(line) - len(line.lstrip())] + row["new"] + "\n"
         target.write_text("".join(lines))
+    # A list may name a file or another list (-f rtl/rcc.f) of rtl/
     for file_list in copy.glob("*.f"):
         text = file_list.read_text().splitlines(keepends=True)
-        file_list.write_text("".join(f"{copy}/{line[4:]}" if line.startswith("rtl/") else line
-                                     for line in text))
+        file_list.write_text("".join(copy_line(line, copy) for line in text))
     return place
+
+
+def copy_line(line, copy):
+    """A file list line pointed at the copy of rtl/."""
+    if line.startswith("rtl/"):
+        return f"{copy}/{line[4:]}"
+    if line.startswith("-f rtl/"):
+        return f"-f {copy}/{line[7:]}"
+    return line
 
 
 def run_test(folder, test, timeout, slots):
