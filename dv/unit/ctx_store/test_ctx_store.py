@@ -154,8 +154,11 @@ class Model:
         stale = tx["gen"] != fb["gen"]
         in_flight = not stale and seq_gt(tx["snd_max"], una)
         mode = self.effective_mode(fb["mode"], fb["cls"])
-        backlog = (fb["post_end"] - una) & MASK32
+        backlog = (fb["post_end"] - una) & MASK32 if seq_gt(fb["post_end"], una) else 0
         length = min(self.mtu, backlog)
+        # A pass cuts the packet at grant_end
+        if seq_gt((una + length) & MASK32, fb["grant_end"]) and seq_gt(fb["grant_end"], una):
+            length = (fb["grant_end"] - una) & MASK32
         credited = not seq_gt((una + length) & MASK32, fb["grant_end"]) and \
             (mode != MODE_HYBRID or length <= fb["window"])
         starved = mode in (MODE_PULL, MODE_HYBRID) and seq_gt(fb["post_end"], una) and \
