@@ -1002,12 +1002,15 @@ async def test_runs_in_busy_bank(dut):
 async def test_sender_arithmetic(dut):
     """Sender and hybrid flows: decreases, increases and RTT samples, bit for bit."""
 
-    # Half the classes have near limits and steep steps, so rates reach them
+    # Half the classes have near limits and steep steps, so rates reach them.
+    # The window steps follow an MTU below 4,096, so that a few halvings from
+    # the BDP reach the MTU floor whatever MTU the seed draws.
     def tune(bench):
+        unit = min(bench.mtu, 0x1000)
         for cls in range(0, 8, 2):
             bench.cls_cfg[cls].update(mode=MODE_SENDER if cls < 4 else MODE_HYBRID, md_shift=1,
                                       rate_min=0x10000, rate_max=0x400000, ai_rate=0x100000,
-                                      bdp=0x4000, window_max=0x30000, ai_window=0xF000)
+                                      bdp=4 * unit, window_max=0x30 * unit, ai_window=0xF * unit)
 
     bench = await start(dut, 7, tune)
     flows = bench.rng.sample(range(NUM_FLOWS), 24)
