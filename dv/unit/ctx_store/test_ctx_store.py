@@ -399,7 +399,7 @@ class Bench:
             # allows to matter only below an RTO_MIN of 32 cycles.
             rto_min = rng.randrange(32, 1 << 16)
             self.cls_cfg.append({
-                "bdp": rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
+                "bdp": rng.choice([4096, 65536, 1 << 20, 0]),
                 "mode": rng.randrange(4),
                 "target_delay": rng.choice([1, rng.randrange(1, 64), rng.randrange(1, 1 << 12)]),
                 "md_shift": rng.randrange(1, 9),
