@@ -158,8 +158,11 @@ class Model:
         stale = tx["gen"] != fb["gen"]
         in_flight = not stale and seq_gt(tx["snd_max"], una)
         mode = self.effective_mode(fb["mode"], fb["cls"])
-        backlog = (fb["post_end"] - una) & MASK32
+        backlog = (fb["post_end"] - una) & MASK32 if seq_gt(fb["post_end"], una) else 0
         length = min(self.mtu, backlog)
+        # A pass cuts the packet at grant_end
+        if seq_gt((una + length) & MASK32, fb["grant_end"]) and seq_gt(fb["grant_end"], una):
+            length = (fb["grant_end"] - una) & MASK32
         credited = not seq_gt((una + length) & MASK32, fb["grant_end"]) and \
             (mode != MODE_HYBRID or length <= fb["window"])
         starved = mode in (MODE_PULL, MODE_HYBRID) and seq_gt(fb["post_end"], una) and \
@@ -400,7 +403,7 @@ class Bench:
             # allows to matter only below an RTO_MIN of 32 cycles.
             rto_min = rng.randrange(32, 1 << 16)
             self.cls_cfg.append({
-                "bdp": rng.choice([4096, 65536, 1 << 20, 0xFFFFF000]),
+                "bdp": rng.choice([4096, 65536, 1 << 20, 0]),
                 "mode": rng.randrange(4),
                 "target_delay": rng.choice([1, rng.randrange(1, 64), rng.randrange(1, 1 << 12)]),
                 "md_shift": rng.randrange(1, 9),
@@ -1074,12 +1077,15 @@ async def test_runs_in_busy_bank(dut):
 async def test_sender_arithmetic(dut):
     """Sender and hybrid flows: decreases, increases and RTT samples, bit for bit."""
 
-    # Half the classes have near limits and steep steps, so rates reach them
+    # Half the classes have near limits and steep steps, so rates reach them.
+    # The window steps follow an MTU below 4,096, so that a few halvings from
+    # the BDP reach the MTU floor whatever MTU the seed draws.
     def tune(bench):
+        unit = min(bench.mtu, 0x1000)
         for cls in range(0, 8, 2):
             bench.cls_cfg[cls].update(mode=MODE_SENDER if cls < 4 else MODE_HYBRID, md_shift=1,
                                       rate_min=0x10000, rate_max=0x400000, ai_rate=0x100000,
-                                      bdp=0x4000, window_max=0x30000, ai_window=0xF000)
+                                      bdp=4 * unit, window_max=0x30 * unit, ai_window=0xF * unit)
 
     bench = await start(dut, 7, tune)
     flows = bench.rng.sample(range(NUM_FLOWS), 24)
