@@ -59,7 +59,6 @@ module rcc_ready_list
   // its own low bank bits, so the lanes never meet on a bank.
   localparam int unsigned KnownDepth = 4;
   localparam int unsigned KnownCountW = $clog2(KnownDepth + 1);
-  localparam int unsigned KnownIdxW = $clog2(KnownDepth);
   localparam int unsigned ReadLanes = 2;
   localparam int unsigned LaneW = $clog2(ReadLanes);
   localparam int unsigned Users = NumClasses * Stripes;  // class, then stripe
@@ -91,6 +90,9 @@ module rcc_ready_list
   logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][LinkBankW-1:0] seg_link_bank_q;
   logic [NumClasses-1:0][Stripes-1:0][SegPtrW-1:0] seg_front_q;
   logic [NumClasses-1:0][Stripes-1:0][SegCountW-1:0] seg_count_q;
+  // Tail of the last list of each stripe, with its link bank, for a join
+  logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] back_tail_q;
+  logic [NumClasses-1:0][Stripes-1:0][LinkBankW-1:0] back_bank_q;
   logic [NumClasses-1:0][StripeW-1:0] rotate_q;
 
   // Flows known after the head of the front list, oldest first
@@ -117,6 +119,7 @@ module rcc_ready_list
   logic [LinkBanks-1:0][WriteDepth-1:0][FlowW-1:0] wbuf_data_q;
   logic [LinkBanks-1:0][WritePtrW-1:0] wbuf_front_q;
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_count_q;
+  logic [LinkBanks-1:0][WritePtrW-1:0] wbuf_back_q;  // first free entry
   logic [LinkBanks-1:0] read_ok_q;  // no buffered write
 
   // LINK RAMS
@@ -153,8 +156,12 @@ module rcc_ready_list
   logic [NumClasses-1:0][Stripes-1:0][FlowW-1:0] arriving_data;
   logic [NumClasses-1:0][Stripes-1:0] last_in_segment;
   logic [NumClasses-1:0][Stripes-1:0] next_ready;
+  logic [NumClasses-1:0][Stripes-1:0] poppable;  // all but the bank and the hold
   logic [NumClasses-1:0][Stripes-1:0] available;
-  logic [NumClasses-1:0][StripeW-1:0] chosen;
+  logic [NumClasses-1:0][Stripes-1:0] chosen;  // one-hot
+  logic [NumClasses-1:0][FlowW-1:0] chosen_flow;
+  logic [NumClasses-1:0][Stripes-1:0] pop_take;  // a pop takes a known flow as head
+  logic [NumClasses-1:0][Stripes-1:0] pop_wait;  // a pop waits for the link in flight
 
   // A chase reads a link only once it is in the RAM: the link of a flow
   // that is not the tail of its list was written before the flow was known
@@ -185,8 +192,10 @@ module rcc_ready_list
         last_in_segment[c][s] = (known_count_q[c][s] == '0) && last_at_tail_q[c][s];
         next_ready[c][s] = last_in_segment[c][s] || (known_count_q[c][s] != '0)
             || chase_busy_q[c][s];
-        available[c][s] = (seg_count_q[c][s] != '0) && !head_wait_q[c][s] && !hold_i
-            && bank_ok_i[head_ctx_bank[c][s]] && next_ready[c][s];
+        poppable[c][s] = (seg_count_q[c][s] != '0) && !head_wait_q[c][s] && next_ready[c][s];
+        available[c][s] = poppable[c][s] && !hold_i && bank_ok_i[head_ctx_bank[c][s]];
+        pop_take[c][s] = (known_count_q[c][s] != '0);
+        pop_wait[c][s] = (known_count_q[c][s] == '0) && !last_at_tail_q[c][s];
       end
       cls_ready_o[c] = (available[c] != '0);
       for (int s = 0; s < Stripes; s++) begin
@@ -194,24 +203,32 @@ module rcc_ready_list
       end
     end
 
-    // Rotating choice of stripe per class
+    // Rotating choice of stripe per class. The choice is one-hot and the
+    // order comes from registers, so that the bank test is the last input.
     for (int c = 0; c < NumClasses; c++) begin
-      chosen[c] = rotate_q[c];
-      for (int k = Stripes - 1; k >= 0; k--) begin
-        if (available[c][StripeW'(rotate_q[c]+StripeW'(k))]) begin
-          chosen[c] = StripeW'(rotate_q[c] + StripeW'(k));
+      chosen_flow[c] = '0;
+      for (int s = 0; s < Stripes; s++) begin
+        logic [Stripes-1:0] ahead;
+        for (int t = 0; t < Stripes; t++) begin
+          ahead[t] = (StripeW'(t - rotate_q[c]) < StripeW'(s - rotate_q[c]));
         end
+        chosen[c][s]   = available[c][s] && ((available[c] & ahead) == '0);
+        chosen_flow[c] = chosen_flow[c] | (chosen[c][s] ? head_now[c][s] : '0);
       end
     end
   end
 
   // POP
   logic [StripeW-1:0] pop_stripe;
-  logic pop_last;
 
-  assign pop_stripe = chosen[pop_cls_i];
-  assign pop_flow_o = head_now[pop_cls_i][pop_stripe];
-  assign pop_last   = last_in_segment[pop_cls_i][pop_stripe];
+  always_comb begin
+    pop_stripe = '0;
+    for (int s = 0; s < Stripes; s++) begin
+      if (chosen[pop_cls_i][s]) pop_stripe = StripeW'(s);
+    end
+  end
+
+  assign pop_flow_o = chosen_flow[pop_cls_i];
 
   // LINK WRITES
   logic [WritePorts-1:0] write_valid;
@@ -225,19 +242,24 @@ module rcc_ready_list
   // the front one while the stripe holds two or more, so no chase reads it.
   logic [NumClasses-1:0] join_list;
   logic [NumClasses-1:0][SegPtrW-1:0] join_back;
+  // The tail and its bank come from registers kept for the last list, to
+  // keep the list index and the bank fold off the write buffer's enables.
   logic [FlowW-1:0] join_addr;
   logic [FlowW-1:0] join_data;
+  logic [LinkBankW-1:0] join_bank;
 
   always_comb begin
     join_addr = '0;
     join_data = '0;
+    join_bank = '0;
     for (int c = 0; c < NumClasses; c++) begin
       join_back[c] = SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
                               + SegPtrW'(seg_count_q[c][splice_stripe_i[c]] - 1'b1));
       join_list[c] = splice_valid_i[c] && splice_merge_i[c]
           && (seg_count_q[c][splice_stripe_i[c]] >= SegCountW'(2));
       if (join_list[c]) begin
-        join_addr = seg_tail_q[c][splice_stripe_i[c]][join_back[c]];
+        join_addr = back_tail_q[c][splice_stripe_i[c]];
+        join_bank = back_bank_q[c][splice_stripe_i[c]];
         join_data = splice_head_i[c];
       end
     end
@@ -252,8 +274,9 @@ module rcc_ready_list
     write_valid[2] = (join_list != '0);
     write_addr[2]  = join_addr;
     write_data[2]  = join_data;
-    for (int p = 0; p < WritePorts; p++) write_bank[p] = link_bank(write_addr[p]);
-    link_hold_o = 1'b0;
+    for (int p = 0; p < 2; p++) write_bank[p] = link_bank(write_addr[p]);
+    write_bank[2] = join_bank;
+    link_hold_o   = 1'b0;
     for (int k = 0; k < LinkBanks; k++) begin
       if (wbuf_count_q[k] > WriteCountW'(AppendLevel)) link_hold_o = 1'b1;
     end
@@ -358,18 +381,15 @@ module rcc_ready_list
     end
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
-        stripe_popped[c][s] = pop_valid_i && (pop_cls_i == ClassW'(c))
-            && (pop_stripe == StripeW'(s));
-        seg_popped[c][s] = stripe_popped[c][s] && pop_last;
+        stripe_popped[c][s] = pop_valid_i && (pop_cls_i == ClassW'(c)) && chosen[c][s];
+        seg_popped[c][s] = stripe_popped[c][s] && last_in_segment[c][s];
         seg_pushed[c][s] = splice_valid_i[c] && !join_list[c]
             && (splice_stripe_i[c] == StripeW'(s));
       end
     end
     wbuf_added = '0;
     for (int p = 0; p < WritePorts; p++) begin
-      write_slot[p] = WritePtrW'(wbuf_front_q[write_bank[p]]
-                                 + wbuf_count_q[write_bank[p]][WritePtrW-1:0]
-                                 + wbuf_added[write_bank[p]][WritePtrW-1:0]);
+      write_slot[p] = wbuf_back_q[write_bank[p]] + wbuf_added[write_bank[p]][WritePtrW-1:0];
       if (write_valid[p]) wbuf_added[write_bank[p]] = wbuf_added[write_bank[p]] + 1'b1;
     end
   end
@@ -387,6 +407,7 @@ module rcc_ready_list
       lane_after_q <= '0;
       wbuf_front_q <= '0;
       wbuf_count_q <= '0;
+      wbuf_back_q <= '0;
       read_ok_q <= '1;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -397,15 +418,15 @@ module rcc_ready_list
 
           // A pop takes the oldest known flow as its head, and an arriving
           // link joins the known flows behind the rest, or is the head.
-          if (stripe_popped[c][s] && !pop_last && (known_count_q[c][s] == '0)) begin
+          if (stripe_popped[c][s] && pop_wait[c][s]) begin
             head_wait_q[c][s] <= !arriving[c][s];
           end else if (arriving[c][s]) begin
             head_wait_q[c][s] <= 1'b0;
           end
           known_count_q[c][s] <= known_count_q[c][s]
               + KnownCountW'(arriving[c][s] && !head_wait_q[c][s]
-                             && !(stripe_popped[c][s] && !pop_last && (known_count_q[c][s] == '0)))
-              - KnownCountW'(stripe_popped[c][s] && !pop_last && (known_count_q[c][s] != '0));
+                             && !(stripe_popped[c][s] && pop_wait[c][s]))
+              - KnownCountW'(stripe_popped[c][s] && pop_take[c][s]);
           if (chase_start[c][s]) begin
             chase_busy_q[c][s] <= 1'b1;
           end else if (arriving[c][s]) begin
@@ -425,73 +446,121 @@ module rcc_ready_list
 
       for (int k = 0; k < LinkBanks; k++) begin
         if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
+        wbuf_back_q[k] <= wbuf_back_q[k] + WritePtrW'(wbuf_added[k]);
         wbuf_count_q[k] <= wbuf_count_q[k] + wbuf_added[k] - WriteCountW'(drain[k]);
         read_ok_q[k] <= (wbuf_count_q[k] + wbuf_added[k] - WriteCountW'(drain[k])) == '0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
+  // WRITES OF EACH STRIPE
+  // Each write is formed from registers once for a pop of the stripe and
+  // once without, and the pop picks between them last, because it arrives
+  // from the arbiter late in the cycle.
+  typedef struct packed {
+    logic [FlowW-1:0] flow;
+    logic [CtxBankW-1:0] ctx_bank;
+    logic [LinkBankW-1:0] link_bank;
+  } known_t;
+
+  logic [NumClasses-1:0][Stripes-1:0] head_write_pop;
+  logic [NumClasses-1:0][Stripes-1:0] head_write_stay;
+  known_t [NumClasses-1:0][Stripes-1:0] head_new_pop;
+  known_t [NumClasses-1:0][Stripes-1:0] arrived;
+  logic [NumClasses-1:0][Stripes-1:0] last_write_pop;
+  logic [NumClasses-1:0][Stripes-1:0] last_write_stay;
+  known_t [NumClasses-1:0][Stripes-1:0] last_new_pop;
+  known_t [NumClasses-1:0][Stripes-1:0] last_new_stay;
+  logic [NumClasses-1:0][Stripes-1:0] last_tail_pop;
+  logic [NumClasses-1:0][Stripes-1:0] last_tail_stay;
+  logic [NumClasses-1:0][Stripes-1:0][KnownDepth-1:0] known_write_pop;
+  logic [NumClasses-1:0][Stripes-1:0][KnownDepth-1:0] known_write_stay;
+  known_t [NumClasses-1:0][Stripes-1:0][KnownDepth-1:0] known_new_pop;
+
+  always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       for (int s = 0; s < Stripes; s++) begin
-        logic [KnownCountW-1:0] kept;
-        logic [SegPtrW-1:0] front;
-        front = seg_front_q[c][s];
-        kept  = known_count_q[c][s];
+        logic [SegPtrW-1:0] next_front;
+        logic arrive_known;
+        known_t spliced;
+        known_t next_head;
+        next_front = seg_front_q[c][s] + 1'b1;
+        arrive_known = arriving[c][s] && !head_wait_q[c][s];
+        arrived[c][s].flow = arriving_data[c][s];
+        arrived[c][s].ctx_bank = ctx_bank(arriving_data[c][s]);
+        arrived[c][s].link_bank = link_bank(arriving_data[c][s]);
+        spliced.flow = splice_head_i[c];
+        spliced.ctx_bank = ctx_bank(splice_head_i[c]);
+        spliced.link_bank = link_bank(splice_head_i[c]);
+        next_head.flow = seg_head_q[c][s][next_front];
+        next_head.ctx_bank = seg_ctx_bank_q[c][s][next_front];
+        next_head.link_bank = seg_link_bank_q[c][s][next_front];
 
         // Head of the front list
-        if ((stripe_popped[c][s] && !pop_last && (kept == '0) && arriving[c][s])
-            || (head_wait_q[c][s] && arriving[c][s])) begin
-          seg_head_q[c][s][front] <= arriving_data[c][s];
-          seg_ctx_bank_q[c][s][front] <= ctx_bank(arriving_data[c][s]);
-          seg_link_bank_q[c][s][front] <= link_bank(arriving_data[c][s]);
-        end else if (stripe_popped[c][s] && !pop_last && (kept != '0)) begin
-          seg_head_q[c][s][front] <= known_flow_q[c][s][0];
-          seg_ctx_bank_q[c][s][front] <= known_ctx_bank_q[c][s][0];
-          seg_link_bank_q[c][s][front] <= known_link_bank_q[c][s][0];
+        head_write_stay[c][s] = head_wait_q[c][s] && arriving[c][s];
+        head_write_pop[c][s] = (pop_wait[c][s] && arriving[c][s]) || head_write_stay[c][s]
+            || pop_take[c][s];
+        head_new_pop[c][s] = arrived[c][s];
+        if (!((pop_wait[c][s] && arriving[c][s]) || head_write_stay[c][s])) begin
+          head_new_pop[c][s].flow = known_flow_q[c][s][0];
+          head_new_pop[c][s].ctx_bank = known_ctx_bank_q[c][s][0];
+          head_new_pop[c][s].link_bank = known_link_bank_q[c][s][0];
         end
 
         // Last known flow. The tail of the front list changes only with the
         // front itself, and a list joined in that cycle lands on the new front.
+        // The pop here is one that ends the front list.
+        last_write_stay[c][s] = arriving[c][s] || (seg_count_q[c][s] == '0);
+        last_new_stay[c][s] = arriving[c][s] ? arrived[c][s] : spliced;
+        last_tail_stay[c][s] = arriving[c][s] ? (arriving_data[c][s] == tail_now[c][s])
+            : (splice_head_i[c] == splice_tail_i[c]);
+        last_write_pop[c][s] = 1'b1;
         if (arriving[c][s]) begin
-          last_flow_q[c][s] <= arriving_data[c][s];
-          last_link_bank_q[c][s] <= link_bank(arriving_data[c][s]);
-          last_at_tail_q[c][s] <= (arriving_data[c][s] == tail_now[c][s]);
-        end else if ((seg_popped[c][s] && (seg_count_q[c][s] == SegCountW'(1)))
-                     || (!seg_popped[c][s] && (seg_count_q[c][s] == '0))) begin
-          last_flow_q[c][s] <= splice_head_i[c];
-          last_link_bank_q[c][s] <= link_bank(splice_head_i[c]);
-          last_at_tail_q[c][s] <= (splice_head_i[c] == splice_tail_i[c]);
-        end else if (seg_popped[c][s]) begin
-          last_flow_q[c][s] <= seg_head_q[c][s][SegPtrW'(front+1'b1)];
-          last_link_bank_q[c][s] <= seg_link_bank_q[c][s][SegPtrW'(front+1'b1)];
+          last_new_pop[c][s]  = arrived[c][s];
+          last_tail_pop[c][s] = (arriving_data[c][s] == tail_now[c][s]);
+        end else if (seg_count_q[c][s] == SegCountW'(1)) begin
+          last_new_pop[c][s]  = spliced;
+          last_tail_pop[c][s] = (splice_head_i[c] == splice_tail_i[c]);
+        end else begin
+          last_new_pop[c][s] = next_head;
           if (join_list[c] && (splice_stripe_i[c] == StripeW'(s))
-              && (join_back[c] == SegPtrW'(front + 1'b1))) begin
-            last_at_tail_q[c][s] <= (seg_head_q[c][s][SegPtrW'(front+1'b1)] == splice_tail_i[c]);
+              && (join_back[c] == next_front)) begin
+            last_tail_pop[c][s] = (next_head.flow == splice_tail_i[c]);
           end else begin
-            last_at_tail_q[c][s] <= (seg_head_q[c][s][SegPtrW'(front+1'b1)]
-                                     == seg_tail_q[c][s][SegPtrW'(front+1'b1)]);
+            last_tail_pop[c][s] = (next_head.flow == seg_tail_q[c][s][next_front]);
           end
         end
 
-        // Known flows behind it
-        if (stripe_popped[c][s] && !pop_last && (kept != '0)) begin
-          for (int j = 0; j + 1 < KnownDepth; j++) begin
-            known_flow_q[c][s][j] <= known_flow_q[c][s][j+1];
-            known_ctx_bank_q[c][s][j] <= known_ctx_bank_q[c][s][j+1];
-            known_link_bank_q[c][s][j] <= known_link_bank_q[c][s][j+1];
+        // Known flows behind it. A pop that takes a known flow moves the rest
+        // up, and an arriving link joins behind them.
+        for (int j = 0; j < KnownDepth; j++) begin
+          known_write_stay[c][s][j] = arrive_known && (known_count_q[c][s] == KnownCountW'(j));
+          known_new_pop[c][s][j] = arrived[c][s];
+          if (pop_take[c][s]) begin
+            known_write_pop[c][s][j] = (j + 1 < KnownDepth)
+                || (arrive_known && (known_count_q[c][s] == KnownCountW'(j + 1)));
+            if (!(arrive_known && (known_count_q[c][s] == KnownCountW'(j + 1)))
+                && (j + 1 < KnownDepth)) begin
+              known_new_pop[c][s][j].flow = known_flow_q[c][s][(j+1)%KnownDepth];
+              known_new_pop[c][s][j].ctx_bank = known_ctx_bank_q[c][s][(j+1)%KnownDepth];
+              known_new_pop[c][s][j].link_bank = known_link_bank_q[c][s][(j+1)%KnownDepth];
+            end
+          end else begin
+            known_write_pop[c][s][j] = known_write_stay[c][s][j] && !pop_wait[c][s];
           end
-          kept = kept - 1'b1;
-        end
-        if (arriving[c][s] && !head_wait_q[c][s] && !(stripe_popped[c][s] && !pop_last
-                                                        && (known_count_q[c][s] == '0))) begin
-          known_flow_q[c][s][kept[KnownIdxW-1:0]] <= arriving_data[c][s];
-          known_ctx_bank_q[c][s][kept[KnownIdxW-1:0]] <= ctx_bank(arriving_data[c][s]);
-          known_link_bank_q[c][s][kept[KnownIdxW-1:0]] <= link_bank(arriving_data[c][s]);
         end
       end
     end
+  end
+
+  // A push lands behind the front list and never on the head that a pop
+  // rewrites, so the pop's writes come last and take the late select.
+  always_ff @(posedge clk) begin
     for (int c = 0; c < NumClasses; c++) begin
+      if (splice_valid_i[c]) begin
+        back_tail_q[c][splice_stripe_i[c]] <= splice_tail_i[c];
+        back_bank_q[c][splice_stripe_i[c]] <= link_bank(splice_tail_i[c]);
+      end
       if (join_list[c]) begin
         seg_tail_q[c][splice_stripe_i[c]][join_back[c]] <= splice_tail_i[c];
       end else if (splice_valid_i[c]) begin
@@ -510,6 +579,41 @@ module rcc_ready_list
       end
     end
 
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int s = 0; s < Stripes; s++) begin
+        logic [SegPtrW-1:0] front;
+        logic popped;
+        logic ended;
+        front  = seg_front_q[c][s];
+        popped = stripe_popped[c][s];
+        ended  = seg_popped[c][s];
+
+        if (popped ? head_write_pop[c][s] : head_write_stay[c][s]) begin
+          seg_head_q[c][s][front] <= popped ? head_new_pop[c][s].flow : arriving_data[c][s];
+          seg_ctx_bank_q[c][s][front] <= popped ? head_new_pop[c][s].ctx_bank
+              : arrived[c][s].ctx_bank;
+          seg_link_bank_q[c][s][front] <= popped ? head_new_pop[c][s].link_bank
+              : arrived[c][s].link_bank;
+        end
+
+        if (ended ? last_write_pop[c][s] : last_write_stay[c][s]) begin
+          last_flow_q[c][s] <= ended ? last_new_pop[c][s].flow : last_new_stay[c][s].flow;
+          last_link_bank_q[c][s] <= ended ? last_new_pop[c][s].link_bank
+              : last_new_stay[c][s].link_bank;
+          last_at_tail_q[c][s] <= ended ? last_tail_pop[c][s] : last_tail_stay[c][s];
+        end
+
+        for (int j = 0; j < KnownDepth; j++) begin
+          if (popped ? known_write_pop[c][s][j] : known_write_stay[c][s][j]) begin
+            known_flow_q[c][s][j] <= popped ? known_new_pop[c][s][j].flow : arriving_data[c][s];
+            known_ctx_bank_q[c][s][j] <= popped ? known_new_pop[c][s][j].ctx_bank
+                : arrived[c][s].ctx_bank;
+            known_link_bank_q[c][s][j] <= popped ? known_new_pop[c][s][j].link_bank
+                : arrived[c][s].link_bank;
+          end
+        end
+      end
+    end
     for (int l = 0; l < ReadLanes; l++) begin
       read_cls_q[l][0] <= lane_cls[l];
       read_stripe_q[l][0] <= lane_stripe[l];
@@ -570,6 +674,29 @@ module rcc_ready_list
     endproperty
     assert property (splice_room_p)
     else $error("rcc_ready_list: class %0d list spliced into a full stripe", c);
+
+    // A push never lands on the head entry of its stripe while that head
+    // may be rewritten
+    property push_apart_p;
+      @(posedge clk) disable iff (!rst_n)
+        (splice_valid_i[c] && !join_list[c])
+        |-> (seg_count_q[c][splice_stripe_i[c]] != '0)
+            || !head_wait_q[c][splice_stripe_i[c]];
+    endproperty
+    assert property (push_apart_p)
+    else $error("rcc_ready_list: class %0d list pushed onto a head that waits for its link", c);
+
+    // A join writes the link of the tail of the stripe's last list
+    property join_tail_p;
+      @(posedge clk) disable iff (!rst_n)
+        join_list[c]
+        |-> (join_addr == seg_tail_q[c][splice_stripe_i[c]][join_back[c]])
+            && (join_bank == link_bank(
+          join_addr
+      ));
+    endproperty
+    assert property (join_tail_p)
+    else $error("rcc_ready_list: class %0d join written to a link other than its last tail", c);
   end
 
   for (genvar c = 0; c < Cfg.num_classes; c++) begin : g_chase_checks
@@ -673,6 +800,13 @@ module rcc_ready_list
         if (write_valid[p] && (write_bank[p] == LinkBankW'(k))) adding = adding + 1'b1;
       end
     end
+    property wbuf_back_p;
+      @(posedge clk) disable iff (!rst_n)
+        wbuf_back_q[k] == WritePtrW'(wbuf_front_q[k] + wbuf_count_q[k][WritePtrW-1:0]);
+    endproperty
+    assert property (wbuf_back_p)
+    else $error("rcc_ready_list: link write buffer %0d back pointer off its count", k);
+
     property wbuf_room_p;
       @(posedge clk) disable iff (!rst_n)
         (32'(wbuf_count_q[k]) + 32'(adding) - 32'(drain[k])) <= WriteDepth;

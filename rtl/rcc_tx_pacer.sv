@@ -148,6 +148,7 @@ module rcc_tx_pacer
   logic [ClassW-1:0] done_woken_cls;
   logic wake_idle;
   logic wake_listed;
+  logic wake_sched_q;  // scheduled bit of the registered wake's flow
 
   assign wake_flow = wake_q.flow[FlowW-1:0];
   assign done_flow = done_q.flow[FlowW-1:0];
@@ -175,7 +176,7 @@ module rcc_tx_pacer
   assign done_woken_cls = same_flow ? wake_q.cls : entry_cls;
   // A wake in the cycle of its flow's pop was a wake on a listed flow: the
   // pass reads the context after that cycle and sees what the wake reports.
-  assign wake_idle = !sched_q[wake_flow];
+  assign wake_idle = !wake_sched_q;
   assign wake_listed = !wake_idle && !wake_in_pipe;
 
   // EVENT RESOLUTION
@@ -299,6 +300,25 @@ module rcc_tx_pacer
         pipe_woken_q[pop_index]   <= 1'b0;
         pipe_restart_q[pop_index] <= 1'b0;
       end
+    end
+  end
+
+  // The scheduled bit of a wake is read as the wake is registered, because
+  // the lookup over every flow is too deep to follow the register. The
+  // updates of that cycle are forwarded, a wake's set ahead of a done's clear.
+  logic [FlowW-1:0] wake_in_flow;
+
+  assign wake_in_flow = wake_i.flow[FlowW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_sched_q <= 1'b0;
+    end else if (wake_event && wake_idle && (wake_flow == wake_in_flow)) begin
+      wake_sched_q <= 1'b1;
+    end else if (done_valid_q && done_forget && (done_flow == wake_in_flow)) begin
+      wake_sched_q <= 1'b0;
+    end else begin
+      wake_sched_q <= sched_q[wake_in_flow];
     end
   end
 
@@ -633,6 +653,12 @@ module rcc_tx_pacer
   endproperty
   assert property (done_known_p)
   else $error("rcc_tx_pacer: done for a flow not in the pipeline");
+
+  property wake_sched_p;
+    @(posedge clk) disable iff (!rst_n) wake_valid_q |-> (wake_sched_q == sched_q[wake_flow]);
+  endproperty
+  assert property (wake_sched_p)
+  else $error("rcc_tx_pacer: scheduled bit of a wake read on the way in differs");
 
   property pop_scheduled_p;
     @(posedge clk) disable iff (!rst_n) pop_valid_i |-> sched_q[pop_flow];

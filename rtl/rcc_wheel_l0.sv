@@ -182,7 +182,6 @@ module rcc_wheel_l0
       .ins_full_o  (ins_full_o),
       .cursor_i    (cursor_q),
       .lag_i       (lag_q),
-      .room_i      (room_o),
       .head_valid_o(head_valid),
       .head_flow_o (head_flow),
       .head_cls_o  (head_cls),
@@ -362,17 +361,30 @@ module rcc_wheel_l0
   logic [NumClasses-1:0][L0Banks-1:0] floor_occ;
   logic [NumClasses-1:0][L0Banks-1:0] claim;
 
+  // The floor slot of a bank lies 0 to 2 rows after the cursor's row. The
+  // occupancy of those three slots is looked up from the cursor alone, and
+  // the step only picks among them, which keeps the adder off the lookup.
+  localparam int unsigned FloorRows = 3;
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      logic [SlotW-1:0] floor;
-      logic [BankW-1:0] to_bank;
+      logic [RowW-1:0] row;
+      logic [ BankW:0] floor_low;  // cursor bank plus the step
       step_max[c] = (lag_q[c] >= LagW'(L0Banks - 1)) ? StepW'(L0Banks) : StepW'(lag_q[c]) + StepW'(1);
-      floor = cursor_slot[c] + SlotW'(step_max[c]);
+      row = cursor_slot[c][SlotW-1:BankW];
+      floor_low = {1'b0, cursor_bank[c]} + (BankW + 1)'(step_max[c]);
       for (int b = 0; b < L0Banks; b++) begin
-        to_bank = BankW'(b) - floor[BankW-1:0];
-        floor_slot[c][b] = floor + SlotW'(to_bank);
-        floor_occ[c][b] = occ_q[c][floor_slot[c][b]] ||
-            pending_set(set_valid_q, set_cls_q, set_slot_q, ClassW'(c), floor_slot[c][b]);
+        logic [FloorRows-1:0][SlotW-1:0] candidate;
+        logic [FloorRows-1:0] candidate_occ;
+        logic [1:0] rows_ahead;
+        for (int k = 0; k < FloorRows; k++) begin
+          candidate[k] = {RowW'(row + RowW'(k)), BankW'(b)};
+          candidate_occ[k] = occ_q[c][candidate[k]] ||
+              pending_set(set_valid_q, set_cls_q, set_slot_q, ClassW'(c), candidate[k]);
+        end
+        rows_ahead = 2'(floor_low[BankW]) + 2'(BankW'(b) < floor_low[BankW-1:0]);
+        floor_slot[c][b] = candidate[rows_ahead];
+        floor_occ[c][b] = candidate_occ[rows_ahead];
 
         // Only a splice that certainly issues holds the executor, so a list
         // waiting for stripe room never stops the inserts of its bank.
@@ -665,6 +677,17 @@ module rcc_wheel_l0
     endproperty
     assert property (taken_ahead_p)
     else $error("rcc_wheel_l0: bank %0d took a slot its cursor passes", b);
+
+    for (genvar c = 0; c < NumClasses; c++) begin : g_floor_checks
+      logic [SlotW-1:0] floor;
+      assign floor = cursor_slot[c] + SlotW'(step_max[c]);
+      property floor_slot_p;
+        @(posedge clk) disable iff (!rst_n)
+          floor_slot[c][b] == SlotW'(floor + SlotW'(BankW'(BankW'(b) - floor[BankW-1:0])));
+      endproperty
+      assert property (floor_slot_p)
+      else $error("rcc_wheel_l0: class %0d floor slot of bank %0d off its step", c, b);
+    end
 
     property never_early_p;
       @(posedge clk) disable iff (!rst_n) acc_load[b] |-> !time_before(

@@ -19,10 +19,9 @@ module rcc_wheel_l0_insert
     output logic                   ins_busy_o,
     output logic                   ins_full_o,
 
-    // Class positions: cursor, lag and the longest unclamped delay
+    // Class positions: cursor and lag
     input logic [Cfg.num_classes-1:0][WheelW-1:0] cursor_i,
     input logic [Cfg.num_classes-1:0][  LagW-1:0] lag_i,
-    input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
 
     // Queue heads, one per bank
     output logic [Cfg.l0_banks-1:0]             head_valid_o,
@@ -40,6 +39,7 @@ module rcc_wheel_l0_insert
   localparam int unsigned BankW = $clog2(L0Banks);
   // The last slot of the span leaves room to move an insert by L0Banks-1 slots.
   localparam int unsigned SpanLast = L0Slots - L0Banks;
+  localparam int unsigned SumW = ((LagW > DelayW) ? LagW : DelayW) + 1;
   localparam int unsigned InsDepth = 8;
   localparam int unsigned InsCountW = $clog2(InsDepth + 1);
   localparam int unsigned TotalW = InsCountW + BankW;
@@ -62,10 +62,35 @@ module rcc_wheel_l0_insert
     return diff[WheelW-1];
   endfunction
 
+  // INPUT STAGE
+  // The pacer picks among its insert sources late in the cycle, so the
+  // inserts are registered before the lag of their class is added. The
+  // delay then counts from the cycle before, and one is taken off it.
+  logic [1:0] in_valid_q;
+  logic [1:0][FlowW-1:0] in_flow_q;
+  logic [1:0][ClassW-1:0] in_cls_q;
+  logic [1:0][DelayW-1:0] in_delay_q;  // delay less one
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= ins_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      in_flow_q[i]  <= ins_flow_i[i];
+      in_cls_q[i]   <= ins_cls_i[i];
+      in_delay_q[i] <= ins_delay_i[i] - 1'b1;
+    end
+  end
+
   // TARGET TIMES
   // The target is the delay after the current time of the class, at most
-  // the end of the span from its cursor. The ports form the offset from the
-  // cursor and register it with that cursor, and the next cycle adds them.
+  // the end of the span from its cursor. The offset from the cursor is
+  // registered with that cursor, and the next cycle adds them.
   typedef struct packed {
     logic [FlowW-1:0] flow;
     logic [ClassW-1:0] cls;
@@ -82,21 +107,24 @@ module rcc_wheel_l0_insert
     if (!rst_n) begin
       stage_valid_q <= '0;
     end else begin
-      stage_valid_q <= ins_valid_i;
+      stage_valid_q <= in_valid_q;
     end
   end
 
+  // The clamp is taken from the sum itself, so the room of the class is not
+  // formed and compared on this path.
   always_ff @(posedge clk) begin
-    // Unclamped, the offset is below SpanLast, so its low bits suffice
     for (int i = 0; i < 2; i++) begin
+      logic [ SumW-1:0] sum;
       logic [SlotW-1:0] offset;
-      offset = SlotW'(lag_i[ins_cls_i[i]]) + SlotW'(ins_delay_i[i]);
-      if (ins_delay_i[i] > room_i[ins_cls_i[i]]) offset = SlotW'(SpanLast);
-      stage_q[i].flow   <= ins_flow_i[i];
-      stage_q[i].cls    <= ins_cls_i[i];
-      stage_q[i].cursor <= cursor_i[ins_cls_i[i]];
+      sum = SumW'(lag_i[in_cls_q[i]]) + SumW'(in_delay_q[i]);
+      offset = SlotW'(sum);
+      if (sum > SumW'(SpanLast)) offset = SlotW'(SpanLast);
+      stage_q[i].flow   <= in_flow_q[i];
+      stage_q[i].cls    <= in_cls_q[i];
+      stage_q[i].cursor <= cursor_i[in_cls_q[i]];
       stage_q[i].offset <= offset;
-      stage_q[i].bank   <= cursor_i[ins_cls_i[i]][BankW-1:0] + offset[BankW-1:0];
+      stage_q[i].bank   <= cursor_i[in_cls_q[i]][BankW-1:0] + offset[BankW-1:0];
     end
   end
 
@@ -253,11 +281,13 @@ module rcc_wheel_l0_insert
   end
 
   // FILL LEVEL
-  // Inserts in the target stage and in the head registers count as queued.
+  // Inserts in the input and target stages and in the head registers count
+  // as queued.
   logic [TotalW-1:0] queued_total;
 
   always_comb begin
-    queued_total = TotalW'(stage_valid_q[0]) + TotalW'(stage_valid_q[1]);
+    queued_total = TotalW'(in_valid_q[0]) + TotalW'(in_valid_q[1])
+        + TotalW'(stage_valid_q[0]) + TotalW'(stage_valid_q[1]);
     for (int b = 0; b < L0Banks; b++) begin
       queued_total = queued_total + TotalW'(queue_count[b]) + TotalW'(head_valid_q[b]);
     end
@@ -290,6 +320,15 @@ module rcc_wheel_l0_insert
     endproperty
     assert property (insert_in_span_p)
     else $error("rcc_wheel_l0_insert: insert %0d beyond the span, clamped", i);
+
+    // The lag grows by at most one in a cycle, which the delay less one
+    // takes up, so the registered insert fits as well.
+    property stage_in_span_p;
+      @(posedge clk) disable iff (!rst_n)
+        in_valid_q[i] |-> (32'(lag_i[in_cls_q[i]]) + 32'(in_delay_q[i])) <= SpanLast;
+    endproperty
+    assert property (stage_in_span_p)
+    else $error("rcc_wheel_l0_insert: registered insert %0d beyond the span, clamped", i);
 
     property stage_bank_p;
       @(posedge clk) disable iff (!rst_n)
