@@ -1317,9 +1317,9 @@ Timing bounds
   SETUP comes within one level-0 span of the CMD_OP write of the SETUP if
   its old entry was in level 0, and within 2^21 cycles if it was in level 1
   or the overflow list.
-- A flow listed in level 0 for a time at least 3 cycles after its insert is
+- A flow listed in level 0 for a time at least 4 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
-  empty. A nearer time, or one already due, is then placed at most 6 cycles
+  empty. A nearer time, or one already due, is then placed at most 7 cycles
   after the insert (see Pacer levels). The first flow of a slot can be
   popped from 3 cycles after the slot's time when it is alone in its list
   and from 4 cycles otherwise, or one cycle later when an insert's write to
@@ -2383,16 +2383,29 @@ Pacer levels
 
 Level 0 has 1,024 one-cycle slots per class, and new times are taken up to
 1,019 cycles ahead of the class's position. The slot of an insert is decided
-from registers two cycles after the pacer hands it over, or later while the
+from registers three cycles after the pacer hands it over, or later while the
 insert queue of its bank holds earlier inserts, and it is written in a later
 cycle. A time that is then at least as far ahead of the class's cursor as
 the cursor can move in that cycle (up to 4 slots) goes into its own slot,
-which holds for every time at least 3 cycles ahead while the queue is empty.
+which holds for every time at least 4 cycles ahead while the queue is empty.
 Any other time goes into the first slot of its bank (the slot number modulo
 4) at or beyond that reach, at most 4 slots after the time while the queue is
 empty. Either moves by up to 3 more slots when the insert queue of its bank
 is full. The cursor waits at a slot whose write is still pending, so such a
 list is spliced one cycle late.
+
+The first of those three cycles is an input stage. It registers each
+insert before the lag of its class is added, because the pacer picks among
+its insert sources (a reinsert, a restart, a near wake and two cascade
+groups) late in the cycle. The stage takes one off the delay, which then
+counts from the cycle before, so the target time of an insert does not
+change. The stage costs a near or due time one cycle of placement, which
+the figures above and under Timing bounds include, and inserts in it count
+toward the fill level that holds cascades and pops. The service bound keeps
+L = 64. A wake that makes its flow due now is placed one cycle later, and
+the scoreboard, which checks the bound on every decision, found no decision
+beyond it in test_pacing_slot, test_pacing_bank and test_pacer_rules (`make
+test`).
 
 Expired lists wait in the ready lists of their class, which has 4 stripes
 of up to 4 lists each. A list for a full stripe is joined onto the last list
