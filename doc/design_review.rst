@@ -783,3 +783,60 @@ the README's known issues.
        of patience, judged by the scoreboard, the model's READ and counters,
        the byte bound for the class with the larger quantum and the slow
        class's pace).
+   * - RL30
+     - The level-0 insert stage added the lag of the insert's class to its
+       delay, tested it against the room and formed the target bank in the
+       cycle in which the pacer chose among its insert sources (a reinsert,
+       a restart, a near wake and two cascade groups, behind the insert
+       fill level). It missed 450 MHz by 244.7 ps in the full build.
+     - high
+     - An input stage registers every insert before the lag is added, and
+       takes one off the delay, so the target time is unchanged. The clamp
+       is taken from the sum of lag and delay. Near and due times are
+       placed one cycle later, as Timing bounds and Pacer levels give.
+     - ``make synth SYNTH_TOP=rcc_tx_pacer`` (no failing path in level 0),
+       test_tx_pacer, test_pacing_slot, test_pacing_bank, test_pacer_rules.
+   * - RL31
+     - A join wrote the link of the tail of its stripe's last list. The
+       tail was selected through the list index and folded to its link
+       bank in the splice cycle, ahead of the write buffer's slot and enable
+       decode. It missed 450 MHz by 112.4 ps in the full build and by
+       253.1 ps with the pacer alone.
+     - high
+     - Each stripe keeps the tail of its last list and its link bank in
+       registers, set by every splice into the stripe, and each link bank's
+       write buffer keeps its first free entry in a register.
+     - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_ready_hazard,
+       test_tx_pacer.
+   * - RL32
+     - With the pacer alone and a third of the cycle outside each port,
+       bank_ok_i and pop_cls_i went through the stripe choice, its
+       encoding, the end-of-list test of the chosen stripe and then every
+       head, known-flow and last-flow write of the stripes. The path missed
+       by 248.1 ps from bank_ok_i, so the pacer could not meet its port
+       budgets for the layout flow.
+     - high
+     - The stripe choice is one-hot, with its order from registers. Each
+       stripe forms its writes for a pop and for no pop from registers, and
+       the pop selects between them last. No cycle is added.
+     - ``make synth SYNTH_TOP=rcc_tx_pacer`` (no failing path from a
+       port), test_ready_hazard, test_tx_pacer.
+   * - RL33
+     - The registered wake selected its flow's scheduled bit among 16,384,
+       and the bit decided the time RAM op in the same cycle. In one run
+       the path missed into the time RAM queue by 64.2 ps.
+     - medium
+     - The bit is read as the wake is registered, and the set and clear of
+       that cycle are forwarded to it (assertion wake_sched_p).
+     - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_tx_pacer.
+   * - RL34
+     - A level-0 executor found the occupancy of its bank's floor slot, at
+       the cursor plus its farthest step, by a 10-bit sum that then selected
+       one of 1,024 occupancy bits, before the insert's access was queued.
+       With the pacer alone, one synthesis run missed there by 74.7 ps.
+     - medium
+     - The occupancy of the three slots that can be a bank's floor (in the
+       cursor's row and the two after it) is looked up from the cursor
+       alone, and the step picks among them (assertion floor_slot_p).
+     - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_tx_pacer,
+       test_ready_hazard.
