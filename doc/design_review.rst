@@ -795,7 +795,8 @@ the README's known issues.
        is taken from the sum of lag and delay. Near and due times are
        placed one cycle later, as Timing bounds and Pacer levels give.
      - ``make synth SYNTH_TOP=rcc_tx_pacer`` (no failing path in level 0),
-       test_tx_pacer, test_pacing_slot, test_pacing_bank, test_pacer_rules.
+       test_tx_pacer, test_pacing_slot, test_pacing_bank, test_pacer_rules,
+       test_throughput.test_throughput_one_class.
    * - RL31
      - A join wrote the link of the tail of its stripe's last list. The
        tail was selected through the list index and folded to its link
@@ -820,7 +821,8 @@ the README's known issues.
        stripe forms its writes for a pop and for no pop from registers, and
        the pop selects between them last. No cycle is added.
      - ``make synth SYNTH_TOP=rcc_tx_pacer`` (no failing path from a
-       port), test_ready_hazard, test_tx_pacer.
+       port), test_ready_hazard, test_tx_pacer,
+       test_throughput.test_throughput_one_class.
    * - RL33
      - The registered wake selected its flow's scheduled bit among 16,384,
        and the bit decided the time RAM op in the same cycle. In one run

@@ -2404,8 +2404,8 @@ the figures above and under Timing bounds include, and inserts in it count
 toward the fill level that holds cascades and pops. The service bound keeps
 L = 64. A wake that makes its flow due now is placed one cycle later, and
 the scoreboard, which checks the bound on every decision, found no decision
-beyond it in test_pacing_slot, test_pacing_bank and test_pacer_rules (`make
-test`).
+beyond it in test_pacing_slot, test_pacing_bank, test_pacer_rules and
+test_throughput.test_throughput_one_class (`make test`).
 
 Expired lists wait in the ready lists of their class, which has 4 stripes
 of up to 4 lists each. A list for a full stripe is joined onto the last list
