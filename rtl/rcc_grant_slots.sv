@@ -83,6 +83,16 @@ module rcc_grant_slots
     return {low[HalfW] ? high_borrow : high, low[HalfW-1:0]};
   endfunction
 
+  function automatic logic [OffsetW-1:0] split_add(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    logic [  HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_carry;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]};
+    high = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW];
+    high_carry = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW] + HalfW'(1);
+    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
+  endfunction
+
   function automatic logic [SlotW-1:0] slot_num(logic [ClassW-1:0] cls, logic [SlotIdxW-1:0] index);
     return SlotW'({cls, index});
   endfunction
@@ -107,8 +117,9 @@ module rcc_grant_slots
   logic [NumSlots-1:0][OffsetW-1:0] slot_gnt_snap_q;
   logic [NumSlots-1:0] slot_rem_nz_q;
   logic [NumSlots-1:0] slot_out_nz_q;
-  // Two cycles behind
+  logic [NumSlots-1:0][OffsetW-1:0] slot_bound_q;  // received + GRANT_LIMIT
   logic [NumSlots-1:0] slot_limit_ok_q;
+  // Two cycles behind
   logic [NumSlots-1:0][BucketW-1:0] slot_bucket_q;
   logic [NumSlots-1:0] slot_free_req_q;
 
@@ -196,19 +207,54 @@ module rcc_grant_slots
   logic release_any;
   logic [SlotW-1:0] release_slot;
 
+  // The lowest candidate is found class by class and then among the
+  // classes, so the search is two short priority chains and not one of 64.
+  logic [NumClassesMax-1:0] release_class_any;
+  logic [NumClassesMax-1:0][SlotIdxW-1:0] release_class_index;
+  logic [ClassW-1:0] release_class;
+
   always_comb begin
     release_cand = slot_free_req_q & slot_valid_q;
     release_any  = (release_cand != '0) && !release_full_i;
-    release_slot = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (release_cand[s]) release_slot = SlotW'(s);
+    for (int c = 0; c < NumClassesMax; c++) begin
+      release_class_any[c]   = release_cand[c*PerClass+:PerClass] != '0;
+      release_class_index[c] = '0;
+      for (int i = PerClass - 1; i >= 0; i--) begin
+        if (release_cand[c*PerClass+i]) release_class_index[c] = SlotIdxW'(i);
+      end
     end
+    release_class = '0;
+    for (int c = NumClassesMax - 1; c >= 0; c--) begin
+      if (release_class_any[c]) release_class = ClassW'(c);
+    end
+    release_slot = slot_num(release_class, release_class_index[release_class]);
     release_push_o = release_any;
     release_o.flow = slot_flow_q[release_slot];
     release_o.gen = slot_gen_q[release_slot];
     release_o.cls = ClassW'(release_slot >> SlotIdxW);
     release_o.slot = SlotIdxW'(release_slot);
     release_o.writeoff = slot_expire_q[release_slot];
+  end
+
+  // GRANT COMMIT
+  // The pacer's commit is registered here before it is compared with every
+  // slot, because its end offset arrives late and fans out to all slots. The
+  // limit test and the outstanding flag below make up for the cycle.
+  logic               commit_valid_q;
+  logic [  SlotW-1:0] commit_slot_q;
+  logic [OffsetW-1:0] commit_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_valid_q <= 1'b0;
+    end else begin
+      commit_valid_q <= grant_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit_slot_q <= grant_slot_i;
+    commit_end_q  <= grant_end_i;
   end
 
   // SLOT UPDATES
@@ -228,7 +274,7 @@ module rcc_grant_slots
 
   assign upd_slot = slot_num(entry_i.cls, entry_i.slot);
   assign load_slot = slot_num(op_cls_i, op_slot_i);
-  assign received_beyond_end = seq_gt(entry_i.received, grant_end_i);
+  assign received_beyond_end = seq_gt(entry_i.received, commit_end_q);
 
   // granted_end rises to the largest of its value, the commit and the
   // update's received_end, tested pairwise in parallel.
@@ -242,13 +288,13 @@ module rcc_grant_slots
           (slot_flow_q[s] == flow_i) && (slot_gen_q[s] == entry_i.gen);
       upd_hit[s] = upd_i && upd_match[s];
       upd_advance[s] = (entry_i.received != slot_received_q[s]);
-      commit_hit[s] = grant_valid_i && (grant_slot_i == SlotW'(s)) && slot_valid_q[s];
-      commit_in = grant_valid_i && (grant_slot_i == SlotW'(s));
-      end_ahead = commit_in && seq_gt(grant_end_i, slot_granted_q[s]);
+      commit_hit[s] = commit_valid_q && (commit_slot_q == SlotW'(s)) && slot_valid_q[s];
+      commit_in = commit_valid_q && (commit_slot_q == SlotW'(s));
+      end_ahead = commit_in && seq_gt(commit_end_q, slot_granted_q[s]);
       received_ahead = upd_hit[s] && seq_gt(entry_i.received, slot_granted_q[s]);
       received_wins = commit_in ? (upd_hit[s] && received_beyond_end) : received_ahead;
       if (!end_ahead && !received_ahead) next_granted[s] = slot_granted_q[s];
-      else if (!received_wins) next_granted[s] = grant_end_i;
+      else if (!received_wins) next_granted[s] = commit_end_q;
       else next_granted[s] = entry_i.received;
     end
   end
@@ -328,7 +374,29 @@ module rcc_grant_slots
   // Derived values
   // One subtract gives both the remaining and its sign. A difference of 2^31
   // or more is demand behind granted_end and leaves nothing remaining.
+  // Outstanding is below GRANT_LIMIT when granted_end is short of received
+  // plus the limit, so the limit test reads granted_end directly and is
+  // ready when the pacer next looks at the slot. A commit still in its
+  // register counts as outstanding, as it will once written.
   logic [NumSlots-1:0][OffsetW-1:0] slot_ahead;
+  logic [NumSlots-1:0][OffsetW-1:0] slot_room;  // GRANT_LIMIT - outstanding
+  logic [NumSlots-1:0] commit_pending;
+  logic [NumClassesMax-1:0][OffsetW-1:0] grant_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_limit_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClassesMax; c++) grant_limit_q[c] <= rx_cls_cfg_i[c].grant_limit;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_room[s] = split_sub(slot_bound_q[s], slot_granted_q[s]);
+      commit_pending[s] = commit_valid_q && (commit_slot_q == SlotW'(s));
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -345,8 +413,8 @@ module rcc_grant_slots
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
         slot_rem_nz_q[s] <= (slot_demand_q[s] != slot_granted_q[s]) && !slot_ahead[s][OffsetW-1];
-        slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]);
-        slot_limit_ok_q[s] <= slot_out_q[s] < rx_cls_cfg_i[s/PerClass].grant_limit;
+        slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]) || commit_pending[s];
+        slot_limit_ok_q[s] <= (slot_room[s] != '0) && !slot_room[s][OffsetW-1];
         slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) &&
             (slot_expire_q[s] || (!slot_out_nz_q[s] && (slot_demoted_q[s] || !slot_rem_nz_q[s])));
       end
@@ -355,6 +423,7 @@ module rcc_grant_slots
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
+      slot_bound_q[s] <= split_add(slot_received_q[s], grant_limit_q[s/PerClass]);
       slot_ahead_q[s] <= slot_ahead[s];
       slot_behind_q[s] <= slot_ahead[s][OffsetW-1];
       slot_out_q[s] <= split_sub(slot_granted_q[s], slot_received_q[s]);
