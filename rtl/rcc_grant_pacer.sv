@@ -297,14 +297,14 @@ module rcc_grant_pacer
     end
   end
 
-  // Quarter products of len x GRANT_INTERVAL, formed a stage ahead of their
-  // sums so that no stage holds a whole 14 x 16 multiplier
+  // Eighth products of len x GRANT_INTERVAL (a half of len times a byte of
+  // the interval), formed a stage ahead of their sums. Each ends in a short
+  // carry chain, because len fans out to every product from one flop.
   localparam int unsigned LenHalfW = LenW / 2;
-  localparam int unsigned QuarterW = LenHalfW + 16;
-  logic [QuarterW-1:0] p4_low_lo_q;  // len[6:0] x interval[15:0]
-  logic [QuarterW-1:0] p4_low_hi_q;  // len[13:7] x interval[15:0]
-  logic [QuarterW-1:0] p4_high_lo_q;  // len[6:0] x interval[31:16]
-  logic [QuarterW-1:0] p4_high_hi_q;  // len[13:7] x interval[31:16]
+  localparam int unsigned PieceW = 8;
+  localparam int unsigned EighthW = LenHalfW + PieceW;
+  localparam int unsigned HalfProductW = LenW + 16;
+  logic [1:0][3:0][EighthW-1:0] p4_eighth_q;  // [len half][interval byte]
   logic [31:0] interval_q;  // GRANT_INTERVAL, a cycle late
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -316,10 +316,12 @@ module rcc_grant_pacer
   end
 
   always_ff @(posedge clk) begin
-    p4_low_lo_q  <= QuarterW'(p3_len_q[LenHalfW-1:0]) * QuarterW'(interval_q[15:0]);
-    p4_low_hi_q  <= QuarterW'(p3_len_q[LenW-1:LenHalfW]) * QuarterW'(interval_q[15:0]);
-    p4_high_lo_q <= QuarterW'(p3_len_q[LenHalfW-1:0]) * QuarterW'(interval_q[31:16]);
-    p4_high_hi_q <= QuarterW'(p3_len_q[LenW-1:LenHalfW]) * QuarterW'(interval_q[31:16]);
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < 4; k++) begin
+        p4_eighth_q[h][k] <= EighthW'(p3_len_q[h*LenHalfW+:LenHalfW]) *
+            EighthW'(interval_q[k*PieceW+:PieceW]);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -341,18 +343,27 @@ module rcc_grant_pacer
 
   // P5 TO P7: SPACING
   // S = ceil(len x GRANT_INTERVAL / 2^24), as two 14 x 16 products summed
-  // from their quarters.
+  // from their eighths.
   logic p5_valid_q;
   logic [SlotW-1:0] p5_slot_q;
   logic [StampW-1:0] p5_time_q;
-  logic [LenW+15:0] p5_low_q;
-  logic [LenW+15:0] p5_high_q;
+  logic [HalfProductW-1:0] p5_low_q;  // len x interval[15:0]
+  logic [HalfProductW-1:0] p5_high_q;  // len x interval[31:16]
   logic p6_valid_q;
   logic [SlotW-1:0] p6_slot_q;
-  logic [StampW-1:0] p6_time_q;
+  logic [StampW-1:0] p6_time_q;  // commit time less one
   logic [StampW-1:0] p6_spacing_q;
   logic [ProductW:0] p5_sum;
   logic [ProductW-RateFracW:0] p5_cycles;
+
+  // len x 16 interval bits from its four eighths: low and high half of len
+  // times the low and high byte
+  function automatic logic [HalfProductW-1:0] half_product(
+      logic [EighthW-1:0] low_low, logic [EighthW-1:0] low_high, logic [EighthW-1:0] high_low,
+      logic [EighthW-1:0] high_high);
+    return HalfProductW'(low_low) + (HalfProductW'(low_high) << PieceW) +
+        (HalfProductW'(high_low) << LenHalfW) + (HalfProductW'(high_high) << (LenHalfW + PieceW));
+  endfunction
 
   always_comb begin
     p5_sum = (ProductW + 1)'(p5_low_q) + ((ProductW + 1)'(p5_high_q) << 16) +
@@ -373,23 +384,28 @@ module rcc_grant_pacer
   always_ff @(posedge clk) begin
     p5_slot_q <= p4_slot_q;
     p5_time_q <= p4_time_q;
-    p5_low_q <= (LenW + 16)'(p4_low_lo_q) + ((LenW + 16)'(p4_low_hi_q) << LenHalfW);
-    p5_high_q <= (LenW + 16)'(p4_high_lo_q) + ((LenW + 16)'(p4_high_hi_q) << LenHalfW);
+    p5_low_q <= half_product(
+        p4_eighth_q[0][0], p4_eighth_q[0][1], p4_eighth_q[1][0], p4_eighth_q[1][1]
+    );
+    p5_high_q <= half_product(
+        p4_eighth_q[0][2], p4_eighth_q[0][3], p4_eighth_q[1][2], p4_eighth_q[1][3]
+    );
     p6_slot_q <= p5_slot_q;
-    p6_time_q <= p5_time_q;
+    p6_time_q <= p5_time_q - StampW'(1);
     p6_spacing_q <= (StampW'(p5_cycles) > SpacingClamp) ? SpacingClamp : StampW'(p5_cycles);
   end
 
   // P7: the slot becomes ready at commit time + S. A spacing already over by
   // now sets ready at once, since the equality test would miss it.
-  logic p7_write;
   logic p7_now_ready;
   logic [StampW-1:0] p7_due;
 
-  assign p7_write = p6_valid_q && !slot_kill_i[p6_slot_q];
   assign p7_now_ready = p6_spacing_q <= StampW'(SpacingDelay + 1);
-  assign p7_due = (p6_time_q + p6_spacing_q - StampW'(1)) & StampMask;
+  assign p7_due = (p6_time_q + p6_spacing_q) & StampMask;
 
+  // The grant stages write ready and hold without their kill test, because
+  // the kill of the same slot below overrides them. This keeps the 64-way
+  // kill select out of the decode of every slot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= '1;
@@ -400,8 +416,8 @@ module rcc_grant_pacer
       end
       if (pick) hold_q[pick_slot] <= 1'b1;
       if (p3_valid_q && !emit) hold_q[p3_slot_q] <= 1'b0;
-      if (p4_push) ready_q[p4_slot_q] <= 1'b0;
-      if (p7_write) begin
+      if (p4_valid_q) ready_q[p4_slot_q] <= 1'b0;
+      if (p6_valid_q) begin
         hold_q[p6_slot_q]  <= 1'b0;
         ready_q[p6_slot_q] <= p7_now_ready;
       end
@@ -416,7 +432,7 @@ module rcc_grant_pacer
   end
 
   always_ff @(posedge clk) begin
-    if (p7_write) due_q[p6_slot_q] <= p7_due;
+    if (p6_valid_q) due_q[p6_slot_q] <= p7_due;
   end
 
   // OUTPUT QUEUE
