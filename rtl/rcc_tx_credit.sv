@@ -27,17 +27,28 @@ module rcc_tx_credit
   // Every spacing and lag bound is clamped to a quarter of the stamp range
   localparam logic [StampW-1:0] SpanClamp = StampW'(1) << (Cfg.stamp_w - 2);
 
-  rcc_tx_ctx_word_t   ctx_d;
-  rcc_tx_ctx_word_t   ctx_q;
-  rcc_tx_diff_word_t  diff_d;
-  rcc_tx_diff_word_t  diff_q;
+  rcc_tx_ctx_word_t ctx_d;
+  rcc_tx_ctx_word_t ctx_q;
+  rcc_tx_diff_word_t diff_d;
+  rcc_tx_diff_word_t diff_q;
   rcc_tx_space_word_t space_d;
   rcc_tx_space_word_t space_q;
 
+  // Credit ends less the debited MTU, formed in step 1 beside the diff word,
+  // so that each test of step 2 against snd_nxt is a single subtract
+  logic [OffsetW-1:0] unsched_short_q;  // unsched_end - MTU
+  logic [OffsetW-1:0] post_short_q;  // post_end - MTU
+  logic [OffsetW-1:0] post_short_two_q;  // post_end - 2 x MTU
+  logic [OffsetW-1:0] grant_short_q;  // grant_end - MTU
+
   always_ff @(posedge clk) begin
-    ctx_q   <= ctx_d;
-    diff_q  <= diff_d;
-    space_q <= space_d;
+    ctx_q            <= ctx_d;
+    diff_q           <= diff_d;
+    space_q          <= space_d;
+    unsched_short_q  <= ctx_q.unsched_end - OffsetW'(ctx_q.slot.debit);
+    post_short_q     <= ctx_q.post_end - OffsetW'(ctx_q.slot.debit);
+    post_short_two_q <= ctx_q.post_end - (OffsetW'(ctx_q.slot.debit) << 1);
+    grant_short_q    <= ctx_q.grant_end - OffsetW'(ctx_q.slot.debit);
   end
 
   assign ctx_o   = ctx_q;
@@ -127,15 +138,51 @@ module rcc_tx_credit
     rto_low    = (ctx_q.rto > ctx_cls_cfg.rto_min) ? ctx_q.rto : ctx_cls_cfg.rto_min;
   end
 
+  // Credit test on the sign of the room alone. It equals fits() of the
+  // package, whose negation would add a second carry chain to every test.
+  function automatic logic room_fits(logic [OffsetW-1:0] room);
+    return !room[OffsetW-1] || (room == {1'b1, {(OffsetW - 1) {1'b0}}});
+  endfunction
+
+  // Sum of two offsets with the upper half chosen by the carry of the lower
+  // one, so no carry runs through all 32 bits
+  localparam int unsigned HalfW = OffsetW / 2;
+
+  function automatic logic [OffsetW-1:0] split_add(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    logic [  HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_carry;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]};
+    high = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW];
+    high_carry = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW] + HalfW'(1);
+    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
+  endfunction
+
+  // Credit test of limit - base - step, from one carry-save row of
+  // base + step + ~limit, which is the negated room less one, and one
+  // carry-select sum. The room fits when that sum has its sign set or is
+  // 2^31 - 1.
+  function automatic logic fits_less(logic [OffsetW-1:0] limit, logic [OffsetW-1:0] base,
+                                     logic [OffsetW-1:0] step);
+    logic [OffsetW-1:0] sum_bits;
+    logic [OffsetW-1:0] carry_bits;
+    logic [OffsetW-1:0] short;
+    sum_bits = base ^ step ^ ~limit;
+    carry_bits = ((base & step) | (base & ~limit) | (step & ~limit)) << 1;
+    short = split_add(sum_bits, carry_bits);
+    return short[OffsetW-1] || (short == {1'b0, {(OffsetW - 1) {1'b1}}});
+  endfunction
+
   // Window tests of step 1: una + window - limit as one carry-save row and
-  // one carry chain, since una + window is formed in the same cycle
+  // one carry-select sum, since una + window is formed in the same cycle. The
+  // carry row has a free lowest bit, which takes the + 1 of the negation.
   function automatic logic fits_window(logic [OffsetW-1:0] una, logic [OffsetW-1:0] window,
                                        logic [OffsetW-1:0] limit);
     logic [OffsetW-1:0] sum_bits;
     logic [OffsetW-1:0] carry_bits;
     sum_bits   = una ^ window ^ ~limit;
     carry_bits = ((una & window) | (una & ~limit) | (window & ~limit)) << 1;
-    return fits(sum_bits + carry_bits + OffsetW'(1));
+    return room_fits(split_add(sum_bits, carry_bits | OffsetW'(1)));
   endfunction
 
   always_comb begin
@@ -170,11 +217,11 @@ module rcc_tx_credit
         (seq_gt(ctx_q.post_end, ctx_q.nxt_sel) && seq_gt(ctx_q.post_end, ctx_q.snd_una)) :
         seq_gt(ctx_q.post_end, ctx_q.demand_sent);
     diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
-    diff_d.fits_grant_post = fits(ctx_q.grant_end - ctx_q.post_end);
+    diff_d.fits_grant_post = room_fits(ctx_q.grant_end - ctx_q.post_end);
     diff_d.fits_window_post = fits_window(ctx_q.snd_una, ctx_q.window, ctx_q.post_end);
-    diff_d.fits_unsched_post = fits(ctx_q.unsched_end - ctx_q.post_end);
+    diff_d.fits_unsched_post = room_fits(ctx_q.unsched_end - ctx_q.post_end);
     diff_d.fits_window_grant = fits_window(ctx_q.snd_una, ctx_q.window, ctx_q.grant_end);
-    diff_d.fits_unsched_grant = fits(ctx_q.unsched_end - ctx_q.grant_end);
+    diff_d.fits_unsched_grant = room_fits(ctx_q.unsched_end - ctx_q.grant_end);
     diff_d.grant_above_max = seq_gt(ctx_q.grant_end, ctx_q.snd_max);
     diff_d.snd_max = ctx_q.snd_max;
     diff_d.elig = ctx_q.elig;
@@ -209,8 +256,8 @@ module rcc_tx_credit
     mtu         = OffsetW'(diff_q.slot.debit);
     mtu_two     = mtu << 1;
     backlog     = diff_q.post_end - diff_q.snd_nxt;
-    over_one    = backlog - mtu;
-    over_two    = backlog - mtu_two;
+    over_one    = post_short_q - diff_q.snd_nxt;
+    over_two    = post_short_two_q - diff_q.snd_nxt;
     one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
     rto_high    = !(diff_q.rto_low < diff_q.rto_max);
     has_backlog = (backlog != '0) && !backlog[OffsetW-1];
@@ -236,8 +283,8 @@ module rcc_tx_credit
 
   always_comb begin
     grant_room = diff_q.grant_end - diff_q.snd_nxt;
-    grant_over_one = diff_q.grant_end - diff_q.snd_nxt - mtu;
-    fits_grant_one = fits(grant_over_one);
+    grant_over_one = grant_short_q - diff_q.snd_nxt;
+    fits_grant_one = room_fits(grant_over_one);
     grant_cut = diff_q.use_grant && has_backlog && (grant_room != '0) && !grant_room[OffsetW-1]
         && !(full ? fits_grant_one : diff_q.fits_grant_post);
   end
@@ -279,10 +326,10 @@ module rcc_tx_credit
     space_d.rts_want = diff_q.rts_want;
     space_d.fits_grant_one = fits_grant_one;
     space_d.fits_grant_post = diff_q.fits_grant_post;
-    space_d.fits_window_one = fits(diff_q.window_end - diff_q.snd_nxt - mtu);
-    space_d.fits_window_two = fits(diff_q.window_end - diff_q.snd_nxt - mtu_two);
+    space_d.fits_window_one = fits_less(diff_q.window_end, diff_q.snd_nxt, mtu);
+    space_d.fits_window_two = fits_less(diff_q.window_end, diff_q.snd_nxt, mtu_two);
     space_d.fits_window_post = diff_q.fits_window_post;
-    space_d.fits_unsched_one = fits(diff_q.unsched_end - diff_q.snd_nxt - mtu);
+    space_d.fits_unsched_one = room_fits(unsched_short_q - diff_q.snd_nxt);
     space_d.fits_unsched_post = diff_q.fits_unsched_post;
     space_d.fits_window_grant = diff_q.fits_window_grant;
     space_d.fits_unsched_grant = diff_q.fits_unsched_grant;
@@ -303,7 +350,7 @@ module rcc_tx_credit
 
   // Context fields this pipeline does not use
   logic unused_fields;
-  assign unused_fields = ^{ctx_cls_cfg, fb_in, tx_in};
+  assign unused_fields = ^{ctx_cls_cfg, fb_in, tx_in, diff_q.unsched_end};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -66,6 +66,10 @@ module rcc_tx_emit
   // Every spacing and lag bound is clamped to a quarter of the stamp range
   localparam logic [StampW-1:0] SpanClamp = StampW'(1) << (Cfg.stamp_w - 2);
 
+  // Wide times are summed in two halves, whose carry is added a stage later
+  localparam int unsigned LowW = WideW / 2;
+  localparam int unsigned HighW = WideW - LowW;
+
   if (ChooseLatency < 4) begin : g_latency_check
     $error("rcc_tx_emit: ChooseLatency %0d must be at least 4", ChooseLatency);
   end
@@ -82,14 +86,19 @@ module rcc_tx_emit
     logic [StampW-1:0] retry_time;
     logic [ClassW-1:0] cls;
     logic [StampW-1:0] now;
-    logic [WideW-1:0]  elig_new;
-    logic [WideW-1:0]  elig_ahead;
+    logic [WideW-1:0]  elig_new;          // high half without the low half's carry in step 5
+    logic              elig_new_carry;
+    logic [WideW-1:0]  elig_ahead;        // high half without the low half's carry
+    logic              elig_ahead_carry;
     logic [ProdW-1:0]  prod;
-    logic [StampW-1:0] wait_time;
-    logic [WideW-1:0]  next_wide;    // elig_new + prod
-    logic [WideW-1:0]  ahead_wide;   // elig_ahead + prod
-    logic [StampW-1:0] next_time;    // rounded up next eligible time
-    logic              next_behind;  // next eligible time before the pass time
+    logic [StampW-1:0] wait_time;         // high part without the low half's carry in step 5
+    logic              wait_carry;
+    logic [WideW-1:0]  next_wide;         // elig_new + prod + FracOnes, halves apart
+    logic [1:0]        next_carry;        // from the low half of next_wide
+    logic [WideW-1:0]  ahead_wide;        // elig_ahead + prod + FracOnes, halves apart
+    logic [1:0]        ahead_carry;       // from the low half of ahead_wide
+    logic [StampW-1:0] next_time;         // rounded up next eligible time
+    logic              next_behind;       // next eligible time before the pass time
     tx_ctx_t           tx;
     dec_t              dec;
   } emit_t;
@@ -122,18 +131,28 @@ module rcc_tx_emit
   // holds only the comparisons that decide the pass.
   rcc_tx_make_word_t              make_q;
   logic                           make_data;
-  logic              [ WideW-1:0] next_elig;
-  logic              [ WideW-1:0] wait_sum;
+  logic              [ WideW-1:0] last_prod;
+  logic              [    LowW:0] next_elig_low;
+  logic              [ HighW-1:0] next_elig_high;
+  logic              [    LowW:0] wait_low;
+  logic              [ HighW-1:0] wait_high;
+  logic              [    LowW:0] ahead_base_low;
+  logic              [ HighW-1:0] ahead_base_high;
   logic              [ WideW-1:0] elig_new;
   logic              [ WideW-1:0] now_wide;
   logic              [StampW-1:0] retry_gap_q;
 
-  assign make_q    = make_i;
+  assign make_q = make_i;
   assign make_data = make_q.pass == PassData;
-  assign now_wide  = {make_q.now[StampW-1:0], {EligFracW{1'b0}}};
-  assign next_elig = make_q.elig_wide + WideW'(make_q.last_prod);
-  assign wait_sum  = make_q.elig_round + WideW'(make_q.last_prod);
-  assign elig_new  = make_q.lag ? now_wide : next_elig;
+  assign now_wide = {make_q.now[StampW-1:0], {EligFracW{1'b0}}};
+  assign last_prod = WideW'(make_q.last_prod);
+  assign next_elig_low = (LowW + 1)'(make_q.elig_wide[LowW-1:0]) + (LowW + 1)'(last_prod[LowW-1:0]);
+  assign next_elig_high = make_q.elig_wide[WideW-1:LowW] + last_prod[WideW-1:LowW];
+  assign wait_low = (LowW + 1)'(make_q.elig_round[LowW-1:0]) + (LowW + 1)'(last_prod[LowW-1:0]);
+  assign wait_high = make_q.elig_round[WideW-1:LowW] + last_prod[WideW-1:LowW];
+  assign ahead_base_low = (LowW + 1)'(make_q.ahead_base[LowW-1:0]) + (LowW + 1)'(last_prod[LowW-1:0]);
+  assign ahead_base_high = make_q.ahead_base[WideW-1:LowW] + last_prod[WideW-1:LowW];
+  assign elig_new = make_q.lag ? now_wide : {next_elig_high, next_elig_low[LowW-1:0]};
 
   // The clamped retry time is registered, so the register block's compare
   // stays off the pass. A new UNREACH_RETRY takes effect a cycle later.
@@ -159,9 +178,12 @@ module rcc_tx_emit
     emit_d.cls = make_q.cls;
     emit_d.now = make_q.now[StampW-1:0];
     emit_d.elig_new = elig_new;
-    emit_d.elig_ahead = make_q.lag ? '0 : make_q.ahead_base + WideW'(make_q.last_prod);
+    emit_d.elig_new_carry = !make_q.lag && next_elig_low[LowW];
+    emit_d.elig_ahead = make_q.lag ? '0 : {ahead_base_high, ahead_base_low[LowW-1:0]};
+    emit_d.elig_ahead_carry = !make_q.lag && ahead_base_low[LowW];
     emit_d.prod = spacing(make_q.part_lo, make_q.part_hi, SpanClamp);
-    emit_d.wait_time = wait_sum[WideW-1:EligFracW];
+    emit_d.wait_time = {wait_high, wait_low[LowW-1:EligFracW]};
+    emit_d.wait_carry = wait_low[LowW];
 
     emit_d.tx.gen = make_q.gen;
     emit_d.tx.busy = 1'b1;
@@ -171,7 +193,7 @@ module rcc_tx_emit
     emit_d.tx.rewind_cnt = make_q.rewind_cnt;
     emit_d.tx.rts_cnt = make_q.rts_cnt;
     if (make_data) begin
-      emit_d.tx.elig       = elig_new[WideW-1:EligFracW];
+      emit_d.tx.elig       = make_q.elig;  // replaced by the new time in the next stage
       emit_d.tx.elig_frac  = elig_new[EligFracW-1:0];
       emit_d.tx.last_len   = make_q.len;
       emit_d.tx.path       = make_q.path;
@@ -211,20 +233,52 @@ module rcc_tx_emit
   // The pacer gets a time no earlier than the decision time and at most a
   // quarter of the stamp range after it, so it can tell past from future
   // modulo the stamp width. A pass that found the flow eligible and sent
-  // nothing reports the decision time itself.
-  logic [WideW-1:0] next_sum;
-  logic [WideW-1:0] next_ahead;
+  // nothing reports the decision time itself. The rounding sums are split
+  // at the middle of the wide time: the first stage adds both halves apart,
+  // and the second adds the carry of the low half into the high one, so no
+  // stage holds a whole 56-bit carry chain. The carries left over from step
+  // 5 enter the high halves here.
+  logic [WideW-1:0] prod_wide;
+  logic [ LowW+1:0] next_low;
+  logic [ LowW+1:0] ahead_low;
+  logic [HighW-1:0] next_high;
+  logic [HighW-1:0] ahead_high;
+  logic [HighW-1:0] elig_high;
+  logic [HighW-1:0] wait_time_high;
 
   always_comb begin
-    hold_sum               = hold_q[0];
-    hold_sum.next_wide     = hold_q[0].elig_new + WideW'(hold_q[0].prod);
-    hold_sum.ahead_wide    = hold_q[0].elig_ahead + WideW'(hold_q[0].prod);
+    prod_wide = WideW'(hold_q[0].prod);
+    next_low = (LowW + 2)'(hold_q[0].elig_new[LowW-1:0]) + (LowW + 2)'(prod_wide[LowW-1:0]) +
+        (LowW + 2)'(FracOnes);
+    ahead_low = (LowW + 2)'(hold_q[0].elig_ahead[LowW-1:0]) + (LowW + 2)'(prod_wide[LowW-1:0]) +
+        (LowW + 2)'(FracOnes);
+    elig_high = hold_q[0].elig_new[WideW-1:LowW] + HighW'(hold_q[0].elig_new_carry);
+    wait_time_high = hold_q[0].wait_time[StampW-1:LowW-EligFracW] + HighW'(hold_q[0].wait_carry);
+    hold_sum = hold_q[0];
+    hold_sum.elig_new = {elig_high, hold_q[0].elig_new[LowW-1:0]};
+    hold_sum.elig_new_carry = 1'b0;
+    hold_sum.wait_time = {wait_time_high, hold_q[0].wait_time[LowW-EligFracW-1:0]};
+    hold_sum.wait_carry = 1'b0;
+    if (hold_q[0].pass == PassData) begin
+      hold_sum.tx.elig = {elig_high, hold_q[0].elig_new[LowW-1:EligFracW]};
+    end
+    hold_sum.next_wide = {
+      hold_q[0].elig_new[WideW-1:LowW] + prod_wide[WideW-1:LowW] + HighW'(hold_q[0].elig_new_carry),
+      next_low[LowW-1:0]
+    };
+    hold_sum.next_carry = next_low[LowW+:2];
+    hold_sum.ahead_wide = {
+      hold_q[0].elig_ahead[WideW-1:LowW] + prod_wide[WideW-1:LowW] +
+          HighW'(hold_q[0].elig_ahead_carry),
+      ahead_low[LowW-1:0]
+    };
+    hold_sum.ahead_carry = ahead_low[LowW+:2];
 
-    next_sum               = hold_q[1].next_wide + WideW'(FracOnes);
-    next_ahead             = hold_q[1].ahead_wide + WideW'(FracOnes);
-    hold_round             = hold_q[1];
-    hold_round.next_time   = next_sum[WideW-1:EligFracW];
-    hold_round.next_behind = next_ahead[WideW-1];
+    next_high = hold_q[1].next_wide[WideW-1:LowW] + HighW'(hold_q[1].next_carry);
+    ahead_high = hold_q[1].ahead_wide[WideW-1:LowW] + HighW'(hold_q[1].ahead_carry);
+    hold_round = hold_q[1];
+    hold_round.next_time = {next_high, hold_q[1].next_wide[LowW-1:EligFracW]};
+    hold_round.next_behind = ahead_high[HighW-1];
   end
 
   // STEP 6: PATH ANSWER
@@ -327,9 +381,10 @@ module rcc_tx_emit
   assign done_o       = done_q;
 
   logic unused_fields;
-  assign unused_fields = ^{wait_sum[EligFracW-1:0], write_q.ask, write_q.elig_new, write_q.elig_ahead, write_q.prod,
-                           write_q.next_wide, write_q.ahead_wide,
-                           next_sum[EligFracW-1:0], next_ahead[WideW-2:0]};
+  assign unused_fields = ^{wait_low[EligFracW-1:0], write_q.ask, write_q.elig_new_carry,
+                           write_q.elig_ahead_carry, write_q.wait_carry, write_q.elig_new, write_q.elig_ahead, write_q.prod,
+                           write_q.next_wide, write_q.next_carry, write_q.ahead_wide,
+                           write_q.ahead_carry, ahead_high[HighW-2:0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
