@@ -335,9 +335,21 @@ module rcc_csr_count
     end
   end
 
-  assign rd_low   = rd_counter ? low_q[rd_index] : '0;
-  assign rd_high  = rd_counter ? high_q[rd_index] : '0;
-  assign rd_carry = rd_counter && carry_q[rd_index];
+  // The counter is selected among the NumCounters that exist, so an index
+  // past the last one, which the decode above gives only with rd_counter
+  // low, reads 0 in simulation and netlist alike.
+  always_comb begin
+    rd_low   = '0;
+    rd_high  = '0;
+    rd_carry = 1'b0;
+    for (int i = 0; i < NumCounters; i++) begin
+      if (rd_counter && rd_index == CounterIndexW'(i)) begin
+        rd_low   = low_q[i];
+        rd_high  = high_q[i];
+        rd_carry = carry_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -61,7 +61,16 @@ module rcc_fifo #(
   end
 
   // OUTPUTS
-  assign data_o  = mem[rd_ptr_q];
+  // The head is selected among the Depth entries only. A pointer beyond the
+  // last entry, which the pointer update never makes, reads entry 0 in
+  // simulation and netlist alike.
+  always_comb begin
+    data_o = mem[0];
+    for (int i = 1; i < Depth; i++) begin
+      if (rd_ptr_q == PtrW'(i)) data_o = mem[i];
+    end
+  end
+
   assign full_o  = (count_q == CountW'(Depth));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;

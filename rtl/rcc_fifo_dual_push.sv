@@ -34,9 +34,18 @@ module rcc_fifo_dual_push #(
 
   assign push_count = {1'b0, push_first_i} + {1'b0, push_second_i};
   assign second_ptr = advance(write_ptr_q, {1'b0, push_first_i});
-  assign data_o = entries_q[read_ptr_q];
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
+
+  // The head is selected among the Depth entries only, so a pointer beyond
+  // the last entry, which advance() never makes, reads entry 0 in simulation
+  // and netlist alike.
+  always_comb begin
+    data_o = entries_q[0];
+    for (int i = 1; i < Depth; i++) begin
+      if (read_ptr_q == PtrW'(i)) data_o = entries_q[i];
+    end
+  end
 
   // STORAGE
   always_ff @(posedge clk) begin
