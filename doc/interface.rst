@@ -1559,6 +1559,13 @@ never beyond demand_end. An RX_PROG that raises granted_end between the
 choice and the commit does not cancel the grant, so its grant_end can lie
 behind received_end, and the sender then counts it as Duplicate.
 
+The grant scheduler registers every commit at its input before it compares
+the grant_end with the slot, a pipeline stage placed there for timing. So
+granted_end rises, and the slot's grant timer is refreshed, 4 cycles after
+the choice. The stage moves no bound given here. The scheduler's tests of
+outstanding bytes and of GRANT_LIMIT read granted_end directly, so the pacer
+sees the committed grant before it can choose the sender again.
+
 A grant that reaches demand_end ends wherever the announced demand ended,
 which need not be a boundary of the sender's packets, and the grants after a
 later RTS go on from there in MTU steps. The sender cuts a packet at
@@ -1836,6 +1843,28 @@ in which the feedback pipeline writes its FB result or drops it. Every write
 with all four strobes clears the register to 0 and returns OKAY, whatever
 the value, reserved bits included. A latency reported in the cycle of the
 clear is lost.
+
+Receive settings under traffic
+------------------------------
+
+Cycle B here is the first cycle in which s_axil_bvalid is high for the
+write. A write to DOWNLINK_RATE, DOWNLINK_BURST or GRANT_INTERVAL reaches the
+grant pacer in cycle B + 1. Every use of the register there takes its whole
+value, old or new, and never a mix of the two.
+
+- DOWNLINK_RATE: the bucket gains the old value in cycle B and every earlier
+  cycle, and the new value from cycle B + 1 on. The carry of the fraction
+  gained in cycle B reaches the whole bytes in cycle B + 1, as in any cycle.
+- DOWNLINK_BURST: the new depth caps the bucket from the gain of cycle B + 1
+  on, so a token test in cycle B + 2 or later sees at most the new depth. A
+  lower depth drops the excess tokens at once.
+- GRANT_INTERVAL: the spacing S of a grant is computed from the value read in
+  the cycle after its choice, 3 cycles before the grant can first be offered
+  on m_axis_grant. A grant first offered in cycle B + 3 or earlier is spaced
+  with the old value. With m_axis_grant_tready held high from cycle B on and
+  no grant cancelled in the output queue meanwhile, a grant first offered in
+  cycle B + 4 or later is spaced with the new value. A grant that waited in
+  the output queue can still be spaced with the old value.
 
 Class registers
 ---------------
