@@ -770,6 +770,73 @@ the README's known issues.
        the backlog is empty.
      - test_probe.test_post_behind_receive_burst,
        test_counters.test_counters_mixed with SEED=2
+   * - RL40
+     - The grant scheduler compared the pacer's grant_end with the
+       granted_end of all 64 slots in the cycle of the commit. Synthesized
+       alone with a third of the cycle outside each port, the scheduler
+       missed 450 MHz by 110.8 ps on that path, and the release search over
+       the 64 slots was close behind.
+     - medium
+     - The scheduler registers the commit at its input. The GRANT_LIMIT
+       test reads granted_end against received_end plus the limit, and a
+       commit in the register counts as outstanding, so the pacer and the
+       slot release see the commit in the same cycles as before. The release
+       search runs by class and then across classes.
+     - ``make synth SYNTH_TOP=rcc_grant_sched`` (meets with 17.9 ps),
+       test_grant_unit, test_grant, test_loopback.
+   * - RL41
+     - In the transmit pipeline the window and unscheduled credit tests
+       formed a room with one carry chain and negated it with a second, and
+       the next eligible time summed 56 bits twice in the emit stages. The
+       transmit arbiter missed 450 MHz by about 100 ps.
+     - medium
+     - The credit tests read the sign of the room (or of its negation less
+       one) from one carry-save row and a carry-select sum, and the credit
+       ends less the MTU are formed a stage early. The 56-bit time sums of
+       the emit stages add their low and high halves apart and join them in
+       the following stage, which the pipeline already had. No latency
+       changed. Open: the deficit sums that take a refund in its own cycle,
+       and the spacing products of step 1, miss by up to 69 ps in some
+       runs, since the result moves by about that much between runs with
+       small changes elsewhere in the unit.
+     - ``make synth SYNTH_TOP=rcc_tx_arbiter`` (one revision met with
+       18.9 ps, the final one misses by 69.2 ps at refill_q), test_pull,
+       test_arbiter_corners, test_throughput.
+   * - RL42
+     - rcc_fifo, rcc_fifo_dual_push and rcc_csr_count read arrays whose
+       size is not a power of two with an index of full width. Synthesis
+       warned that such a read past the end gives X in simulation and any
+       value in the netlist.
+     - low
+     - Each read selects among the entries that exist, so an index past
+       the end reads entry 0 (a counter read of no counter reads 0) in
+       simulation and netlist alike.
+     - The proofs in dv/formal/fifo and dv/formal/fifo_dual_push,
+       test_csr, test_counters, and the synthesis logs (no such warning).
+   * - RL43
+     - The specification did not say when a write to GRANT_INTERVAL,
+       DOWNLINK_RATE or DOWNLINK_BURST reaches the grant pacer under
+       traffic, so a test could not tell a torn value from a late one.
+     - low
+     - The specification gives the cycle of each, counted from the write
+       response, and that every use takes the whole value. The pacer
+       already copies each register into one flop that every use reads in
+       one cycle, so the RTL is unchanged.
+     - Planned: a test of each write under load against the model.
+       test_registers and test_grant pass unchanged.
+   * - RL44
+     - The grant pacer cleared ready and hold of a slot through the 64-way
+       select of that slot's kill, in every slot's decode. Synthesized alone
+       it missed 450 MHz by 24.9 ps from the kill inputs. After that fix the
+       7 x 16 quarter products of the spacing missed by 35 ps.
+     - low
+     - The grant stages write ready and hold without the kill test, which
+       the kill of the same slot overrides in that cycle. The spacing is
+       summed from eighth products (7 x 8), whose carry chains are short,
+       and the due time adds the spacing to a commit time taken one less
+       a stage early.
+     - ``make synth SYNTH_TOP=rcc_grant_pacer`` (meets with 22.9 ps),
+       test_grant_unit, test_grant.
    * - TX3
      - The byte bound of Class scheduling cannot hold for a class whose
        QUANTUM is below MTU, which a later MTU write can leave. Such a class
