@@ -801,7 +801,8 @@ the README's known issues.
        small changes elsewhere in the unit.
      - ``make synth SYNTH_TOP=rcc_tx_arbiter`` (one revision met with
        18.9 ps, the final one misses by 69.2 ps at refill_q), test_pull,
-       test_arbiter_corners, test_throughput.
+       test_arbiter_corners. test_throughput has not yet finished on the
+       final revision.
    * - RL42
      - rcc_fifo, rcc_fifo_dual_push and rcc_csr_count read arrays whose
        size is not a power of two with an index of full width. Synthesis
