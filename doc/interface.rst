@@ -1953,10 +1953,10 @@ value, old or new, and never a mix of the two.
 - GRANT_INTERVAL: the spacing S of a grant is computed from the value read in
   the cycle after its choice, 3 cycles before the grant can first be offered
   on m_axis_grant. A grant first offered in cycle B + 3 or earlier is spaced
-  with the old value. With m_axis_grant_tready held high from cycle B on and
-  no grant cancelled in the output queue meanwhile, a grant first offered in
-  cycle B + 4 or later is spaced with the new value. A grant that waited in
-  the output queue can still be spaced with the old value.
+  with the old value. A grant first offered in cycle B + 4 or later is
+  spaced with the new value unless it waited in the output queue behind a
+  grant that m_axis_grant_tready held back, in which case either value can
+  apply.
 
 Class registers
 ---------------
