@@ -456,7 +456,8 @@ gatesim: $(GATE_RUN)
 # Units run one at a time and in order of size, a failed unit
 # does not stop the next, and syn/layout_report.py fails the target unless
 # every unit routes, meets both corners and is proved.
-PNR_UNITS ?= rcc_ingress rcc_grant_pacer rcc_path_sel rcc_tx_arbiter rcc_csr rcc_grant_sched rcc_timer
+PNR_UNITS ?= rcc_ingress rcc_grant_pacer rcc_path_sel rcc_tx_arbiter rcc_csr rcc_grant_sched rcc_ctx_store \
+	rcc_timer rcc_tx_pacer
 PNR_CFG := rcc_pkg::RccCfgLayout
 PNR_OUT := $(abspath $(BUILD)/pnr)
 PNR_FLOW_VARS = DESIGN_CONFIG=$(abspath syn/layout.mk) WORK_HOME=$(PNR_OUT) PNR_HOME=$(CURDIR)
