@@ -535,10 +535,31 @@ module rcc_grant_pacer
                    (queue_count_q < QueueCountW'(QueueDepth)) || queue_pop)
   else $error("rcc_grant_pacer: output queue overflow");
 
+  // Length of the choice, from its own MTU and remaining bytes. The check at
+  // the commit must not take the MTU of its own cycle, which a write may
+  // have lowered since the choice.
+  logic [   LenW-1:0] check_mtu_q;
+  logic [OffsetW-1:0] check_remaining_q;
+  logic [OffsetW-1:0] check_len;
+
+  always_ff @(posedge clk) begin
+    check_mtu_q       <= glb_cfg_i.mtu;
+    check_remaining_q <= pick_remaining;
+  end
+
+  assign check_len = (check_remaining_q < OffsetW'(check_mtu_q)) ? check_remaining_q :
+      OffsetW'(check_mtu_q);
+
   a_grant_length :
   assert property (@(posedge clk) disable iff (!rst_n) emit |->
-                   p3_len_q != '0 && p3_len_q <= glb_cfg_i.mtu)
-  else $error("rcc_grant_pacer: grant length %0d outside 1 to MTU", p3_len_q);
+                   p3_len_q != '0 && OffsetW'(p3_len_q) == check_len)
+  else
+    $error(
+        "rcc_grant_pacer: grant length %0d is not min(MTU %0d, remaining %0d) of its choice",
+        p3_len_q,
+        check_mtu_q,
+        check_remaining_q
+    );
 
   // One grant per cycle, never two of one slot in the pipeline
   a_pick_not_held :
