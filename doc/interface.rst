@@ -2052,10 +2052,12 @@ a read in stage k takes the value of cycle i + k - 1.
      - congestion test of the RTT sample
      - of cycle i + 1
    * - BDP
-     - snd_una + BDP of the read data
+     - snd_una + BDP of the read data, which opens the window of a POST or
+       MODIFY (grant_end and unsched_end both)
      - of cycle i + 1
    * - BDP
-     - offset + BDP, snd_una + BDP and the SETUP window in the rules
+     - offset + BDP of an ACK or NACK, snd_una + BDP of the result, and the
+       SETUP window, in the rules
      - of cycle i + 2
    * - RTO_MIN, RTO_MAX
      - limits of the apply stage
@@ -2068,17 +2070,26 @@ a read in stage k takes the value of cycle i + k - 1.
      - of cycle i + 5
 
 When an older event of the flow is still in the pipeline, the read data of
-stage 2 is replaced by its result, and snd_una + BDP with it. An event issued
-in cycles B - 5 to B - 2 can therefore use the old value of BDP, RTO_MIN or
-RTO_MAX in one step and the new value in a later step. Every other register
-is read once per event.
+stage 2 is replaced by the result of the newest such event, and snd_una + BDP
+with it. That sum was formed in the older event's rules with the BDP of its
+own cycle i + 2, which is 0 to 7 cycles before the cycle i + 1 of the younger
+event. An event issued in cycles B - 5 to B - 2 can therefore use the old
+value of RTO_MIN or RTO_MAX in one step and the new value in a later step,
+and one issued in cycles B - 2 to B + 5 can do so with BDP. Every other
+register is read once per event.
 
-On the receive side, a grant is cut to the MTU of the cycle in which the
-grant pacer chooses it, and the grant pacer's class refill takes QUANTUM of
-its own cycle. GRANT_LIMIT is compared with the bytes outstanding on every
-slot in every cycle and takes effect one cycle after B. GRANT_TIMEOUT is read
-at each visit of the grant timer scan. Each of these reads takes one whole
-value.
+On the receive side, the grant pacer chooses a grant with len = min(MTU,
+remaining), both of the cycle of the choice. A choice that the token bucket
+refuses is made again later, with the MTU of that later cycle. A grant is
+first offered on m_axis_grant 4 cycles after its choice when no other grant
+waits ahead of it in the output queue or on the port, and later otherwise.
+Grants wait there only behind grants that m_axis_grant_tready held back. So a
+grant first offered in cycle B + 3 or earlier has the old MTU, and one first
+offered in cycle B + 4 or later with no grant waiting ahead of it has the new
+MTU. The grant pacer's class refill takes QUANTUM of its own cycle.
+GRANT_LIMIT is compared with the bytes outstanding on every slot in every
+cycle and takes effect one cycle after B. GRANT_TIMEOUT is read at each visit
+of the grant timer scan. Each of these reads takes one whole value.
 
 Counters
 --------
