@@ -32,7 +32,10 @@ READY_BOUND = 32
 # QUANTUM from c = B + 1. The feedback pipeline's rate rule takes the class
 # word of cycle i + 2, where i is the issue cycle of the event, 2 to 6 cycles
 # after its transfer T, so an event uses the new value when T >= B - 4 and
-# the old one when T < B - 8. TARGET_DELAY is read in cycle i + 1.
+# the old one when T < B - 8. TARGET_DELAY is read in cycle i + 1. A POST or
+# MODIFY opens its window with snd_una + BDP of the read data, of cycle i + 1,
+# so on an idle flow with ingress quiet (i = T + 2) it takes the new BDP when
+# T >= B - 3 and the old one when T < B - 7.
 MTU_FROM_B = 4
 HYSTERESIS_FROM_B = -8
 MODE_FROM_B = -1
@@ -41,6 +44,8 @@ RATE_RULE_NEW_FROM_B = -4
 RATE_RULE_OLD_BEFORE_B = -8
 # TARGET_DELAY is read a stage earlier, in cycle i + 1
 RATE_RULE_TIMES = {None: (RATE_RULE_NEW_FROM_B, RATE_RULE_OLD_BEFORE_B), "target_delay": (-3, -7)}
+POST_WINDOW_NEW_FROM_B = -3
+POST_WINDOW_OLD_BEFORE_B = -7
 
 def keep_posting(env, host, flows, running, size=(1, 6 * MTU), gap=(150, 700)):
     rng = env.rng
@@ -439,7 +444,7 @@ async def test_sender_class_under_load(dut):
 async def test_bdp_write_against_posts(dut):
     """BDP written as POSTs open the unscheduled window of idle pull flows, with the POST
     swept across the write: grant_end and unsched_end both take the old BDP or both the
-    new one, the new one from a transfer 4 cycles before B on."""
+    new one, the new one from a transfer 3 cycles before B on."""
     env = Env(dut, seed=1206, tx_stall=0.0, grant_stall=0.0, cycle_budget=200000)
     await env.start()
     model = env.model
@@ -481,9 +486,9 @@ async def test_bdp_write_against_posts(dut):
         pair = (result.fb.grant_end, result.fb.unsched_end)
         names = {old: "old", new: "new"}
         seen.append((relative, "/".join(names.get(value, hex(value)) for value in pair)))
-        if relative >= RATE_RULE_NEW_FROM_B:
+        if relative >= POST_WINDOW_NEW_FROM_B:
             allowed = {(new, new)}
-        elif relative < RATE_RULE_OLD_BEFORE_B:
+        elif relative < POST_WINDOW_OLD_BEFORE_B:
             allowed = {(old, old)}
         else:
             allowed = {(old, old), (new, new)}
