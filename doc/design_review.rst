@@ -975,9 +975,73 @@ the README's known issues.
        and its length assertion compares it with the new MTU, so the
        assertion fires on legal input.
      - medium
-     - None yet. The assertion should compare the length with the MTU taken
-       at the choice.
-     - planned
+     - Fixed as RG5.
+     - test_register_load.test_mtu_under_grants
+   * - RG5
+     - 48 MTU writes, some lowering it, while 100 receive flows are granted.
+       The run stopped at a grant of 700 bytes, chosen in the cycle before
+       B of a write that lowered MTU to 256. The grant pacer's length
+       assertion at the commit, a cycle after the choice, compared it with
+       the new MTU and fired on legal input.
+     - medium
+     - The assertion keeps the MTU and remaining bytes of the choice in its
+       own flops and checks that the length is exactly their minimum and
+       not 0. The grant logic is unchanged.
+     - test_register_load.test_mtu_under_grants, test_grant,
+       test_grant_unit
+   * - RG6
+     - The specification gave the MTU of a grant only as that of the cycle
+       in which the pacer chooses it, which a test cannot see at
+       m_axis_grant, so the model had to guess how far a choice lies before
+       the port.
+     - low
+     - Writes under traffic now states that a grant is first offered 4
+       cycles after its choice when no grant waits ahead of it, and later
+       only behind grants that m_axis_grant_tready held back. A grant first
+       offered in cycle B + 3 or earlier has the old MTU.
+     - test_register_load.test_mtu_under_grants (the model takes the old
+       MTU up to B and either value in its choice window after it)
+   * - RG7
+     - A POST on an idle pull flow with ingress quiet, transferred 4 cycles
+       before B of a BDP write. The test read the specification as taking
+       the window from the rules' BDP of cycle i + 2 and expected the new
+       BDP. The POST opened its window with the old one, because grant_end
+       and unsched_end come from snd_una + BDP of the read data, of cycle
+       i + 1, summed a stage ahead of the rules for timing.
+     - low
+     - The RTL's cycle holds for every POST and MODIFY, and both ends take
+       the same sum, so the specification's table now names the read
+       data's sum as the one that opens the window. The test takes the new
+       BDP from a transfer at B - 3 on and the old one before B - 7.
+     - test_register_load.test_bdp_write_against_posts (old at B - 4, new
+       from B - 3, never mixed)
+   * - RG8
+     - Found in reading the forwarding for RG7. A POST issued right behind
+       an event of its flow that is 8 stages ahead takes that event's
+       snd_una + BDP, formed with the BDP of 7 cycles before its own read.
+       The specification said that only events issued from B - 5 to B - 2
+       can use the old and new BDP in two steps, which misses events issued
+       up to B + 5.
+     - low
+     - The specification states that a forwarded sum has the BDP of the
+       older event's cycle i + 2, 0 to 7 cycles before the younger event's
+       cycle i + 1, and that events issued from B - 2 to B + 5 can mix BDP
+       values. The RTL is unchanged.
+     - planned (no test writes BDP behind a POST of a busy flow)
+   * - RG9
+     - Found by reasoning on the grant pacer. DOWNLINK_BURST keeps its reset
+       value of 8,192 and MTU is written to 9,216, which is legal. A sender
+       with at least 9,216 bytes remaining is chosen with len 9,216, which
+       the bucket can never hold. The choice is dropped and made again, and
+       that sender never gets a grant. With two such senders in one class,
+       the class has a choice in every cycle without being charged, keeps
+       the turn, and the other classes get no grants. This was not run.
+     - high
+     - None yet. A grant larger than the bucket depth could be let through
+       when the bucket is full, or DOWNLINK_BURST could be raised to the MTU
+       when an MTU write leaves it below. Listed as a known issue.
+     - planned (test_register_load.test_mtu_under_grants sets a bucket of
+       1 MiB to avoid it)
    * - RL25
      - Synthesized alone at the full configuration, the transmit pacer
        missed 450 MHz at the level-1 walkers' head registers by 175.7 ps.

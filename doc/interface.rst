@@ -1614,10 +1614,10 @@ and it would otherwise be held until a grant timeout.
 A grant still inside the engine (not yet offered on m_axis_grant) is
 cancelled when its entry is torn down or its slot is freed by completion or
 write-off, and the cancellation is counted as a receive-side drop. A beat
-offered on the port always leaves. With m_axis_grant_tready held high, a
-grant is offered about 5 cycles after its choice, and two grants of one
-sender transfer at least S cycles apart. Tests must not rely on the exact
-latency.
+offered on the port always leaves. Two grants of one sender transfer at
+least S cycles apart. The latency from a choice to the port is given under
+Writes under traffic for the tests of register writes, and other tests must
+not rely on it.
 
 
 Requests that meet
