@@ -1029,19 +1029,22 @@ the README's known issues.
        values. The RTL is unchanged.
      - planned (no test writes BDP behind a POST of a busy flow)
    * - RG9
-     - Found by reasoning on the grant pacer. DOWNLINK_BURST keeps its reset
-       value of 8,192 and MTU is written to 9,216, which is legal. A sender
-       with at least 9,216 bytes remaining is chosen with len 9,216, which
-       the bucket can never hold. The choice is dropped and made again, and
-       that sender never gets a grant. With two such senders in one class,
-       the class has a choice in every cycle without being charged, keeps
-       the turn, and the other classes get no grants. This was not run.
+     - DOWNLINK_BURST keeps its reset value of 8,192 and MTU is written to
+       9,216, which is legal. A sender with at least 9,216 bytes remaining
+       is chosen with len 9,216, which the bucket can never hold. The
+       choice is dropped and made again, and that sender never gets a
+       grant. With two such senders in one class, the class has a choice
+       in every cycle without being charged and keeps the turn. A probe in
+       the grant unit's bench (MTU 1,024, DOWNLINK_BURST 512) gave two class
+       0 senders of 4,096 bytes no grant in 4,500 cycles, and a class 1
+       sender whose RTS came 500 cycles later got none either.
      - high
      - None yet. A grant larger than the bucket depth could be let through
        when the bucket is full, or DOWNLINK_BURST could be raised to the MTU
        when an MTU write leaves it below. Listed as a known issue.
-     - planned (test_register_load.test_mtu_under_grants sets a bucket of
-       1 MiB to avoid it)
+     - planned. The probe is not in the suite, and
+       test_register_load.test_mtu_under_grants sets a bucket of 1 MiB to
+       avoid the case.
    * - RL25
      - Synthesized alone at the full configuration, the transmit pacer
        missed 450 MHz at the level-1 walkers' head registers by 175.7 ps.
