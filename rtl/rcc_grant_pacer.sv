@@ -40,7 +40,8 @@ module rcc_grant_pacer
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned DeficitW = 20;
-  localparam int unsigned TokenW = 24;  // whole bytes in the bucket
+  localparam int unsigned TokenW = 24;  // whole bytes of the bucket depth
+  localparam int unsigned BalanceW = TokenW + 1;  // signed whole bytes in the bucket
   localparam int unsigned TokenFracW = RateFracW;
   localparam int unsigned ProductW = LenW + 32;
   localparam int unsigned DropCountW = 4;
@@ -106,6 +107,22 @@ module rcc_grant_pacer
     end
   end
 
+  // LINK SETTINGS
+  // The link rate and the bucket depth are copied into flops, so a register
+  // write takes effect a cycle later.
+  logic [ RateW-1:0] rate_q;
+  logic [TokenW-1:0] cap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= '0;
+      cap_q  <= '0;
+    end else begin
+      rate_q <= rx_cfg_i.downlink_rate;
+      cap_q  <= (rx_cfg_i.downlink_burst >> TokenW) != '0 ? '1 : TokenW'(rx_cfg_i.downlink_burst);
+    end
+  end
+
   // P2: CLASS CHOICE BY DEFICIT ROUND ROBIN
   logic [ClassW-1:0] turn_q;
   logic [NumClassesMax-1:0][DeficitW-1:0] deficit_q;  // signed
@@ -114,6 +131,8 @@ module rcc_grant_pacer
   logic [SlotW-1:0] pick_slot;
   logic pick;
   logic [LenW-1:0] pick_len;
+  logic [LenW-1:0] pick_need;
+  logic [LenW-1:0] need_limit;
   logic [OffsetW-1:0] pick_remaining;
   logic turn_move;
   logic [ClassW-1:0] turn_next;
@@ -133,6 +152,20 @@ module rcc_grant_pacer
     end else begin
       pick_len = pick_remaining[LenW-1:0];
     end
+
+    // Tokens the grant needs, min(len, depth). A grant above the depth waits
+    // for a full bucket and takes it below zero, so a depth below the MTU
+    // cannot hold a sender back for good.
+    if ((cap_q >> LenW) != '0 || cap_q[LenW-1:0] > glb_cfg_i.mtu) begin
+      need_limit = glb_cfg_i.mtu;
+    end else begin
+      need_limit = cap_q[LenW-1:0];
+    end
+    if ((pick_remaining >> LenW) != '0 || pick_remaining[LenW-1:0] > need_limit) begin
+      pick_need = need_limit;
+    end else begin
+      pick_need = pick_remaining[LenW-1:0];
+    end
     pick = turn_serve && !hold_q[pick_slot] && !slot_kill_i[pick_slot] &&
         slot_grantable_i[pick_slot] && (pick_len != '0);
 
@@ -151,6 +184,7 @@ module rcc_grant_pacer
   logic p3_valid_q;
   logic [SlotW-1:0] p3_slot_q;
   logic [LenW-1:0] p3_len_q;
+  logic [LenW-1:0] p3_need_q;
   logic [OffsetW-1:0] p3_granted_q;
   logic [FlowIdW-1:0] p3_flow_q;
   logic [GenW-1:0] p3_gen_q;
@@ -166,13 +200,14 @@ module rcc_grant_pacer
   always_ff @(posedge clk) begin
     p3_slot_q    <= pick_slot;
     p3_len_q     <= pick_len;
+    p3_need_q    <= pick_need;
     p3_granted_q <= slot_granted_i[pick_slot];
     p3_flow_q    <= slot_flow_i[pick_slot];
     p3_gen_q     <= slot_gen_i[pick_slot];
   end
 
   // P3: TOKENS AND COMMIT
-  logic [TokenW-1:0] tokens_q;
+  logic signed [BalanceW-1:0] tokens_q;
   logic [TokenFracW-1:0] token_frac_q;
   logic token_carry_q;
   logic tokens_ok;
@@ -183,41 +218,26 @@ module rcc_grant_pacer
   logic [ClassW-1:0] p3_cls;
 
   assign p3_cls = ClassW'(p3_slot_q >> SlotIdxW);
-  assign tokens_ok = tokens_q >= TokenW'(p3_len_q);
+  assign tokens_ok = tokens_q >= $signed(BalanceW'(p3_need_q));
   assign queue_room = (32'(queue_count_q) + (p4_valid_q ? 32'd1 : 32'd0)) < QueueDepth;
   assign emit = p3_valid_q && tokens_ok && queue_room && slot_live_i[p3_slot_q] &&
       !slot_kill_i[p3_slot_q];
 
   // Token bucket. The fraction carry reaches the whole bytes a cycle late.
   logic [TokenFracW:0] frac_sum;
-  logic [TokenW:0] refill;
-  logic [TokenW:0] after_grant;
-  logic [TokenW:0] token_cap;
-  logic [TokenW-1:0] token_next;  // below the cap when taken
+  logic signed [BalanceW:0] refill;
+  logic signed [BalanceW:0] after_grant;
+  logic signed [BalanceW:0] token_cap;
+  logic signed [BalanceW-1:0] token_next;  // below the cap when taken
   logic token_full;
-
-  // The link rate and the bucket depth are copied into flops, so a register
-  // write takes effect a cycle later.
-  logic [RateW-1:0] rate_q;
-  logic [TokenW:0] cap_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rate_q <= '0;
-      cap_q  <= '0;
-    end else begin
-      rate_q <= rx_cfg_i.downlink_rate;
-      cap_q  <= (rx_cfg_i.downlink_burst >> TokenW) != '0 ? '1 : (TokenW + 1)'(rx_cfg_i.downlink_burst);
-    end
-  end
 
   always_comb begin
     frac_sum = {1'b0, token_frac_q} + {1'b0, rate_q[RateFracW-1:0]};
-    refill = {1'b0, tokens_q} + (TokenW + 1)'(rate_q[RateW-1:RateFracW]) +
-        (TokenW + 1)'(token_carry_q);
-    after_grant = refill - (TokenW + 1)'(p3_len_q);
-    token_cap = cap_q;
-    token_next = emit ? TokenW'(after_grant) : TokenW'(refill);
+    refill = (BalanceW + 1)'(tokens_q) + (BalanceW + 1)'(rate_q[RateW-1:RateFracW]) +
+        (BalanceW + 1)'(token_carry_q);
+    after_grant = refill - (BalanceW + 1)'(p3_len_q);
+    token_cap = $signed((BalanceW + 1)'(cap_q));
+    token_next = emit ? BalanceW'(after_grant) : BalanceW'(refill);
     // Both outcomes of the commit are tested against the cap, which the
     // commit then selects, to keep the compare off the slot inputs.
     token_full = emit ? (after_grant >= token_cap) : (refill >= token_cap);
@@ -230,7 +250,7 @@ module rcc_grant_pacer
       token_carry_q <= 1'b0;
     end else begin
       if (token_full) begin
-        tokens_q <= TokenW'(token_cap);
+        tokens_q <= BalanceW'(token_cap);
         token_frac_q <= '0;
         token_carry_q <= 1'b0;
       end else begin
@@ -566,9 +586,29 @@ module rcc_grant_pacer
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> !hold_q[pick_slot])
   else $error("rcc_grant_pacer: slot picked twice");
 
+  // A grant takes its length in tokens, or a bucket full to the depth of its
+  // choice. The bucket never falls a whole grant below zero.
+  logic [TokenW-1:0] check_cap_q;
+  logic signed [BalanceW-1:0] check_len_tokens;
+  logic signed [BalanceW-1:0] check_depth;
+  logic signed [BalanceW-1:0] check_floor;
+
+  always_ff @(posedge clk) begin
+    check_cap_q <= cap_q;
+  end
+
+  assign check_len_tokens = BalanceW'(p3_len_q);
+  assign check_depth = BalanceW'(check_cap_q);
+  assign check_floor = -BalanceW'(1 << LenW);
+
   a_tokens_cover :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> tokens_q >= TokenW'(p3_len_q))
+  assert property (@(posedge clk) disable iff (!rst_n) emit |->
+                   tokens_q >= check_len_tokens || tokens_q >= check_depth)
   else $error("rcc_grant_pacer: grant beyond the token bucket");
+
+  a_tokens_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) tokens_q > check_floor)
+  else $error("rcc_grant_pacer: bucket a whole grant below zero");
 
   a_drop_counter :
   assert property (@(posedge clk) disable iff (!rst_n) drop_total < DropCountW'(15))
