@@ -81,6 +81,10 @@ class LoopbackRxModel(RxModel):
         """Most tokens the bucket can hold for a choice behind a grant at the port in cycle."""
         return max(self._values(self.burst_changes, cycle, self.downlink_burst, 2))
 
+    def burst_floor(self, cycle):
+        """Least depth that the token test of a grant at the port in cycle can take."""
+        return min(self._values(self.burst_changes, cycle, self.downlink_burst, 2))
+
     def refill(self, cycle):
         """DOWNLINK_RATE summed over cycles 0 to cycle, the new value from B + 1, and the
         larger of the two in the window after it."""
@@ -229,7 +233,8 @@ class LoopbackRxModel(RxModel):
 
     def _bucket_check(self, cycle, length):
         """Bytes over any span stay within DOWNLINK_BURST + rate x (span + stalls), with
-        the burst in force at the start of the span."""
+        the burst in force at the start of the span, and a last grant above the depth of
+        its test may exceed that by its excess."""
         # A span that starts at a grant the port held back is longer by its stalls
         before = self._bytes_sum * FRAC - self.refill(cycle - self.recent_stalls())
         if self._bucket_min is None or before < self._bucket_min:
@@ -240,9 +245,9 @@ class LoopbackRxModel(RxModel):
         self._bytes_sum += length
         after = self._bytes_sum * FRAC - self.refill(cycle)
         self.bucket_worst = max(self.bucket_worst, after - self._bucket_min)
-        if after > self._bucket_limit:
-            self.error(f"grants exceed the token bucket by "
-                       f"{(after - self._bucket_limit) / FRAC:.1f} bytes")
+        limit = self._bucket_limit + max(0, length - self.burst_floor(cycle)) * FRAC
+        if after > limit:
+            self.error(f"grants exceed the token bucket by {(after - limit) / FRAC:.1f} bytes")
 
 
 class CreditLedger:

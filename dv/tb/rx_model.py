@@ -260,7 +260,8 @@ class RxModel:
             listener(cycle, state, length)
 
     def _bucket_check(self, cycle, length):
-        """Bytes granted over any span never exceed DOWNLINK_BURST + rate x span."""
+        """Grants i to j never exceed max(DOWNLINK_BURST, len of grant j) + rate x
+        (cycle j - cycle i)."""
         rate = self.downlink_rate
         before = self._bytes_sum * FRAC - rate * cycle
         if self._bucket_min is None or before < self._bucket_min:
@@ -269,9 +270,9 @@ class RxModel:
         after = self._bytes_sum * FRAC - rate * cycle
         excess = after - self._bucket_min
         self.bucket_worst = max(self.bucket_worst, excess)
-        if excess > self.downlink_burst * FRAC:
-            self.error(f"grants exceed the token bucket by "
-                       f"{(excess - self.downlink_burst * FRAC) / FRAC:.1f} bytes")
+        limit = max(self.downlink_burst, length) * FRAC
+        if excess > limit:
+            self.error(f"grants exceed the token bucket by {(excess - limit) / FRAC:.1f} bytes")
 
     def rate_between(self, start_cycle, end_cycle):
         """Granted bytes per cycle over a span of output cycles."""

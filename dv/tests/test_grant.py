@@ -450,3 +450,55 @@ async def test_rx_command_errors(dut):
     if rx.grants_seen:
         env.scoreboard.error(f"{rx.grants_seen} grants with no valid entry")
     finish(env, rx)
+
+
+@cocotb.test()
+async def test_bucket_below_mtu(dut):
+    """MTU written above the reset DOWNLINK_BURST: senders of two classes are all granted."""
+    env, rx = await start(dut, seed=707, budget=40000)
+    mtu = 9216
+    await env.regs.set_mtu(mtu)
+    rx.mtu = mtu
+    burst = rx.downlink_burst
+    first = list(range(700, 703))
+    later = list(range(710, 713))
+    demand = 8 * mtu
+    for flow in first:
+        await rx_command(env, rx, CmdOp.RX_SETUP, flow, cls=0)
+    for flow in later:
+        await rx_command(env, rx, CmdOp.RX_SETUP, flow, cls=1)
+    datapath = RxDatapath(env, rx, delay=(40, 120))
+    datapath.enabled = set(first + later)
+    for flow in first:
+        env.send_fb(rts_word(flow, 4, demand))
+    await ClockCycles(dut.clk, 500)
+    for flow in later:
+        env.send_fb(rts_word(flow, 5, demand))
+    senders = first + later
+    total = demand * len(senders)
+    await wait_until(env, lambda: all(rx.entry(f).received_end == demand for f in senders),
+                     int(2 * total / DOWNLINK_RATE) + 3000, what="delivery of every demand")
+    rx.check_drained(senders)
+    starved = [flow for flow in senders if rx.entry(flow).first_grant is None]
+    if starved:
+        env.scoreboard.error(f"senders {starved} never granted")
+
+    # Rate from the first grant of the later class to the last grant
+    start_cycle = min((rx.entry(f).first_grant for f in later
+                       if rx.entry(f).first_grant is not None), default=None)
+    log = [(cycle, length) for cycle, _, length in rx.grant_log
+           if start_cycle is not None and cycle >= start_cycle]
+    if len(log) > 1:
+        rate = sum(length for _, length in log[1:]) / (log[-1][0] - log[0][0])
+        floor = DOWNLINK_RATE * mtu / (mtu + 4 * DOWNLINK_RATE)
+        figure("bucket_below_mtu_grant_rate_bytes_per_cycle", f"{rate:.2f}",
+               f"from {floor:.2f} to {DOWNLINK_RATE:.2f}")
+        if not floor <= rate <= DOWNLINK_RATE:
+            env.scoreboard.error(f"grant rate {rate:.2f} bytes per cycle, expected {floor:.2f} "
+                                 f"to {DOWNLINK_RATE:.2f}")
+    else:
+        env.scoreboard.error("too few grants to measure the rate")
+    figure("bucket_below_mtu_worst_excess_bytes", f"{rx.bucket_worst / FRAC:.1f}",
+           f"limit max(DOWNLINK_BURST {burst}, MTU {mtu})")
+    await check_counters(env, rx)
+    finish(env, rx)

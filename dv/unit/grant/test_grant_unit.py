@@ -621,3 +621,62 @@ async def test_setup_in_other_class_while_listed(dut):
     assert all(bench.model.flows[f].granted == 16 * 1024 for f in big)
     assert bench.model.peak_unreceived[old_cls] <= SLOTS_PER_CLASS
     assert bench.model.peak_unreceived[new_cls] <= SLOTS_PER_CLASS
+
+
+def bucket_excess(grants, rate, burst):
+    """Worst excess over the bucket rule: grants i to j at the port total at most
+    max(DOWNLINK_BURST, len of grant j) + DOWNLINK_RATE x (cycle j - cycle i)."""
+    worst = None
+    lowest = None  # min over i of bytes before grant i less the gain up to its cycle
+    total = 0
+    for cycle, _, _, length in grants:
+        before = total * (1 << 24) - rate * cycle
+        lowest = before if lowest is None else min(lowest, before)
+        total += length
+        after = total * (1 << 24) - rate * cycle
+        excess = after - lowest - max(burst, length) * (1 << 24)
+        worst = excess if worst is None else max(worst, excess)
+    return worst / (1 << 24)
+
+
+@cocotb.test()
+async def test_bucket_below_mtu(dut):
+    """DOWNLINK_BURST below MTU: every sender of two classes is granted within the bucket rule."""
+    bench = Bench(dut)
+    burst = MTU // 2
+    await bench.start(burst=burst)
+    first = list(range(200, 203))
+    later = list(range(210, 213))
+    demand = 8 * MTU
+    await setup_flows(bench, first, cls=0, gen=0)
+    await setup_flows(bench, later, cls=1, gen=0)
+    for flow in first + later:
+        bench.sender_delay[flow] = 100
+    for flow in first:
+        bench.send(RX_RTS, flow, gen=2, offset=demand)
+    await bench.run(500)
+    for flow in later:
+        bench.send(RX_RTS, flow, gen=3, offset=demand)
+
+    total = demand * len(first + later)
+    link = DOWNLINK_RATE / (1 << 24)
+    limit = int(2 * total / link) + 2000
+    start = bench.cycle
+    await bench.run_until(lambda: all(bench.model.flows[f].granted == demand
+                                      for f in first + later), limit, "every demand granted")
+    finish = bench.cycle
+    starved = [flow for flow in first + later if not bench.grants_of(flow)]
+    assert not starved, f"senders {starved} never granted"
+
+    grants = bench.model.grants
+    excess = bucket_excess(grants, DOWNLINK_RATE, burst)
+    times = [cycle for cycle, *_ in grants]
+    rate = sum(length for *_, length in grants[1:]) / (times[-1] - times[0])
+    dut._log.info(f"bucket {burst} below MTU {MTU}: {len(grants)} grants in {finish - start} "
+                  f"cycles, {rate:.2f} bytes per cycle against {link:.2f}, worst excess over "
+                  f"the bucket rule {excess:.1f} bytes")
+    assert excess <= 0, f"grants exceed max(DOWNLINK_BURST, len) + rate x span by {excess:.1f}"
+    assert rate <= link, f"grant rate {rate:.2f} above the link"
+    # A full bucket loses the gain of up to 4 cycles per grant while it waits for a choice.
+    floor = link * MTU / (MTU + 4 * link)
+    assert rate >= floor, f"grant rate {rate:.2f} below {floor:.2f}"
