@@ -1039,12 +1039,18 @@ the README's known issues.
        0 senders of 4,096 bytes no grant in 4,500 cycles, and a class 1
        sender whose RTS came 500 cycles later got none either.
      - high
-     - None yet. A grant larger than the bucket depth could be let through
-       when the bucket is full, or DOWNLINK_BURST could be raised to the MTU
-       when an MTU write leaves it below. Listed as a known issue.
-     - planned. The probe is not in the suite, and
-       test_register_load.test_mtu_under_grants sets a bucket of 1 MiB to
-       avoid the case.
+     - A grant needs min(len, DOWNLINK_BURST) tokens, chosen with the grant
+       a stage ahead of the token test, so a grant above the depth leaves
+       from a full bucket and takes it below zero by its excess. Any grants
+       i to j at the port total at most max(DOWNLINK_BURST, len_j) +
+       DOWNLINK_RATE x (c_j - c_i), and with DOWNLINK_BURST at or above the
+       MTU the grants are unchanged. Such grants lose the gain of a full
+       bucket that waits for a choice (55.1 bytes per cycle against 64 in
+       the unit case), which Grants states as a floor. The pacer alone meets
+       450 MHz by 33.1 ps (``make synth SYNTH_TOP=rcc_grant_pacer``).
+     - test_grant_unit.test_bucket_below_mtu (MTU 1,024, depth 512, three
+       senders in each of classes 0 and 1), test_grant.test_bucket_below_mtu
+       (MTU 9,216, depth 8,192). Both fail on the RTL without the fix.
    * - RL25
      - Synthesized alone at the full configuration, the transmit pacer
        missed 450 MHz at the level-1 walkers' head registers by 175.7 ps.

@@ -1584,12 +1584,29 @@ on this count, so the aliasing of stored times never blocks it.
 At most one grant is chosen per cycle, by DRR across classes (with their
 QUANTUM) and, within a class, the sender with the smallest remaining (lowest
 slot index on a tie). The grant has len = min(MTU, remaining). Only the
-chosen grant is tested against the downlink token bucket. If the bucket
-holds fewer than len bytes, the choice is dropped and made again in a later
-cycle, and no smaller grant is offered. The bucket is a Q32.24 byte count,
-empty after reset, that gains DOWNLINK_RATE every cycle up to DOWNLINK_BURST
-and loses len per grant. The carry from its fraction reaches the whole
-bytes one cycle late.
+chosen grant is tested against the downlink token bucket, which must hold
+min(len, DOWNLINK_BURST) bytes. Otherwise the choice is dropped and made
+again in a later cycle, and no smaller grant is offered. The bucket is a
+signed Q32.24 byte count, empty after reset, that gains DOWNLINK_RATE every
+cycle up to DOWNLINK_BURST and loses len per grant. The carry from its
+fraction reaches the whole bytes one cycle late.
+
+A grant larger than DOWNLINK_BURST (an MTU write can leave the depth below
+the MTU) therefore needs a full bucket, and it takes the bucket below zero
+by its excess. The bucket must then refill before any later grant. At
+m_axis_grant, with m_axis_grant_tready held high, this gives the rule that
+the tests check: any grants i to j, leaving in cycles c_i to c_j, total at
+most max(DOWNLINK_BURST, len_j) + DOWNLINK_RATE x (c_j - c_i) bytes. With
+DOWNLINK_BURST at or above the MTU the bound is DOWNLINK_BURST +
+DOWNLINK_RATE x (c_j - c_i), as for a plain bucket.
+
+The gain of a cycle in which the bucket is already full is lost. Grants of
+DOWNLINK_BURST bytes or more always wait for a full bucket, which waits up
+to 4 cycles for the next choice while senders are eligible throughout. A
+stream of such grants of len bytes then leaves at no less than
+DOWNLINK_RATE x len / (len + 4 x DOWNLINK_RATE) bytes per cycle. A depth well
+above the MTU, such as the reset value of 8,192 with an MTU of 4,096, keeps
+the full rate.
 
 A grant carries grant_end = granted_end + len as of its choice, with flow,
 gen and cls, and its commit raises granted_end with seq_max. A grant_end is
@@ -1873,6 +1890,7 @@ A range bound that names another register (MTU, RATE_MIN, RATE_MAX, RTO_MIN,
 RTO_MAX) takes that register's value at the time of the write. An MTU write
 is checked against 64 to 9,216 only, so it can leave QUANTUM, DOWNLINK_BURST,
 WINDOW_MAX or GRANT_LIMIT below the new MTU, and those keep their values.
+Grants go on with DOWNLINK_BURST below the MTU, as given under Grants.
 
 FB_LAT_MAX holds the largest feedback latency of any event taken on
 s_axis_fb or s_axis_req since reset or since the last write to it. The
@@ -1895,7 +1913,9 @@ value, old or new, and never a mix of the two.
   gained in cycle B reaches the whole bytes in cycle B + 1, as in any cycle.
 - DOWNLINK_BURST: the new depth caps the bucket from the gain of cycle B + 1
   on, so a token test in cycle B + 2 or later sees at most the new depth. A
-  lower depth drops the excess tokens at once.
+  lower depth drops the excess tokens at once. A grant larger than the depth
+  needs the old depth in a token test in cycle B + 1 or earlier, and the new
+  depth from cycle B + 2 on.
 - GRANT_INTERVAL: the spacing S of a grant is computed from the value read in
   the cycle after its choice, 3 cycles before the grant can first be offered
   on m_axis_grant. A grant first offered in cycle B + 3 or earlier is spaced
