@@ -142,7 +142,7 @@ SOURCES_narrow := -f $(RTL_F) -f $(MACROS_F) dv/rcc_top_narrow.sv
 
 COCOTB_ENV = PYGPI_PYTHON_BIN="$$(cocotb-config --python-bin)" \
 	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
-	COCOTB_RANDOM_SEED=$(SEED)
+	COCOTB_RANDOM_SEED=$(SEED) RCC_INIT=$(INIT)
 
 # $(1) test file, $(2) run folder
 SIM_RUN_test = $(call SIM_CMD,$(call test_top,$(1)),$(call test_sources,$(1)),$(BUILD)/sim/$(call test_config,$(1)))
