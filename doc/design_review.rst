@@ -762,8 +762,11 @@ the README's known issues.
        test_tx_pacer_hazard.test_restart_at_cascade, and the time RAM
        assertion walk_after_ops_p, which now takes these stores in.
        test_pacer_rules.test_setup_during_cascade checks the rule at the
-       top level but passed on the RTL without the fix as well, because the
-       walk there left the bank for two cycles after the store was queued.
+       top level. On the final tree with the time RAM and level-1 changes
+       taken out it fails (rounds 0 and 1 waited 455 to 461 cycles for the
+       old time), and with them it passes. Before the level-0 insert stage
+       was added it passed without the fix too, because the walk then left
+       the bank for two cycles after the store was queued.
    * - RL24
      - Eight RTS beats for receive entries in eight classes, spread over the
        receive banks, then a ninth receive beat, on consecutive cycles. The
