@@ -8,7 +8,9 @@ ifeq ($(filter unknown random,$(INIT)),)
 $(error INIT is unknown or random)
 endif
 TESTS ?=
-TEST_TIMEOUT ?= 1800
+# A simulator run's wall-clock limit. The two long throughput runs take
+# about 30 minutes each while the other runs share the cores.
+TEST_TIMEOUT ?= 3600
 MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 
