@@ -383,8 +383,8 @@ module rcc_wheel_l0
               pending_set(set_valid_q, set_cls_q, set_slot_q, ClassW'(c), candidate[k]);
         end
         rows_ahead = 2'(floor_low[BankW]) + 2'(BankW'(b) < floor_low[BankW-1:0]);
-        floor_slot[c][b] = rows_ahead[1] ? candidate[2] : candidate[rows_ahead[0]];
-        floor_occ[c][b] = rows_ahead[1] ? candidate_occ[2] : candidate_occ[rows_ahead[0]];
+        floor_slot[c][b] = rows_ahead[1] ? candidate[2] : candidate[{1'b0, rows_ahead[0]}];
+        floor_occ[c][b] = rows_ahead[1] ? candidate_occ[2] : candidate_occ[{1'b0, rows_ahead[0]}];
 
         // Only a splice that certainly issues holds the executor, so a list
         // waiting for stripe room never stops the inserts of its bank.
