@@ -259,10 +259,20 @@ mutants:
 # its own check, and make -k lets the others finish when one fails.
 CI_LONG := $(foreach run,$(TEST_LONG),$(filter $(COV_OUT)/test/$(run),$(COV_RUNS)) $(filter $(TEST_OUT)/$(run),$(TEST_RUNS)))
 
-.PHONY: ci ci-long
+# The mutant rows start only once the coverage models of the top-level
+# builds are built. Their runs take make's job slots as they free, and if
+# they started first, the long coverage runs, whose builds finish later,
+# would wait for slots until most rows were done.
+CI_COV_BUILDS := $(sort $(foreach file,$(TOP_TEST_FILES),$(call cov_build,$(file))))
+
+.PHONY: ci ci-long ci-mutants
 ci-long: $(CI_LONG)
 
-ci: ci-long formal mutants test coverage
+ci-mutants: | $(CI_COV_BUILDS)
+	+$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+		--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
+
+ci: ci-long formal ci-mutants test coverage
 
 # MODEL CHECKING
 MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
