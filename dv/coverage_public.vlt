@@ -4,3 +4,6 @@
 public_flat_rw -module "rcc_ctx_store" -var "fb_lat_valid_o"
 public_flat_rw -module "rcc_ctx_store" -var "fb_lat_o"
 public_flat_rw -module "rcc_wheel_l0" -var "merge_grant"
+public_flat_rw -module "rcc_csr_count" -var "low_q"
+public_flat_rw -module "rcc_csr_count" -var "high_q"
+public_flat_rw -module "rcc_csr_count" -var "carry_q"

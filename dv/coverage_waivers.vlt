@@ -15,5 +15,6 @@ coverage_off -file "*rtl/rcc_lfsr.sv" -lines 14-51
 // The RAM wrapper's macro shape tables and the shape search over them
 coverage_off -file "*rtl/rcc_ram_sp.sv" -lines 25-95
 
-// The reciprocal seed table
-coverage_off -file "*rtl/rcc_rate_unit.sv" -lines 50-60
+// The reciprocal seed and Newton tables
+coverage_off -file "*rtl/rcc_rate_unit.sv" -lines 59-69
+coverage_off -file "*rtl/rcc_rate_unit.sv" -lines 75-87
