@@ -7,3 +7,5 @@ public_flat_rw -module "rcc_wheel_l0" -var "merge_grant"
 public_flat_rw -module "rcc_csr_count" -var "low_q"
 public_flat_rw -module "rcc_csr_count" -var "high_q"
 public_flat_rw -module "rcc_csr_count" -var "carry_q"
+public_flat_rw -module "rcc_csr_count" -var "rd_valid_i"
+public_flat_rw -module "rcc_csr_count" -var "rd_addr_i"
