@@ -36,15 +36,15 @@ Resia-CC is the congestion-control and pacing engine of an 800 Gb/s AI-fabric NI
 
 What this build does, each item tested as the Results section says:
 
-- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load.
-- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank has an FB write buffer of 16 entries, in which later writes of a flow replace its buffered one, and a TX write buffer of 6 entries, both searched by every read. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
+- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load. s_axis_fb takes an RTS, RX_PROG or PROBE_ACK only while a place is free for it behind ingress (17 receive places, 4 probe places), so no event waits behind a receive or probe beat and every event keeps its issue bound and its 16-cycle feedback latency for any traffic.
+- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank counts 16 FB write reservations. FB writes wait in one buffer of 21 entries shared by the 16 banks, and TX writes in one of 14 (at most 6 of a bank), in which a later write of a flow replaces its buffered one. Both are searched by every read and drained by three lanes into banks that are not read in that cycle. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
 - Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
-- Reciprocal (seed table and one Newton step, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
+- Reciprocal (seed table with a tabulated Newton base and slope, one product, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
 - Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit (its credit test cuts the packet at grant_end as a pass does), and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP of a flow listed in level 1 or the overflow list takes effect at the first walker read of the flow after the wake. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
 - Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
 - Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
-- AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The C header is sw/rcc_regs.h.
+- AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The specification gives the cycle in which a write to each class register, MTU, HYSTERESIS and the grant pacer's registers reaches the pipelines. The C header is sw/rcc_regs.h.
 
 ## Layout
 
@@ -65,14 +65,14 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores, the whole CI run of this tree took 59 minutes (.ci/run, its steps sharing the cores in one make). That is above the half hour that CI aims at. The steps cannot be much shorter by ordering, since the cores stay busy to the end, and test_throughput alone takes about 24 minutes.
+On a clean clone with 8 cores, the whole CI run took 96 minutes (.ci/run, its steps sharing the cores in one make, while layout runs of single units took two to three more cores), on this tree before its last Makefile change and the coverage fixes. It passed lint, elab, every test (227 passed, 0 failed), every proof and every mutant row, and failed at the coverage step on the two faults that the results table gives. That is above the half hour that CI aims at. The two long throughput runs take 40 to 45 minutes each in the simulator, and in that run their coverage runs only started after 65 minutes, because the mutant rows had taken the job slots that freed while the coverage models were built. The mutant rows of `make ci` now start only once the top-level coverage models are built, so that the long coverage runs start first. This ordering has not yet been timed in a CI run.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
 - `make eqcheck` synthesizes each unit of the layout build alone at the layout configuration and proves its netlist equal to its RTL, with the memory macros compared at their pins. It then proves the logic of the layout top between the units, with every unit a black box in both designs (syn/unit_boxes.py writes a stand-in for each unit that holds one black box with all its pins). Only a proof passes. `make eqcheck-netlist EQ_UNIT=<unit> EQ_NETLIST=<file> [EQ_STAGES=<folder>]` proves a netlist made elsewhere, such as a routed one, in the same way. The context store's proof needs about 12 GB.
 - `make gatesim` synthesizes the layout build and runs dv/gates/test_gates.py on the netlist from unknown register values, with the ASAP7 cell models and the macro models and no timing checks. Every control output (each stream's tvalid and tready, the AXI4-Lite valid and ready signals, irq) must be known in every cycle after reset, and test_smoke.test_reset_values and test_pull.test_grant_cut must pass against the model. The run needs about 11 GB (12 GB free) and about an hour.
-- `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup and hold slack are not negative at the slow (WC) and fast (BC) corners after extraction, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are the ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler and timer, the last two at the full layout size although they are past 40,000 cells. The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
+- `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup and hold slack are not negative at the slow (WC) and fast (BC) corners after extraction, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are all nine units of the layout build (ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler, context store, timer and transmit pacer), the last four at the full layout size although they are past 40,000 cells. The ports are timed against a virtual I/O clock whose latency stands for the clock tree's insertion delay, and hold has an uncertainty of its own (syn/rcc.sdc gives the reasons). The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
 
 Which tool runs each step is in tools/README.rst.
 
@@ -82,66 +82,104 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 | Figure | Measured | Target | Run |
 |---|---|---|---|
-| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9958 | 0.98 | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9983 | 0.98 | `make test`, test_throughput.test_throughput |
 | Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput |
-| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9964 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
-| Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9970 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Feedback events per cycle, same run | 0.9968 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
 | Worst feedback latency, transfer to FB write (FB_LAT_MAX), 8-class run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
-| Worst wait of a due flow against its service bound, same run | 43,490 against 72,433 cycles | within the bound | `make test`, test_throughput.test_throughput |
+| Worst wait of a due flow against its service bound, same run | 51,577 against 85,479 cycles | within the bound | `make test`, test_throughput.test_throughput |
 | Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
 | Worst feedback latency, runs of 48 distinct flows of one bank | 12 cycles | 16 cycles | `make test`, test_bank_runs.test_bank_run_long |
+| Worst feedback latency, RTS and RX_PROG on every cycle for 20,000 cycles with the grant scheduler's promotions, releases and relists and feedback beats between them | 14 cycles | 16 cycles | `make test`, test_receive_load.test_receive_load_latency |
+| Same, a burst of PROBE_ACKs between runs of back-to-back ACKs | 13 cycles | 16 cycles | `make test`, test_receive_load.test_probe_ack_burst_latency |
 | Decisions before their eligible time | 0 | 0 | `make test`, every top-level test |
 | Worst rate error of 64 paced flows over 1,000 packets, one flow per slot | 0.009% | 0.5% | `make test`, test_throughput.test_pacing |
-| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.053% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
-| Same, 64 flows of one context bank with their ACKs | 0.110% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
-| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.312% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
+| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.063% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
+| Same, 64 flows of one context bank with their ACKs | 0.086% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
+| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.262% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
 | Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
-| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 398,692 and 754 cycles | 2^21 cycles | `make test`, test_pacer_rules.test_far_times |
+| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 398,694 and 758 cycles | 2^21 cycles | `make test`, test_pacer_rules.test_far_times |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
-| Reciprocal worst relative error, 128,316 rates | 2^-16.99 | 2^-16 | `make test`, test_rate_unit |
-| Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (439 decisions), first 100-decision window below 5% at event 95 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
-| Latest RTO check after its time, 512 flows timing out together, measured to the decision that shows it | 6,718 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
-| Same 512 flows with a feedback beat on every cycle | 252,625 cycles | 270,080 (8,192 + 256 x 1,023) | `make test`, test_timeout.test_incast_timeouts_loaded |
+| Register writes under traffic (MTU, QUANTUM, MAX_LAG, HYSTERESIS, the rate-rule class registers, BDP, GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST), each judged against the cycle that the specification gives | every decision, grant and counter as the model gives | the rules of Writes under traffic | `make test`, test_register_load |
+| Reciprocal worst relative error | 2^-16.98 over 128,316 rates | 2^-16 | `make test`, test_rate_unit |
+| Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (441 decisions), first 100-decision window below 5% at event 93 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
+| Latest RTO check after its time, 512 flows timing out together, measured to the decision that shows it | 6,724 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
+| Same 512 flows with a feedback beat on every cycle | 252,617 cycles | 270,080 (8,192 + 256 x 1,023) | `make test`, test_timeout.test_incast_timeouts_loaded |
 | RTO backoff, RTO_MIN 2,000 and RTO_MAX 16,000 | 4,000, 8,000, 16,000, 16,000, 16,000 | doubling up to RTO_MAX | `make test`, test_timeout.test_rto_backoff |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
-| Grant rate with grants looped back to the senders of the same engine | 135.26 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz, on this tree before the level-1 sweep and receive backlog fixes (design review RL22, RL24) | -176.9 ps ideal clock, +28 ps layout estimate | 0 | `make synth` |
-| Full build size, same run | 1,522,629 cells, 336,667 registers, 1,277,847 um2 | | `make synth` |
-| Layout of the units of the layout build at 450 MHz: worst setup and hold slack at the slow (WC) and fast (BC) corners, router DRC, equivalence | 7 of 9 units pass on this tree: worst setup +2.6 ps (rcc_timer, WC), worst hold +5.8 ps (rcc_tx_arbiter, BC), 0 DRC violations, 0 unrouted nets, every routed netlist proved. Per unit (setup WC / hold BC, cells after layout): ingress +88.0/+10.0 (21,614), grant pacer +32.3/+7.2 (45,761), path selector +62.5/+10.1 (53,040, 10 macros), transmit arbiter +34.1/+5.8 (102,145), registers +197.5/+8.5 (108,111), grant scheduler +10.6/+7.5 (153,217, 8 macros), timer +2.6/+10.1 (214,675). The transmit pacer and the context store were not run on this tree | no negative slack, no violation, proved | `make pnr` |
-| Equivalence of each unit's synthesized netlist with its RTL, layout build, macros compared at their pins | all 9 units proved (rcc_ctx_store, 722,603 cells, in 1,975 s; rcc_tx_pacer, 324,346 cells, in 4,097 s, on its RTL before the level-1 sweep fix of design review RL22; the others in 8 to 249 s) | every unit proved | `make eqcheck` |
-| Equivalence of the layout top's own logic, units as black boxes | proved (13 cells, 9 boxes compared at their pins) | proved | `make eqcheck` |
-| Gate-level run of the layout netlist (1,525,658 cells) from unknown state, on the RTL before the level-1 sweep fix of design review RL22: control outputs after reset, reset values, pull-mode grant cut against the model | control outputs known in all 1,023 and 4,470 cycles after reset, test_smoke.test_reset_values and test_pull.test_grant_cut pass | pass | `make gatesim` |
+| Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 216.55 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
+| Grant rate with grants looped back to the senders of the same engine | 135.84 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
+| 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -90.5 ps, 890 failing end points, total -26.1 ns; the layout estimate misses by 3 ps | 0 | `make synth` |
+| Full build size | 1,007,942 cells, 207,228 registers, 386 macros, 1,203,699 um2 | | `make synth` |
+| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -252.2 ps, 517 failing end points, total -28.4 ns; the layout estimate meets the clock by 60 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
+| Layout build size | 1,026,262 cells, 223,203 registers, 110 macros, 291,837 um2 | | same run |
+| Layout of units of the layout build at 450 MHz, slow (WC) and fast (BC) corners after extraction: setup WC / hold BC, cells and macros after layout | rcc_ingress +106.3 / +11.8 ps (16,687 cells), rcc_grant_pacer +206.3 / +10.0 ps (38,425 cells), rcc_path_sel +322.6 / +9.3 ps (39,663 cells, 10 macros), rcc_tx_arbiter +49.1 / +8.2 ps (71,111 cells), rcc_csr +383.6 / +10.5 ps (85,791 cells), rcc_grant_sched +257.6 / +9.0 ps (145,549 cells, 8 macros), rcc_timer +76.0 / +10.4 ps (174,520 cells), rcc_ctx_store +6.1 / +8.6 ps (330,255 cells, 48 macros); each with 0 unrouted nets, 0 router DRC violations and its routed netlist proved equal to its RTL (the context store's proof took 1,993 s) | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
+| Layout of the transmit pacer | not run on this tree. On an older tree it routed with no DRC violation and met hold, but missed setup by 322.8 ps | no negative slack, no violation, proved | `make pnr` |
+| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | not run on this tree (on an older tree every unit and the top's own logic were proved) | every unit proved | `make eqcheck` |
+| Gate-level run of the layout netlist from unknown state | not run on this tree (on an older tree both cases passed with every control output known after reset) | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
-| Proofs of the FIFOs, the skid buffer and the context write buffer | every task passes (19 tasks), the full proofs by abc pdr | | `make formal` |
-| Line and branch coverage of rtl/ | 99.4% of lines and 98.2% of branches, every file at 90% or more (lowest lines rcc_ctx_banks.sv at 93.8%, lowest branches rcc_grant_merge.sv at 90.3%), 19 of 19 cover points | 90%, every cover point | `make coverage` |
+| Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
+| Line and branch coverage of rtl/ | 99.2% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%) except rcc_rate_unit.sv at 75.0% of lines, because its exclusion of the table functions, which run only at elaboration, still named their old lines. In the same run test_csr.test_counter_wrap failed under Verilator, which could not reach the counters it deposits. Both were fixed after the run, and the two affected coverage runs were repeated alone, not the whole step | 90%, every cover point | `make coverage` |
 | Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
+
+### Synthesis by unit
+
+Cells, registers and memory macros of each unit in the two synthesis runs of the results table (`make synth` for the full build, and the layout build as given there), with the worst end points of the full build.
+
+| Unit | Full build cells | Registers | Macros | Layout build cells | Registers | Macros |
+|---|---|---|---|---|---|---|
+| rcc_csr | 73,394 | 19,383 | 0 | 73,707 | 19,383 | 0 |
+| rcc_ingress | 14,707 | 3,937 | 0 | 14,504 | 3,849 | 0 |
+| rcc_ctx_store | 204,230 | 38,763 | 192 | 190,020 | 38,659 | 48 |
+| rcc_tx_pacer | 335,515 | 67,416 | 64 | 342,527 | 68,720 | 44 |
+| rcc_tx_arbiter | 55,402 | 15,507 | 0 | 54,871 | 15,231 | 0 |
+| rcc_grant_sched | 132,990 | 28,400 | 32 | 123,561 | 25,878 | 8 |
+| rcc_grant_pacer | 29,544 | 3,453 | 0 | 28,872 | 3,425 | 0 |
+| rcc_path_sel | 85,043 | 16,725 | 82 | 35,316 | 9,208 | 10 |
+| rcc_timer | 76,887 | 13,644 | 16 | 162,699 | 38,850 | 0 |
+
+The layout build's timer is larger because its tables fall below the size that the RAM wrapper maps to macros, so they are built in flops.
+
+| Worst end points of the full build (register, failing bits) | Slack | Start |
+|---|---|---|
+| pacer ready-list write buffer address (281) | -90.5 ps | level-0 executor class |
+| pacer ready-list write buffer data (361) | -89.7 ps | level-0 executor class |
+| context store result (17) | -84.4 ps | rate stage limits |
+| level-0 lag (43) | -82.3 ps | level-0 cursor |
+| rate stage window (15) | -76.4 ps | rate stage limits |
+| grant pacer deficit (18) | -69.2 ps | grant pacer turn |
+| grant scheduler slot outputs (88) | -66.7 ps | slots' granted bytes |
+| path selector probe wrap bits (25) | -53.0 ps | probe destination |
+| level-0 accumulator (13) | -51.0 ps | level-0 cursor |
+| level-0 cursor (4) | -46.2 ps | level-0 cursor |
 
 ## Known issues
 
-Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads.
+Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists none on this tree.
 
-- In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. Three flows of the bank wait 508 to 524 cycles. A trace of the RTL found 363 to 374 cycles of each wait with the bank not ok and a pop in every other cycle, so those waits are within the specification's bound (682 to 693 cycles with H). The count from the ports leaves out the cycles in which passes in flight fill the bank's TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
-- Timing is not met on ideal clocks. The full-build synthesis of this tree before the level-1 sweep and receive backlog fixes (`make synth`) misses 450 MHz by 176.9 ps on ideal clocks and meets it by 28 ps by the layout estimate, with 1,522,629 cells and 336,667 registers. The worst paths are the level-0 insert stage from the wheel's lag (-176.9 ps), the context store's result recurrence (-175.5 ps), the level-1 head RAM address from the level-1 insert queue (-158.7 ps), the path selector's probe wrap bits (-123.2 ps) and the grant slots (-85.7 ps). Synthesized alone, the transmit pacer misses by 253.1 ps with the level-1 sweep fix and by 258.9 ps before it (`make synth SYNTH_TOP=rcc_tx_pacer`). The full build was not synthesized again after the two fixes. On the branches before the merge, the units alone gave: ingress +80.6 ps, timer +62.9 ps, feedback rules +14.3 ps, path selector +26.6 ps, feedback rate +152.6 ps, arbiter -20.8 ps, context store -56.0 ps (in the rate stage's window recurrence and the reciprocal's correction product), grant scheduler -110.8 ps and grant pacer -24.9 ps (both only from input ports, which the constraints give a third of the cycle), ready lists -313.3 ps (only from input ports). Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
-- `make pnr`, `make eqcheck` and `make gatesim` ran on this tree before two RTL fixes and the assertions added with and after them: the level-1 sweep start (design review RL22, rcc_wheel_l1.sv, a part of the transmit pacer, which `make pnr` does not take) and the ingress's receive backlog (RL24, rcc_ingress.sv). Neither the layout and equivalence of the ingress and the pacer nor the gate-level run were repeated after them. Synthesized alone after its change, the ingress meets 450 MHz by 102.1 ps at the layout size (13,952 cells, from 10,768).
-- `make pnr` does not take the transmit pacer or the context store by default. The pacer (307,649 cells at the layout size) routed with no DRC violation and met hold, but missed setup at the slow corner by 322.8 ps, from the time base to the level-1 walker's round-robin register, in one run on the RTL before the pacer was re-pipelined (`make pnr PNR_UNITS=rcc_tx_pacer`). Its routed netlist's proof was stopped without a verdict. The context store (723,088 cells) was not run, because by the memory of the smaller units' runs it would need more than the machine had free, and no reduced configuration of it exists. Neither unit was run on this tree, for the same reason.
-- Hold at the layout corners is met by buffers on most registers and inputs. The clock uncertainty of 50 ps also counts at hold, and the 20 ps minimum input delay is taken against the ideal clock edge while the clock tree inserts about 140 ps. The ingress grows from 10,946 cells synthesized to 21,614 after layout.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 90.5 ps (890 failing end points, the table under Synthesis by unit gives the worst) and the layout build by 252.2 ps, worst in the context store's FB reservation count from its result register (the shared write buffer's release), then the rate stage's window recurrence (-156.2 ps) and the arbiter's credit difference from the context word (-138.1 ps) (`make synth`). By the synthesis's layout estimate the full build misses by 3 ps and the layout build meets the clock by 60 ps. Synthesized alone at the full configuration, the units gave: grant pacer +33.1 ps, grant scheduler -39.0 ps, transmit arbiter -2.3 ps, rate unit +148.7 ps, path selector +23.8 ps, ingress +82.1 ps. Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
+- `make pnr` was run on this tree unit by unit for eight of the nine units, which pass. The transmit pacer (342,527 cells synthesized at the layout size) was not laid out on it, so the default `make pnr` over every unit has not passed. `make eqcheck` and `make gatesim` were not run on this tree.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
-- The gate-level pull-mode case runs after the reset-value case in the same simulator run, so registers without reset start from the values that case left, not from X. `make gatesim GATE_CASES=test_grant_cut` runs it alone from unknown state, which has not been run.
-- The full build is about 1.52 M cells, most of it the FB write buffers of 16 entries per bank that the feedback latency needs, with their search on every read.
+- `make gatesim GATE_CASES=test_grant_cut`, which runs the pull-mode case alone from unknown state, has not been run. In the default run it follows the reset-value case, so registers without reset start from the values that case left.
+- The whole suite has not been run with random initial values (`INIT=random`). In such runs the testbench starts the clock low with reset asserted, which removed the cycle-0 stops, and 20 modules passed on seeds 1 to 3. Other runs keep the clock starting high, because with the clock started low test_pacer_rules.test_time_write_listed fails its service bound after a time-base write (three flows of class 2 due and credited for 337 to 454 cycles against a bound of 133), also on the pacer RTL from before this tree's pacer changes. That failure has not been traced to the design or the testbench.
+- The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
+- In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
-- A restart wake (SETUP) of a flow listed in level 1 or the overflow list can reach the level-1 walkers after they have read the flow's stored time, because walker reads of a time RAM bank go ahead of its queued ops. The flow then leaves at its old time, up to about 960 cycles after the cascade start of its slot, or up to one more revolution from the overflow list or a sweep put-back, and its first pass moves it to the new class with no decision. This is within the 2^21 cycles that the specification gives for the first pass after such a SETUP, but the restart is not taken at the handling that read the old time (design review RL23, not fixed).
+- The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade passes with and without the fix, because at the top the walk left the bank before the restart's store issued.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
-- Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over 252,932 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile (each flow's first check and its disarming check, up to 1,023), which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
+- Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over about 250,000 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile, which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
 - The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
-- The specification does not say in which cycle a write to a class register, MTU, HYSTERESIS or the grant pacer's registers (GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST) reaches the pipelines. The tests write them while the affected traffic is quiet. The timing changes of this tree take those writes into flops, so they reach the pipelines one cycle later than before.
-- The ingress's receive backlog of 16 beats absorbs bursts. Receive events arriving at one per cycle for a long time, with the grant scheduler's promotions, releases and relists mixed in, could still fill it and hold the ports. The context store's feedback latency assertion has no exemption for events taken behind a receive or probe beat that waits for its output, which the specification exempts from the 16-cycle bound, so it would fire in that case. Neither was reproduced.
-- An event taken behind an RTS, RX_PROG or PROBE_ACK beat waits for that beat, so the 6-cycle issue bound holds only while the receive side and the path selector take their events as they come. While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
-- The proofs cover the shared queue blocks only, and the write buffer in its age-ordered form. The replacing form that the FB buffers use is not proved.
+- While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
+- A feedback event issued shortly before a write to a class register can use the old BDP, RTO_MIN or RTO_MAX in one step of the pipeline and the new value in a later one (design review RL48 and RG8 give the cycles). Reading the class word once per event and carrying it would remove this.
+- With DOWNLINK_BURST below the MTU, grants go on (design review RG9) but leave below DOWNLINK_RATE: in the unit case with a 512-byte bucket and 1,024-byte grants, 55.1 bytes per cycle against 64. The specification's minimum rate for that case rests on a wait of at most 4 cycles for the next choice, which is read from the pipeline, not proved.
+- The register-under-load tests (test_register_load) leave some outcomes unjudged. In the rate-rule case 43 events fell in the window where either value may apply, and 10 of 16 flows' rate and window were not compared at the end. The grant-side checks (MTU, bucket, spacing) accept either value for 64 cycles plus stalls after the write, because the pick and commit cycles cannot be seen at the ports. MODE, RTO_MIN, RTO_MAX, GRANT_LIMIT, GRANT_TIMEOUT and MTU's use in the rate rule are not written under load.
+- test_receive_load bounds a run of low tready on s_axis_fb by 128 cycles, which counts one cycle for each of the grant scheduler's promotions and relists. The specification gives no cycle count for those.
+- test_ctx_store.test_rto_checks sees only 4 to 7 RTS resends on seeds 1 to 4, so another seed could fail its cover check on stimulus alone.
+- `make test SEED=n` moves the stimulus by 1,000,000 x (n - 1) in the tests that draw it through the testbench's stimulus seed. The context store, path selector, register and timer unit tests derive their stimulus from SEED in their own ways.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built.
-- With random initial register values (`INIT=random`), some seeds stop at cycle 0 on the registers' ready-in-reset assertion, because the clock's first edge comes before the reset edge when both start at 0. This is an artifact of the testbench's clock start. Starting the clock low would shift every test's clock phase and was not run on the whole suite.
-- No counter test takes a counter past 2^32, so the latched high word is seen holding 0 only.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- On a clean clone with 8 cores, CI takes about 59 minutes, above the half hour that it aims at.
+- On a clean clone with 8 cores, CI takes about 96 minutes, above the half hour that it aims at. The measured run was slowed by the late start of the long coverage runs, which the last Makefile change addresses (see Running).
