@@ -39,25 +39,10 @@ async def test_level0_slot_races(dut):
     bench.finish()
 
 
-async def restart_round(bench, probe, companions, cls, delta, log):
-    """List probe and companions at one level-1 time, then restart probe delta
-    cycles after the cascade of their slot starts."""
-    rng = bench.rng
-    target = bench.now + 4 * L1_SLOT + rng.randint(0, L1_SLOT - 1)
-    started = set()
-    members = [probe] + companions
-
-    def chooser(flow, cls_now):
-        if flow in started:
-            return SLEEP, bench.now + 50
-        started.add(flow)
-        return REINSERT, target
-
-    for flow in members:
-        await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
-    while len(started) < len(members) or bench.in_flight:
-        await bench.step(done=bench.next_done(chooser))
-
+async def restart_and_watch(bench, chooser, probe, cls, target, delta, log):
+    """Restart probe delta cycles after the cascade of the level-1 slot of
+    target starts, and run until the wheel is empty. Returns the restart cycle
+    and the first pop cycle of every flow, or None if probe never left."""
     cascade = ((target >> 9) - 1) * L1_SLOT + CASCADE_LEAD
     restart_at = cascade + delta
     if restart_at - bench.now > 40:
@@ -79,18 +64,48 @@ async def restart_round(bench, probe, companions, cls, delta, log):
     bench.model.pop = original
     if probe not in popped:
         bench.model.error(f"restarted flow {probe} never left (delta {delta})")
+        return None
+    log.append((delta, popped[probe] - restart_now, target - restart_now))
+    return restart_now, popped
+
+
+def check_companions(bench, companions, popped, delta):
+    for flow in companions:
+        if flow not in popped:
+            bench.model.error(f"companion flow {flow} never left (delta {delta})")
+
+
+async def restart_round(bench, probe, companions, cls, delta, log):
+    """List probe and companions at one level-1 time, then restart probe delta
+    cycles after the cascade of their slot starts."""
+    rng = bench.rng
+    target = bench.now + 4 * L1_SLOT + rng.randint(0, L1_SLOT - 1)
+    started = set()
+    members = [probe] + companions
+
+    def chooser(flow, cls_now):
+        if flow in started:
+            return SLEEP, bench.now + 50
+        started.add(flow)
+        return REINSERT, target
+
+    for flow in members:
+        await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
+    while len(started) < len(members) or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+
+    watched = await restart_and_watch(bench, chooser, probe, cls, target, delta, log)
+    if watched is None:
         return
+    restart_now, popped = watched
     left = popped[probe]
-    log.append((delta, left - restart_now, target - restart_now))
     # The restart may be read by the cascade or come after it, so the probe
     # leaves soon after the restart or with its list at its old time. That
     # list drains from one ready-list stripe at one flow per 3 cycles.
     if left > target + 3 * len(members) + 16:
         bench.model.error(f"restarted flow {probe} left at {left}, after its old time {target} "
                           f"(delta {delta})")
-    for flow in companions:
-        if flow not in popped:
-            bench.model.error(f"companion flow {flow} never left (delta {delta})")
+    check_companions(bench, companions, popped, delta)
 
 
 @cocotb.test()
@@ -133,30 +148,11 @@ async def restart_in_walk_round(bench, probe, companions, delta, log):
     while len(started) < len(companions) + 1 or bench.in_flight:
         await bench.step(done=bench.next_done(chooser))
 
-    cascade = ((target >> 9) - 1) * L1_SLOT + CASCADE_LEAD
-    restart_at = cascade + delta
-    if restart_at - bench.now > 40:
-        await bench.skip(restart_at - bench.now - 30)
-    while bench.now < restart_at:
-        await bench.step(done=bench.next_done(chooser))
-    restart_now = bench.now
-    await bench.step(wake=(probe, 3, True), done=bench.next_done(chooser))
-
-    popped = {}
-    original = bench.model.pop
-
-    def watch(now, flow, pop_cls, bank_ok):
-        popped.setdefault(flow, now)
-        original(now, flow, pop_cls, bank_ok)
-
-    bench.model.pop = watch
-    await run_until_empty(bench, chooser, 8 * L1_SLOT)
-    bench.model.pop = original
-    if probe not in popped:
-        bench.model.error(f"restarted flow {probe} never left (delta {delta})")
+    watched = await restart_and_watch(bench, chooser, probe, 3, target, delta, log)
+    if watched is None:
         return
+    restart_now, popped = watched
     left = popped[probe]
-    log.append((delta, left - restart_now, target - restart_now))
     # The walk reads one flow of the bank per cycle and the probe last of its
     # list, so every restart here comes before the read of the probe, which
     # must take it. The flow is then due within the walk and leaves with the
@@ -164,9 +160,7 @@ async def restart_in_walk_round(bench, probe, companions, delta, log):
     if left > restart_now + RESTART_WALK_BOUND:
         bench.model.error(f"restarted flow {probe} left at {left}, {left - restart_now} cycles after "
                           f"its restart (old time {target}, delta {delta})")
-    for flow in companions:
-        if flow not in popped:
-            bench.model.error(f"companion flow {flow} never left (delta {delta})")
+    check_companions(bench, companions, popped, delta)
 
 
 # A restart read by the walk leaves within this many cycles of the restart.
