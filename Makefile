@@ -247,9 +247,11 @@ MUTANT_TIMEOUT ?= 900
 
 # Under a parallel make the runner takes its slots from make, which the + of
 # the recipe hands on, and MUTANT_JOBS only caps its simulator runs.
+MUTANTS_CMD = $(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
+
 mutants:
-	+$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-		--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
+	+$(MUTANTS_CMD)
 
 # CI
 # CI runs the tests, the proofs, the coverage runs and the mutant rows in one
@@ -269,8 +271,7 @@ CI_COV_BUILDS := $(sort $(foreach file,$(TOP_TEST_FILES),$(call cov_build,$(file
 ci-long: $(CI_LONG)
 
 ci-mutants: | $(CI_COV_BUILDS)
-	+$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-		--tests "$(MUTANT_TESTS)" --out $(BUILD)/mutants
+	+$(MUTANTS_CMD)
 
 ci: ci-long formal ci-mutants test coverage
 
