@@ -15,6 +15,8 @@ coverage_off -file "*rtl/rcc_lfsr.sv" -lines 14-51
 // The RAM wrapper's macro shape tables and the shape search over them
 coverage_off -file "*rtl/rcc_ram_sp.sv" -lines 25-95
 
-// The reciprocal seed and Newton tables
+// The reciprocal seed table
 coverage_off -file "*rtl/rcc_rate_unit.sv" -lines 59-69
+
+// The Newton step's base and slope table, built from the seed table
 coverage_off -file "*rtl/rcc_rate_unit.sv" -lines 75-87
