@@ -69,9 +69,9 @@ reach the aliasing of stored times in a short simulation.
      - 1,024
      - 1,024
    * - dec_queue_depth
-     - 16
-     - 16
-     - 16
+     - 32
+     - 32
+     - 32
    * - overcommit (grant slots per class)
      - 8
      - 8
