@@ -92,7 +92,7 @@ Findings
      - ``make model``, pipeline.m, write buffer and starvation assertions on
        one shared bank. test_pacing_slot.test_crowded_slot (64 flows over the
        banks meeting in one slot). test_pacing_bank.test_crowded_slot_one_bank
-       (64 flows of one bank with their ACKs) fails (known issue, row RL9).
+       (64 flows of one bank with their ACKs, row RL9).
    * - DR6
      - Every level-0 insert is a read-modify-write of a slot's head and
        tail. At 0.98 decisions per cycle one class's slot table needs about
@@ -120,9 +120,9 @@ Findings
        issue slot that external feedback leaves free.
      - ``make model``, pipeline.m, invariant one check per expiry. Timer unit
        tests test_timer.test_incast and test_timer_narrow.test_incast_narrow.
-       test_timeout.test_incast_timeouts (512 flows, one rewind each). Under
-       full stream load (test_incast_timeouts_loaded) the test fails on its
-       model's count of the checks ahead (known issue).
+       test_timeout.test_incast_timeouts (512 flows, one rewind each), and
+       under full stream load test_timeout.test_incast_timeouts_loaded (row
+       TM10).
    * - DR9
      - A pull-mode flow with data in flight receives a POST. No unscheduled
        window opens because the flow is busy, the receiver grants only the
@@ -813,8 +813,7 @@ the README's known issues.
        small changes elsewhere in the unit.
      - ``make synth SYNTH_TOP=rcc_tx_arbiter`` (one revision met with
        18.9 ps, the final one misses by 69.2 ps at refill_q), test_pull,
-       test_arbiter_corners. test_throughput has not yet finished on the
-       final revision.
+       test_arbiter_corners, test_throughput.
    * - RL42
      - rcc_fifo, rcc_fifo_dual_push and rcc_csr_count read arrays whose
        size is not a power of two with an index of full width. Synthesis
