@@ -834,8 +834,8 @@ the README's known issues.
        response, and that every use takes the whole value. The pacer
        already copies each register into one flop that every use reads in
        one cycle, so the RTL is unchanged.
-     - Planned: a test of each write under load against the model.
-       test_registers and test_grant pass unchanged.
+     - test_register_load.test_grant_registers_under_load (each write under
+       load against the model), test_registers and test_grant.
    * - RL44
      - The grant pacer cleared ready and hold of a slot through the 64-way
        select of that slot's kill, in every slot's decode. Synthesized alone
