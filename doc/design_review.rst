@@ -283,8 +283,9 @@ the README's known issues.
        that beat to leave, so it can miss the 6-cycle issue bound when the
        receive side stalls.
      - medium
-     - None. The specification states that the bound holds while those
-       outputs take their events as they come.
+     - None at first. The specification stated that the bound holds while
+       those outputs take their events as they come. Row RL35 replaced this
+       with the receive and probe places.
      - test_ingress.test_receive_backpressure.
    * - RL6
      - With four lists per level-1 slot the cascade walk reached about 0.96
