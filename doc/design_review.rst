@@ -1200,8 +1200,8 @@ synthesis of the first build.
      - low
      - The shared buffer selects every entry by a one-hot AND-OR and has no
        binary index.
-     - The synthesis log of rcc_ctx_store at the layout configuration has no
-       such warning for the write buffers.
+     - The synthesis log of rcc_ctx_store at the layout configuration
+       (``make eqcheck``) has no such warning for the write buffers.
 
    * - RL30
      - The level-0 insert stage added the lag of the insert's class to its
