@@ -50,8 +50,8 @@ What this build does. Each item has its tests in dv/, which `make test` runs, an
 
 | Folder | Contents |
 |---|---|
-| rtl/ | SystemVerilog; file lists rcc.f (full build, top rcc_top) and rcc_layout.f (1,024 flows and 256 destinations, top rcc_top_layout) |
-| dv/ | cocotb testbench library (tb/), top-level tests (tests/), unit testbenches (unit/), proofs with their simulation harnesses (formal/), the gate-level test (gates/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
+| rtl/ | SystemVerilog; file lists rcc.f (full build, top rcc_top) and rcc_layout.f (1,024 flows and 256 destinations, top rcc_top_layout), and the lint waivers (lint_waivers.vlt) |
+| dv/ | cocotb testbench library (tb/), top-level tests (tests/), the test plan with its cover points (test_plan.rst), the narrow build's top (rcc_top_narrow.sv), unit testbenches (unit/), proofs with their simulation harnesses (formal/), the gate-level test (gates/), Murphi models (murphi/), mutant table (mutants/), macro simulation models (macros/), known_issues.txt |
 | doc/ | interface.rst (the specification), design_review.rst |
 | syn/ | timing constraints (rcc.sdc), and the layout flow's settings (layout.mk), hooks (layout_hold.tcl, layout_signoff.tcl) and result table (layout_report.py), and the units' stand-ins for the equivalence check of the top (unit_boxes.py) |
 | sw/ | rcc_regs.h |
