@@ -166,7 +166,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - `make pnr` was run on this tree unit by unit for eight of the nine units, which pass. The transmit pacer (342,527 cells synthesized at the layout size) was not laid out on it, so the default `make pnr` over every unit has not passed. `make eqcheck` and `make gatesim` were not run on this tree.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - `make gatesim GATE_CASES=test_grant_cut`, which runs the pull-mode case alone from unknown state, has not been run. In the default run it follows the reset-value case, so registers without reset start from the values that case left.
-- The whole suite has not been run with random initial values (`INIT=random`). In such runs the testbench starts the clock low with reset asserted, which removed the cycle-0 stops, and 20 modules passed on seeds 1 to 3. Other runs keep the clock starting high, because with the clock started low test_pacer_rules.test_time_write_listed fails its service bound after a time-base write (three flows of class 2 due and credited for 337 to 454 cycles against a bound of 133), also on the pacer RTL from before this tree's pacer changes. That failure has not been traced to the design or the testbench.
+- The whole suite has not been run with random initial values (`make test INIT=random`). In such runs the testbench starts the clock low with reset asserted, which removed the cycle-0 stops, and 20 modules passed on seeds 1 to 3 (`make test INIT=random TESTS=<module> SEED=n`). Other runs keep the clock starting high, because with the clock started low test_pacer_rules.test_time_write_listed fails its service bound after a time-base write (three flows of class 2 due and credited for 337 to 454 cycles against a bound of 133), also on the pacer RTL from before this tree's pacer changes. That failure has not been traced to the design or the testbench.
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,020 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
