@@ -183,5 +183,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - test_ctx_store.test_rto_checks sees only 4 to 7 RTS resends on seeds 1 to 4, so another seed could fail its cover check on stimulus alone.
 - `make test SEED=n` moves the stimulus by 1,000,000 x (n - 1) in the tests that draw it through the testbench's stimulus seed. The context store, path selector, register and timer unit tests derive their stimulus from SEED in their own ways.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built. The shipped pipeline model also keeps the hazard hold of the first build, and the forwarding between events of one flow that this build has was checked only in a run with `Forwarding` set, which `make model` does not make (dv/murphi/README.rst).
+- Sequence-number wrap has no cover point. Every flow starts at offset 0, so no top-level run carries a flow across 2^32 bytes, and test_wrap.test_offsets_far_half checks the serial comparisons at offsets 2^30 to 2^32 away instead (dv/test_plan.rst).
+- No test fills the transmit pipeline's queue of 20 timer arms, so the rule that holds pops while it lacks room (design review TM3) is checked only by its assertion, which never meets a full queue.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
 - On a clean clone with 8 cores, CI takes about 96 minutes, above the half hour that it aims at. The measured run was slowed by the late start of the long coverage runs, which the last Makefile change addresses (see Running).
