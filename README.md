@@ -177,10 +177,10 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
 - While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
 - A feedback event issued shortly before a write to a class register can use the old BDP, RTO_MIN or RTO_MAX in one step of the pipeline and the new value in a later one (design review RL48 and RG8 give the cycles). Reading the class word once per event and carrying it would remove this.
-- With DOWNLINK_BURST below the MTU, grants go on (design review RG9) but leave below DOWNLINK_RATE: in the unit case with a 512-byte bucket and 1,024-byte grants, 55.1 bytes per cycle against 64. The specification's minimum rate for that case rests on a wait of at most 4 cycles for the next choice, which is read from the pipeline, not proved.
+- With DOWNLINK_BURST below the MTU, grants go on (design review RG9) but leave below DOWNLINK_RATE: in the unit case with a 512-byte bucket and 1,024-byte grants, 55.1 bytes per cycle against 64 (`make test`, test_grant_unit.test_bucket_below_mtu). The specification's minimum rate for that case rests on a wait of at most 4 cycles for the next choice, which is read from the pipeline, not proved.
 - The register-under-load tests (test_register_load) leave some outcomes unjudged. In the rate-rule case 43 events fell in the window where either value may apply, and 10 of 16 flows' rate and window were not compared at the end. The grant-side checks (MTU, bucket, spacing) accept either value for 64 cycles plus stalls after the write, because the pick and commit cycles cannot be seen at the ports. MODE, RTO_MIN, RTO_MAX, GRANT_LIMIT, GRANT_TIMEOUT and MTU's use in the rate rule are not written under load.
 - test_receive_load bounds a run of low tready on s_axis_fb by 128 cycles, which counts one cycle for each of the grant scheduler's promotions and relists. The specification gives no cycle count for those.
-- test_ctx_store.test_rto_checks sees only 4 to 7 RTS resends on seeds 1 to 4, so another seed could fail its cover check on stimulus alone.
+- test_ctx_store.test_rto_checks sees only 4 to 7 RTS resends on seeds 1 to 4 (`make test TESTS=test_ctx_store SEED=n`), so another seed could fail its cover check on stimulus alone.
 - `make test SEED=n` moves the stimulus by 1,000,000 x (n - 1) in the tests that draw it through the testbench's stimulus seed. The context store, path selector, register and timer unit tests derive their stimulus from SEED in their own ways.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built. The shipped pipeline model also keeps the hazard hold of the first build, and the forwarding between events of one flow that this build has was checked only in a run with `Forwarding` set, which `make model` does not make (dv/murphi/README.rst).
 - Sequence-number wrap has no cover point. Every flow starts at offset 0, so no top-level run carries a flow across 2^32 bytes, and test_wrap.test_offsets_far_half checks the serial comparisons at offsets 2^30 to 2^32 away instead (dv/test_plan.rst).
