@@ -44,25 +44,59 @@ module rcc_path_probe
     WalkHold
   } walk_state_e;
 
-  // FIRST SET BIT AT OR ABOVE A POSITION
-  function automatic logic [GroupBitW:0] first_set_group(logic [GroupW-1:0] bits);
-    logic [GroupBitW:0] result;
-    result = '0;
-    for (int b = GroupW - 1; b >= 0; b--) begin
-      if (bits[b]) begin
-        result = {1'b1, GroupBitW'(b)};
+  // LOWEST SET BIT
+  // The bits below each position are ORed in log steps, and the index of the
+  // one-hot result is a reduction per index bit, so neither search is a
+  // chain through every position.
+  function automatic logic [GroupW-1:0] lowest_in_group(logic [GroupW-1:0] bits);
+    logic [GroupW-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < GroupW; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [GroupBitW-1:0] bit_of(logic [GroupW-1:0] one_hot);
+    logic [GroupBitW-1:0] result;
+    logic [   GroupW-1:0] mask;
+    for (int k = 0; k < GroupBitW; k++) begin
+      for (int b = 0; b < GroupW; b++) begin
+        mask[b] = ((b >> k) & 1) != 0;
       end
+      result[k] = |(one_hot & mask);
     end
     return result;
   endfunction
 
-  function automatic logic [GroupIdxW:0] first_set_index(logic [NumGroups-1:0] bits);
-    logic [GroupIdxW:0] result;
-    result = '0;
-    for (int b = NumGroups - 1; b >= 0; b--) begin
-      if (bits[b]) begin
-        result = {1'b1, GroupIdxW'(b)};
+  function automatic logic [NumGroups-1:0] lowest_group(logic [NumGroups-1:0] bits);
+    logic [NumGroups-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < NumGroups; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [GroupIdxW-1:0] group_of(logic [NumGroups-1:0] one_hot);
+    logic [GroupIdxW-1:0] result;
+    logic [NumGroups-1:0] mask;
+    for (int k = 0; k < GroupIdxW; k++) begin
+      for (int g = 0; g < NumGroups; g++) begin
+        mask[g] = ((g >> k) & 1) != 0;
       end
+      result[k] = |(one_hot & mask);
+    end
+    return result;
+  endfunction
+
+  // Failed bits of the one group that a one-hot vector selects
+  function automatic logic [GroupW-1:0] bits_of(logic [NumGroups-1:0][GroupW-1:0] failed,
+                                                logic [NumGroups-1:0] one_hot);
+    logic [GroupW-1:0] result;
+    result = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      result = result | (failed[g] & {GroupW{one_hot[g]}});
     end
     return result;
   endfunction
@@ -244,15 +278,28 @@ module rcc_path_probe
   logic        [GroupIdxW-1:0] wrap_group_q;
   logic        [   GroupW-1:0] wrap_bits_q;
 
+  // The walk position is decoded into flops a cycle after it moves. A move in
+  // Find passes Read, Wait, Load and Hold before the next Seek, so the decode
+  // is current there, and the compares stay off the search.
+  logic        [NumGroups-1:0] cur_group_hot_q;
+  logic        [NumGroups-1:0] above_group_q;
+  logic        [   GroupW-1:0] above_bit_q;
+
   logic        [GroupIdxW-1:0] cur_group;
   logic        [GroupBitW-1:0] cur_bit;
-  logic        [   GroupW-1:0] above_bit;
+  logic        [NumGroups-1:0] cur_group_hot;
   logic        [NumGroups-1:0] above_group;
-  logic        [  GroupBitW:0] in_group_hit;
-  logic        [  GroupIdxW:0] later_hit;
-  logic        [  GroupIdxW:0] wrap_hit;
+  logic        [   GroupW-1:0] above_bit;
+  logic        [   GroupW-1:0] in_group_left;
+  logic        [NumGroups-1:0] later_left;
+  logic        [   GroupW-1:0] in_group_hot;
+  logic        [NumGroups-1:0] later_hot;
+  logic        [NumGroups-1:0] wrap_hot;
+  logic        [   GroupW-1:0] later_find_hot;
+  logic        [   GroupW-1:0] wrap_find_hot;
   logic        [GroupIdxW-1:0] find_group;
-  logic        [  GroupBitW:0] find_hit;
+  logic                        find_found;
+  logic        [GroupBitW-1:0] find_bit;
 
   if (NumGroups > 1) begin : g_groups
     assign cur_group = cur_dest_q[RowAddrW-1:GroupBitW];
@@ -266,30 +313,49 @@ module rcc_path_probe
       above_bit[b] = GroupBitW'(b) > cur_bit;
     end
     for (int g = 0; g < NumGroups; g++) begin
-      above_group[g] = GroupIdxW'(g) > cur_group;
+      above_group[g]   = GroupIdxW'(g) > cur_group;
+      cur_group_hot[g] = GroupIdxW'(g) == cur_group;
     end
   end
 
-  assign in_group_hit = first_set_group(failed_q[cur_group] & above_bit);
-  assign later_hit    = first_set_index(group_any & above_group);
-  assign wrap_hit     = first_set_index(group_any);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_group_hot_q <= NumGroups'(1) << (NumGroups - 1);
+      above_group_q   <= '0;
+      above_bit_q     <= '0;
+    end else begin
+      cur_group_hot_q <= cur_group_hot;
+      above_group_q   <= above_group;
+      above_bit_q     <= above_bit;
+    end
+  end
+
+  assign in_group_left = bits_of(failed_q, cur_group_hot_q) & above_bit_q;
+  assign later_left    = group_any & above_group_q;
+  assign in_group_hot  = lowest_in_group(in_group_left);
+  assign later_hot     = lowest_group(later_left);
+  assign wrap_hot      = lowest_group(group_any);
 
   always_ff @(posedge clk) begin
     if (state_q == WalkSeek) begin
-      in_group_found_q <= in_group_hit[GroupBitW];
-      in_group_bit_q   <= in_group_hit[GroupBitW-1:0];
-      later_found_q    <= later_hit[GroupIdxW];
-      later_group_q    <= later_hit[GroupIdxW-1:0];
-      later_bits_q     <= failed_q[later_hit[GroupIdxW-1:0]];
-      wrap_found_q     <= wrap_hit[GroupIdxW];
-      wrap_group_q     <= wrap_hit[GroupIdxW-1:0];
-      wrap_bits_q      <= failed_q[wrap_hit[GroupIdxW-1:0]];
+      in_group_found_q <= in_group_left != '0;
+      in_group_bit_q   <= bit_of(in_group_hot);
+      later_found_q    <= later_left != '0;
+      later_group_q    <= group_of(later_hot);
+      later_bits_q     <= bits_of(failed_q, later_hot);
+      wrap_found_q     <= group_any != '0;
+      wrap_group_q     <= group_of(wrap_hot);
+      wrap_bits_q      <= bits_of(failed_q, wrap_hot);
     end
   end
 
-  // Find: the destination inside the chosen group
-  assign find_group = later_found_q ? later_group_q : wrap_group_q;
-  assign find_hit   = first_set_group(later_found_q ? later_bits_q : wrap_bits_q);
+  // Find: the destination inside the chosen group, searched in both
+  // candidates before the choice
+  assign later_find_hot = lowest_in_group(later_bits_q);
+  assign wrap_find_hot  = lowest_in_group(wrap_bits_q);
+  assign find_group     = later_found_q ? later_group_q : wrap_group_q;
+  assign find_found     = later_found_q ? (later_bits_q != '0) : (wrap_bits_q != '0);
+  assign find_bit       = later_found_q ? bit_of(later_find_hot) : bit_of(wrap_find_hot);
 
   always_comb begin
     next_found = 1'b0;
@@ -297,9 +363,9 @@ module rcc_path_probe
     if (in_group_found_q) begin
       next_found = 1'b1;
       next_dest  = RowAddrW'({cur_group, in_group_bit_q});
-    end else if ((later_found_q || wrap_found_q) && find_hit[GroupBitW]) begin
+    end else if ((later_found_q || wrap_found_q) && find_found) begin
       next_found = 1'b1;
-      next_dest  = RowAddrW'({find_group, find_hit[GroupBitW-1:0]});
+      next_dest  = RowAddrW'({find_group, find_bit});
     end
   end
 
@@ -407,6 +473,11 @@ module rcc_path_probe
   a_emit_due :
   assert property (@(posedge clk) disable iff (!rst_n) emit |=> due_q == $past(interval_one_q))
   else $error("rcc_path_probe: probe timer not restarted");
+
+  a_seek_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == WalkSeek |->
+      above_bit_q == above_bit && above_group_q == above_group && cur_group_hot_q == cur_group_hot)
+  else $error("rcc_path_probe: walk position decode out of date");
 
   a_no_change_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_active_q |-> !change_valid_i)

@@ -69,6 +69,7 @@ module rcc_path_update
   update_t                u2_q;
   logic                   u2_copy_q;
   logic    [         2:0] u2_fwd_q;  // newest row is in U3, U4, U5
+  logic    [NumPaths-1:0] u2_path_hot_q;  // u2_q.path, one-hot
   logic                   u3_valid_q;
   logic    [RowAddrW-1:0] u3_dest_q;
   row_t                   u3_row_q;
@@ -110,6 +111,7 @@ module rcc_path_update
       u3_valid_q && (u3_dest_q == u1_dest),
       u2_valid_q && (u2_dest == u1_dest)
     };
+    u2_path_hot_q <= NumPaths'(1) << u1_q.path;
   end
 
   // U2: apply the update
@@ -122,18 +124,33 @@ module rcc_path_update
   logic                    u2_went_down;
   logic                    u2_up_changed;
 
+  // The entry is picked from each source by the one-hot path before the
+  // forward select, so that select and the decode of the path stay off the
+  // EWMA step.
+  function automatic entry_t entry_of(row_t row, logic [NumPaths-1:0] hot);
+    entry_t result;
+    result = '0;
+    for (int p = 0; p < NumPaths; p++) begin
+      result = result | (row[p] & {$bits(entry_t) {hot[p]}});
+    end
+    return result;
+  endfunction
+
   always_comb begin
     if (u2_fwd_q[0]) begin
       u2_src_row = u3_row_q;
+      u2_old     = entry_of(u3_row_q, u2_path_hot_q);
     end else if (u2_fwd_q[1]) begin
       u2_src_row = u4_row_q;
+      u2_old     = entry_of(u4_row_q, u2_path_hot_q);
     end else if (u2_fwd_q[2]) begin
       u2_src_row = u5_row_q;
+      u2_old     = entry_of(u5_row_q, u2_path_hot_q);
     end else begin
       u2_src_row = read_data_i[u2_copy_q];
+      u2_old     = entry_of(read_data_i[u2_copy_q], u2_path_hot_q);
     end
 
-    u2_old        = u2_src_row[u2_q.path];
     u2_new        = u2_old;
     u2_count_inc  = (u2_old.count == '1) ? u2_old.count : u2_old.count + FailCountW'(1);
     u2_reach      = u2_count_inc >= fail_threshold_i;
@@ -162,8 +179,9 @@ module rcc_path_update
       end
     endcase
 
-    u2_new_row            = u2_src_row;
-    u2_new_row[u2_q.path] = u2_new;
+    for (int p = 0; p < NumPaths; p++) begin
+      u2_new_row[p] = u2_path_hot_q[p] ? u2_new : u2_src_row[p];
+    end
   end
 
   // U3 to U5: write stage and forwarding history
@@ -211,6 +229,11 @@ module rcc_path_update
   a_fail_down :
   assert property (@(posedge clk) disable iff (!rst_n) path_fail_o |-> change_down_o[u3_path_q])
   else $error("rcc_path_update: failed path still up");
+
+  a_path_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u2_valid_q |-> u2_path_hot_q == NumPaths'(1) << u2_q.path)
+  else $error("rcc_path_update: path decode out of step");
 
   a_dest_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -75,15 +75,13 @@ module rcc_tx_arbiter
   localparam int unsigned PatienceW = $clog2(TurnPatience + 1);
 
   // PIPELINE
-  logic                            active_q;
-  logic          [       LenW-1:0] debit_q;  // MTU debited per pop
-  logic                            room;
-  logic          [QueueCountW-1:0] queue_count;
-  logic                            refund_valid;
-  logic          [     ClassW-1:0] refund_cls;
-  logic          [       LenW-1:0] refund_len;
-  logic                            push_valid;
-  rcc_decision_t                   push_dec;
+  logic                                        active_q;
+  logic          [         LenW-1:0]           debit_q;  // MTU debited per pop
+  logic                                        room;
+  logic          [  QueueCountW-1:0]           queue_count;
+  logic          [NumClassesMax-1:0][LenW-1:0] refund;  // zero for a class without one
+  logic                                        push_valid;
+  rcc_decision_t                               push_dec;
 
   rcc_tx_pipe #(
       .Cfg          (Cfg),
@@ -115,9 +113,7 @@ module rcc_tx_arbiter
       .tx_wr_valid_o       (tx_wr_valid_o),
       .tx_wr_flow_o        (tx_wr_flow_o),
       .tx_wr_data_o        (tx_wr_data_o),
-      .refund_valid_o      (refund_valid),
-      .refund_cls_o        (refund_cls),
-      .refund_o            (refund_len),
+      .refund_o            (refund),
       .choose_valid_o      (choose_valid_o),
       .choose_dest_o       (choose_dest_o),
       .choose_cur_o        (choose_cur_o),
@@ -208,22 +204,35 @@ module rcc_tx_arbiter
   // cycle later. A class that runs dry drops what it had, and one that the
   // turn drains and tops in one cycle (the turn comes back to it) starts
   // again from its quantum.
+  //
+  // The refund comes from a flop for each class, and every sum that takes it
+  // is one carry-save row and one add.
   logic [NumClassesMax-1:0][DeficitW-1:0] sum_top;
   logic [NumClassesMax-1:0][DeficitW-1:0] sum_top_two;
   logic [NumClassesMax-1:0][DeficitW-1:0] sum_debit;
   logic [NumClassesMax-1:0][DeficitW-1:0] sum_top_debit;
   logic [NumClassesMax-1:0][DeficitW-1:0] sum_top_two_debit;
+  logic [     DeficitW-1:0]               debit_neg_q;  // -MTU
+
+  function automatic logic [DeficitW-1:0] add_three(logic [DeficitW-1:0] a, logic [DeficitW-1:0] b,
+                                                    logic [DeficitW-1:0] c);
+    logic [DeficitW-1:0] sum_bits;
+    logic [DeficitW-1:0] carry_bits;
+    sum_bits   = a ^ b ^ c;
+    carry_bits = ((a & b) | (a & c) | (b & c)) << 1;
+    return sum_bits + carry_bits;
+  endfunction
 
   always_comb begin
     for (int k = 0; k < NumClassesMax; k++) begin
-      logic [DeficitW-1:0] refund;
-      refund = (refund_valid && refund_cls == ClassW'(k)) ? DeficitW'(refund_len) : '0;
-      deficit[k] = deficit_q[k] + refund;
-      sum_top[k] = deficit[k] + quantum_q[k];
-      sum_top_two[k] = deficit[k] + quantum_two_q[k];
-      sum_debit[k] = deficit[k] - DeficitW'(debit_q);
-      sum_top_debit[k] = deficit[k] + top_debit_q[k];
-      sum_top_two_debit[k] = deficit[k] + top_two_debit_q[k];
+      logic [DeficitW-1:0] back;
+      back                 = DeficitW'(refund[k]);
+      deficit[k]           = deficit_q[k] + back;
+      sum_top[k]           = add_three(deficit_q[k], back, quantum_q[k]);
+      sum_top_two[k]       = add_three(deficit_q[k], back, quantum_two_q[k]);
+      sum_debit[k]         = add_three(deficit_q[k], back, debit_neg_q);
+      sum_top_debit[k]     = add_three(deficit_q[k], back, top_debit_q[k]);
+      sum_top_two_debit[k] = add_three(deficit_q[k], back, top_two_debit_q[k]);
     end
   end
 
@@ -258,7 +267,7 @@ module rcc_tx_arbiter
           refill_next[k]   = above_zero(quantum_q[k]);
         end
         3'b101: begin
-          deficit_next[k]  = -DeficitW'(debit_q);
+          deficit_next[k]  = debit_neg_q;
           positive_next[k] = 1'b0;
           refill_next[k]   = above_zero(top_debit_q[k]);
         end
@@ -334,6 +343,7 @@ module rcc_tx_arbiter
       top_debit_q     <= '0;
       top_two_debit_q <= '0;
       debit_q         <= '0;
+      debit_neg_q     <= '0;
       deficit_q       <= '0;
       positive_q      <= '0;
       refill_q        <= '0;
@@ -346,10 +356,11 @@ module rcc_tx_arbiter
         top_debit_q[k]     <= DeficitW'(cls_cfg_i[k].quantum) - DeficitW'(glb_cfg_i.mtu);
         top_two_debit_q[k] <= (DeficitW'(cls_cfg_i[k].quantum) << 1) - DeficitW'(glb_cfg_i.mtu);
       end
-      debit_q    <= glb_cfg_i.mtu;
-      deficit_q  <= deficit_next;
-      positive_q <= positive_next;
-      refill_q   <= refill_next;
+      debit_q     <= glb_cfg_i.mtu;
+      debit_neg_q <= -DeficitW'(glb_cfg_i.mtu);
+      deficit_q   <= deficit_next;
+      positive_q  <= positive_next;
+      refill_q    <= refill_next;
       if (advance && found) begin
         turn_q <= next_cls;
       end

@@ -115,14 +115,18 @@ module rcc_tx_credit
 
   // STEP 1: RAISE SND_NXT, ELAPSED TIME, CREDIT OF POST_END, PRODUCTS
   // The effective RTO is the stored one clamped to the class limits, so a
-  // flow with no RTT sample yet (rto 0) gets the minimum. The lower limit is
-  // applied here and the upper one in step 2, to keep the class select and
-  // both compares out of one cycle.
+  // flow with no RTT sample yet (rto 0) gets the minimum. Both limits are
+  // applied here, and step 2 adds the result to the time in one sum. The
+  // upper test takes the stored RTO and the minimum side by side instead of
+  // the raised RTO, so that the two compares run in parallel after the class
+  // select.
   rcc_cls_cfg_t               ctx_cls_cfg;
   logic         [  ModeW-1:0] ctx_mode;
   logic         [PolicyW-1:0] ctx_policy;
   logic         [OffsetW-1:0] window_end;
   logic         [ StampW-1:0] rto_low;
+  logic                       rto_high;
+  logic         [ StampW-1:0] span;
 
   always_comb begin
     ctx_cls_cfg = cls_cfg_i[ctx_q.cls];
@@ -136,6 +140,8 @@ module rcc_tx_credit
     end
     window_end = ctx_q.snd_una + ctx_q.window;
     rto_low    = (ctx_q.rto > ctx_cls_cfg.rto_min) ? ctx_q.rto : ctx_cls_cfg.rto_min;
+    rto_high   = (ctx_q.rto >= ctx_cls_cfg.rto_max) || (ctx_cls_cfg.rto_min >= ctx_cls_cfg.rto_max);
+    span       = rto_high ? ctx_cls_cfg.rto_max : rto_low;
   end
 
   // Credit test on the sign of the room alone. It equals fits() of the
@@ -155,6 +161,20 @@ module rcc_tx_credit
     low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]};
     high = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW];
     high_carry = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW] + HalfW'(1);
+    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
+  endfunction
+
+  // Difference of two offsets in the same two halves, with the + 1 of the
+  // negation carried into the lower one. The credit tests take it instead of
+  // a plain subtract, which the synthesis is free to build as one 32-bit
+  // ripple chain when the estimate leaves room for it.
+  function automatic logic [OffsetW-1:0] split_sub(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
+    logic [  HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_carry;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, ~b[HalfW-1:0]} + (HalfW + 1)'(1);
+    high = a[OffsetW-1:HalfW] + ~b[OffsetW-1:HalfW];
+    high_carry = a[OffsetW-1:HalfW] + ~b[OffsetW-1:HalfW] + HalfW'(1);
     return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
   endfunction
 
@@ -198,8 +218,7 @@ module rcc_tx_credit
     diff_d.use_window = (ctx_mode == ModeSender) || (ctx_mode == ModeHybrid);
     diff_d.policy = ctx_policy;
     diff_d.gap = elapsed(ctx_q.now[StampW-1:0], ctx_q.last_send, Cfg.stamp_w) > flowlet_gap_i;
-    diff_d.rto_low = rto_low;
-    diff_d.rto_max = ctx_cls_cfg.rto_max;
+    diff_d.span = span;
     diff_d.snd_nxt = seq_max(ctx_q.nxt_sel, ctx_q.snd_una);
     diff_d.idle = !seq_gt(ctx_q.snd_max, ctx_q.snd_una);
     diff_d.post_end = ctx_q.post_end;
@@ -217,11 +236,11 @@ module rcc_tx_credit
         (seq_gt(ctx_q.post_end, ctx_q.nxt_sel) && seq_gt(ctx_q.post_end, ctx_q.snd_una)) :
         seq_gt(ctx_q.post_end, ctx_q.demand_sent);
     diff_d.post_above_max = seq_gt(ctx_q.post_end, ctx_q.snd_max);
-    diff_d.fits_grant_post = room_fits(ctx_q.grant_end - ctx_q.post_end);
+    diff_d.fits_grant_post = room_fits(split_sub(ctx_q.grant_end, ctx_q.post_end));
     diff_d.fits_window_post = fits_window(ctx_q.snd_una, ctx_q.window, ctx_q.post_end);
-    diff_d.fits_unsched_post = room_fits(ctx_q.unsched_end - ctx_q.post_end);
+    diff_d.fits_unsched_post = room_fits(split_sub(ctx_q.unsched_end, ctx_q.post_end));
     diff_d.fits_window_grant = fits_window(ctx_q.snd_una, ctx_q.window, ctx_q.grant_end);
-    diff_d.fits_unsched_grant = room_fits(ctx_q.unsched_end - ctx_q.grant_end);
+    diff_d.fits_unsched_grant = room_fits(split_sub(ctx_q.unsched_end, ctx_q.grant_end));
     diff_d.grant_above_max = seq_gt(ctx_q.grant_end, ctx_q.snd_max);
     diff_d.snd_max = ctx_q.snd_max;
     diff_d.elig = ctx_q.elig;
@@ -245,9 +264,6 @@ module rcc_tx_credit
   logic [OffsetW-1:0] over_one;
   logic [OffsetW-1:0] over_two;
   logic [OffsetW-1:0] one_vs_max;
-  logic               rto_high;
-  logic [ StampW-1:0] deadline_low;
-  logic [ StampW-1:0] deadline_high;
   logic               has_backlog;
   logic               full;
   logic               more;
@@ -255,21 +271,13 @@ module rcc_tx_credit
   always_comb begin
     mtu         = OffsetW'(diff_q.slot.debit);
     mtu_two     = mtu << 1;
-    backlog     = diff_q.post_end - diff_q.snd_nxt;
-    over_one    = post_short_q - diff_q.snd_nxt;
-    over_two    = post_short_two_q - diff_q.snd_nxt;
+    backlog     = split_sub(diff_q.post_end, diff_q.snd_nxt);
+    over_one    = split_sub(post_short_q, diff_q.snd_nxt);
+    over_two    = split_sub(post_short_two_q, diff_q.snd_nxt);
     one_vs_max  = diff_q.snd_nxt + mtu - diff_q.snd_max;
-    rto_high    = !(diff_q.rto_low < diff_q.rto_max);
     has_backlog = (backlog != '0) && !backlog[OffsetW-1];
     full        = has_backlog && !over_one[OffsetW-1];
     more        = full && (over_one != '0);
-  end
-
-  // Both deadlines are summed beside the RTO clamp, which then only selects
-  // one, to keep the compare and the 32-bit add out of one path.
-  always_comb begin
-    deadline_low  = diff_q.now[StampW-1:0] + diff_q.rto_low;
-    deadline_high = diff_q.now[StampW-1:0] + diff_q.rto_max;
   end
 
   // CUT AT GRANT_END
@@ -282,8 +290,8 @@ module rcc_tx_credit
   logic               grant_cut;
 
   always_comb begin
-    grant_room = diff_q.grant_end - diff_q.snd_nxt;
-    grant_over_one = grant_short_q - diff_q.snd_nxt;
+    grant_room = split_sub(diff_q.grant_end, diff_q.snd_nxt);
+    grant_over_one = split_sub(grant_short_q, diff_q.snd_nxt);
     fits_grant_one = room_fits(grant_over_one);
     grant_cut = diff_q.use_grant && has_backlog && (grant_room != '0) && !grant_room[OffsetW-1]
         && !(full ? fits_grant_one : diff_q.fits_grant_post);
@@ -302,7 +310,7 @@ module rcc_tx_credit
     space_d.use_window = diff_q.use_window;
     space_d.policy = diff_q.policy;
     space_d.gap = diff_q.gap;
-    space_d.deadline = rto_high ? deadline_high : deadline_low;
+    space_d.deadline = diff_q.now[StampW-1:0] + diff_q.span;
     space_d.snd_nxt = diff_q.snd_nxt;
     space_d.idle = diff_q.idle;
     space_d.post_end = diff_q.post_end;
@@ -329,7 +337,7 @@ module rcc_tx_credit
     space_d.fits_window_one = fits_less(diff_q.window_end, diff_q.snd_nxt, mtu);
     space_d.fits_window_two = fits_less(diff_q.window_end, diff_q.snd_nxt, mtu_two);
     space_d.fits_window_post = diff_q.fits_window_post;
-    space_d.fits_unsched_one = room_fits(unsched_short_q - diff_q.snd_nxt);
+    space_d.fits_unsched_one = room_fits(split_sub(unsched_short_q, diff_q.snd_nxt));
     space_d.fits_unsched_post = diff_q.fits_unsched_post;
     space_d.fits_window_grant = diff_q.fits_window_grant;
     space_d.fits_unsched_grant = diff_q.fits_unsched_grant;

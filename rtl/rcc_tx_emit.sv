@@ -41,16 +41,14 @@ module rcc_tx_emit
     input  logic [  RoomW-1:0] queue_used_i,
 
     // TX write, deficit refund and timer arm
-    output logic                   tx_wr_valid_o,
-    output logic    [ FlowIdW-1:0] tx_wr_flow_o,
-    output tx_ctx_t                tx_wr_data_o,
-    output logic    [CtxBankW-1:0] write_bank_o,
-    output logic                   refund_valid_o,
-    output logic    [  ClassW-1:0] refund_cls_o,
-    output logic    [    LenW-1:0] refund_o,
-    output logic                   timer_req_valid_o,
-    output logic    [ FlowIdW-1:0] timer_req_flow_o,
-    output logic    [  StampW-1:0] timer_req_deadline_o,
+    output logic tx_wr_valid_o,
+    output logic [FlowIdW-1:0] tx_wr_flow_o,
+    output tx_ctx_t tx_wr_data_o,
+    output logic [CtxBankW-1:0] write_bank_o,
+    output logic [NumClassesMax-1:0][LenW-1:0] refund_o,  // zero for a class without one
+    output logic timer_req_valid_o,
+    output logic [FlowIdW-1:0] timer_req_flow_o,
+    output logic [StampW-1:0] timer_req_deadline_o,
 
     // Results
     output logic          push_valid_o,
@@ -313,10 +311,22 @@ module rcc_tx_emit
   assign tx_wr_data_o = write_q.tx;
   assign write_bank_o = write_q.slot.bank;
 
-  // Deficit refund: the pop was debited one MTU
-  assign refund_valid_o = live_write_i;
-  assign refund_cls_o = write_q.slot.pop_cls;
-  assign refund_o = write_q.refund;
+  // Deficit refund: the pop was debited one MTU. The refund leaves with the
+  // write, already split by class one stage early, so that the arbiter adds
+  // it to each deficit with no class decode in front of its adders.
+  logic [NumClassesMax-1:0][LenW-1:0] refund_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_q <= '0;
+    end else begin
+      for (int k = 0; k < NumClassesMax; k++) begin
+        refund_q[k] <= (live_path_i && write_d.slot.pop_cls == ClassW'(k)) ? write_d.refund : '0;
+      end
+    end
+  end
+
+  assign refund_o = refund_q;
 
   // A flow leaving idle, or waiting uncredited with backlog, arms its timer
   assign timer_req_valid_o = live_write_i
@@ -401,6 +411,11 @@ module rcc_tx_emit
   a_refund :
   assert property (@(posedge clk) disable iff (!rst_n) live_make_i |-> make_q.len <= make_q.slot.debit)
   else $error("rcc_tx_emit: length above the debited MTU");
+
+  a_refund_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_write_i |-> refund_o[write_q.slot.pop_cls] == write_q.refund)
+  else $error("rcc_tx_emit: refund on the wrong class");
 
   // The next time handed to the pacer lies within a quarter stamp range ahead
   a_time_next_range :

@@ -40,10 +40,8 @@ module rcc_tx_pipe
     output logic    [FlowIdW-1:0] tx_wr_flow_o,
     output tx_ctx_t               tx_wr_data_o,
 
-    // Deficit refund: the pop was debited one MTU, the pass used len
-    output logic              refund_valid_o,
-    output logic [ClassW-1:0] refund_cls_o,
-    output logic [  LenW-1:0] refund_o,
+    // Deficit refund of each class: the pop was debited one MTU, the pass used len
+    output logic [NumClassesMax-1:0][LenW-1:0] refund_o,
 
     // Path choice, answered ChooseLatency cycles after the request
     output logic                      choose_valid_o,
@@ -306,8 +304,6 @@ module rcc_tx_pipe
       .tx_wr_flow_o        (tx_wr_flow_o),
       .tx_wr_data_o        (tx_wr_data_o),
       .write_bank_o        (write_bank),
-      .refund_valid_o      (refund_valid_o),
-      .refund_cls_o        (refund_cls_o),
       .refund_o            (refund_o),
       .timer_req_valid_o   (arm_valid),
       .timer_req_flow_o    (arm_in.flow),

@@ -127,8 +127,7 @@ package rcc_tx_pkg;
     logic                  use_window;
     logic [PolicyW-1:0]    policy;
     logic                  gap;
-    logic [StampW-1:0]     rto_low;             // stored RTO raised to RTO_MIN
-    logic [StampW-1:0]     rto_max;
+    logic [StampW-1:0]     span;                // stored RTO clamped to the class limits
     logic [OffsetW-1:0]    snd_nxt;
     logic                  idle;
     logic [OffsetW-1:0]    post_end;
