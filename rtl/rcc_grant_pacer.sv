@@ -208,7 +208,9 @@ module rcc_grant_pacer
 
   // P3: TOKENS AND COMMIT
   logic signed [BalanceW-1:0] tokens_q;
-  logic [TokenFracW-1:0] token_frac_q;
+  logic [TokenFracW-1:0] token_frac_q;  // fraction before the clear of a full bucket
+  logic token_frac_clear_q;
+  logic [TokenFracW-1:0] token_frac;
   logic token_carry_q;
   logic tokens_ok;
   logic [QueueCountW-1:0] queue_count_q;
@@ -225,70 +227,113 @@ module rcc_grant_pacer
 
   // Token bucket. The fraction carry reaches the whole bytes a cycle late.
   logic [TokenFracW:0] frac_sum;
-  logic signed [BalanceW:0] refill;
-  logic signed [BalanceW:0] after_grant;
-  logic signed [BalanceW:0] token_cap;
+  logic signed [BalanceW-1:0] refill;
+  logic signed [BalanceW-1:0] after_grant;
+  logic signed [BalanceW-1:0] token_cap;
   logic signed [BalanceW-1:0] token_next;  // below the cap when taken
   logic token_full;
 
   always_comb begin
-    frac_sum = {1'b0, token_frac_q} + {1'b0, rate_q[RateFracW-1:0]};
-    refill = (BalanceW + 1)'(tokens_q) + (BalanceW + 1)'(rate_q[RateW-1:RateFracW]) +
-        (BalanceW + 1)'(token_carry_q);
-    after_grant = refill - (BalanceW + 1)'(p3_len_q);
-    token_cap = $signed((BalanceW + 1)'(cap_q));
-    token_next = emit ? BalanceW'(after_grant) : BalanceW'(refill);
-    // Both outcomes of the commit are tested against the cap, which the
-    // commit then selects, to keep the compare off the slot inputs.
-    token_full = emit ? (after_grant >= token_cap) : (refill >= token_cap);
+    token_frac = token_frac_clear_q ? '0 : token_frac_q;
+    frac_sum = {1'b0, token_frac} + {1'b0, rate_q[RateFracW-1:0]};
+    refill = tokens_q + BalanceW'(rate_q[RateW-1:RateFracW]) + BalanceW'(token_carry_q);
+    after_grant = tokens_q + BalanceW'(rate_q[RateW-1:RateFracW]) + BalanceW'(token_carry_q) -
+        BalanceW'(p3_len_q);
+    token_cap = $signed(BalanceW'(cap_q));
+    token_next = emit ? after_grant : refill;
   end
 
+  // Cap tests. Both outcomes of the commit are tested against the cap, which
+  // the commit then selects, to keep the compare off the slot inputs. The
+  // difference tokens + gain - cap is split at bit 14: the low half is summed
+  // in full, and its carry (-2 to 1) selects one of four tests of the high
+  // halves, which run beside it. So no carry crosses the whole bucket before
+  // the compare.
+  localparam int unsigned SplitW = 14;
+  localparam int unsigned HighW = BalanceW - SplitW;
+  localparam int unsigned LowSumW = SplitW + 3;
+
+  function automatic logic bucket_full(logic [LowSumW-1:0] low_sum, logic [3:0] high_ok);
+    return high_ok[{~low_sum[SplitW+1], low_sum[SplitW]}];
+  endfunction
+
+  logic signed [HighW:0] high_gap;  // tokens - cap above the split
+  logic [3:0] high_ok;  // high_gap at least 2, 1, 0 and -1
+  logic [LowSumW-1:0] refill_low;
+  logic [LowSumW-1:0] grant_low;
+
+  always_comb begin
+    high_gap = $signed({tokens_q[BalanceW-1], tokens_q[BalanceW-1:SplitW]}) -
+        $signed({2'b0, cap_q[TokenW-1:SplitW]});
+    high_ok[0] = high_gap >= 2;
+    high_ok[1] = high_gap >= 1;
+    high_ok[2] = high_gap >= 0;
+    high_ok[3] = high_gap >= -1;
+    refill_low = LowSumW'(tokens_q[SplitW-1:0]) + LowSumW'(rate_q[RateW-1:RateFracW]) +
+        LowSumW'(token_carry_q) - LowSumW'(cap_q[SplitW-1:0]);
+    grant_low = LowSumW'(tokens_q[SplitW-1:0]) + LowSumW'(rate_q[RateW-1:RateFracW]) +
+        LowSumW'(token_carry_q) - LowSumW'(p3_len_q) - LowSumW'(cap_q[SplitW-1:0]);
+    token_full = emit ? bucket_full(grant_low, high_ok) : bucket_full(refill_low, high_ok);
+  end
+
+  // A full bucket clears its fraction through a flag, read back in the next
+  // cycle, so the late cap test drives the whole bytes alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tokens_q <= '0;
       token_frac_q <= '0;
+      token_frac_clear_q <= 1'b0;
       token_carry_q <= 1'b0;
     end else begin
+      token_frac_q <= frac_sum[TokenFracW-1:0];
+      token_frac_clear_q <= token_full;
       if (token_full) begin
-        tokens_q <= BalanceW'(token_cap);
-        token_frac_q <= '0;
+        tokens_q <= token_cap;
         token_carry_q <= 1'b0;
       end else begin
         tokens_q <= token_next;
-        token_frac_q <= frac_sum[TokenFracW-1:0];
         token_carry_q <= frac_sum[TokenFracW];
       end
     end
   end
 
+
   // Deficits: the turn moves when its class has no candidate or no deficit.
-  // Both outcomes of the commit are summed from flops, and the commit, which
-  // waits on the token compare, only selects one.
+  // Every outcome, with and without the quantum and with and without the
+  // charge, is summed from flops. The turn search and the commit, which
+  // waits on the token compare, then only select one.
   logic [NumClassesMax-1:0][DeficitW-1:0] deficit_next;
 
   for (genvar c = 0; c < NumClassesMax; c++) begin : g_deficit
+    logic [DeficitW-1:0] quantum;
     logic [DeficitW-1:0] charged;
-    logic [DeficitW-1:0] top;
     logic [DeficitW-1:0] keep_sum;
     logic [DeficitW-1:0] charge_sum;
+    logic [DeficitW-1:0] top;
+    logic [DeficitW-1:0] keep;
+    logic [DeficitW-1:0] charge;
     logic                keep_positive;
     logic                charge_positive;
     logic                commit;
     logic                forfeit;
     logic                refill_turn;
 
-    assign refill_turn = turn_move && turn_found && turn_next == ClassW'(c);
-    assign top = refill_turn ? DeficitW'(cls_cfg_i[c].quantum) : '0;
+    assign quantum = DeficitW'(cls_cfg_i[c].quantum);
     assign charged = deficit_q[c] - DeficitW'(p3_len_q);
-    assign keep_sum = deficit_q[c] + top;
-    assign charge_sum = charged + top;
+    assign keep_sum = deficit_q[c] + quantum;
+    assign charge_sum = deficit_q[c] + quantum - DeficitW'(p3_len_q);
     assign keep_positive = $signed(deficit_q[c]) > 0;
-    assign charge_positive = $signed(charged) > 0;
+    assign charge_positive = $signed(deficit_q[c]) > $signed(DeficitW'(p3_len_q));
+
+    assign refill_turn = turn_move && turn_found && turn_next == ClassW'(c);
+    assign top = refill_turn ? quantum : '0;
+    assign keep = refill_turn ? keep_sum : deficit_q[c];
+    assign charge = refill_turn ? charge_sum : charged;
 
     assign commit = emit && p3_cls == ClassW'(c);
     assign forfeit = turn_move && turn_q == ClassW'(c) && !p2_has_q[c] &&
         (commit ? charge_positive : keep_positive);
-    assign deficit_next[c] = forfeit ? top : (commit ? charge_sum : keep_sum);
+    assign deficit_next[c] = forfeit ? top : (commit ? charge : keep);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
