@@ -83,16 +83,6 @@ module rcc_grant_slots
     return {low[HalfW] ? high_borrow : high, low[HalfW-1:0]};
   endfunction
 
-  function automatic logic [OffsetW-1:0] split_add(logic [OffsetW-1:0] a, logic [OffsetW-1:0] b);
-    logic [  HalfW:0] low;
-    logic [HalfW-1:0] high;
-    logic [HalfW-1:0] high_carry;
-    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]};
-    high = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW];
-    high_carry = a[OffsetW-1:HalfW] + b[OffsetW-1:HalfW] + HalfW'(1);
-    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
-  endfunction
-
   function automatic logic [SlotW-1:0] slot_num(logic [ClassW-1:0] cls, logic [SlotIdxW-1:0] index);
     return SlotW'({cls, index});
   endfunction
@@ -113,11 +103,15 @@ module rcc_grant_slots
   logic [NumSlots-1:0][OffsetW-1:0] slot_ahead_q;  // demand - granted
   logic [NumSlots-1:0] slot_behind_q;  // demand behind granted
   logic [NumSlots-1:0][OffsetW-1:0] slot_rem;
-  logic [NumSlots-1:0][OffsetW-1:0] slot_out_q;
+  logic [NumSlots-1:0][HalfW:0] slot_out_low_q;  // granted - received, low half and borrow
+  logic [NumSlots-1:0][HalfW-1:0] slot_out_high_q;  // high half before the borrow
   logic [NumSlots-1:0][OffsetW-1:0] slot_gnt_snap_q;
   logic [NumSlots-1:0] slot_rem_nz_q;
   logic [NumSlots-1:0] slot_out_nz_q;
-  logic [NumSlots-1:0][OffsetW-1:0] slot_bound_q;  // received + GRANT_LIMIT
+  logic [NumSlots-1:0][OffsetW-1:0] slot_bound;  // received + GRANT_LIMIT
+  logic [NumSlots-1:0][HalfW:0] bound_low_q;  // low half and its carry
+  logic [NumSlots-1:0][HalfW-1:0] bound_high_q;  // high half without the carry
+  logic [NumSlots-1:0][HalfW-1:0] bound_high_carry_q;  // high half with the carry
   logic [NumSlots-1:0] slot_limit_ok_q;
   // Two cycles behind
   logic [NumSlots-1:0][BucketW-1:0] slot_bucket_q;
@@ -391,9 +385,14 @@ module rcc_grant_slots
     end
   end
 
+  // The bound is registered as its two halves and both high halves, and its
+  // carry selects one of them here. No 32-bit carry runs into the flops.
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      slot_room[s] = split_sub(slot_bound_q[s], slot_granted_q[s]);
+      slot_bound[s] = {
+        bound_low_q[s][HalfW] ? bound_high_carry_q[s] : bound_high_q[s], bound_low_q[s][HalfW-1:0]
+      };
+      slot_room[s] = split_sub(slot_bound[s], slot_granted_q[s]);
       commit_pending[s] = commit_valid_q && (commit_slot_q == SlotW'(s));
     end
   end
@@ -423,10 +422,18 @@ module rcc_grant_slots
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
-      slot_bound_q[s] <= split_add(slot_received_q[s], grant_limit_q[s/PerClass]);
+      bound_low_q[s] <= {1'b0, slot_received_q[s][HalfW-1:0]} +
+          {1'b0, grant_limit_q[s/PerClass][HalfW-1:0]};
+      bound_high_q[s] <= slot_received_q[s][OffsetW-1:HalfW] +
+          grant_limit_q[s/PerClass][OffsetW-1:HalfW];
+      bound_high_carry_q[s] <= HalfW'(({slot_received_q[s][OffsetW-1:HalfW], 1'b1} +
+          {grant_limit_q[s/PerClass][OffsetW-1:HalfW], 1'b1}) >> 1);
       slot_ahead_q[s] <= slot_ahead[s];
       slot_behind_q[s] <= slot_ahead[s][OffsetW-1];
-      slot_out_q[s] <= split_sub(slot_granted_q[s], slot_received_q[s]);
+      slot_out_low_q[s] <= {1'b0, slot_granted_q[s][HalfW-1:0]} -
+          {1'b0, slot_received_q[s][HalfW-1:0]};
+      slot_out_high_q[s] <= slot_granted_q[s][OffsetW-1:HalfW] -
+          slot_received_q[s][OffsetW-1:HalfW];
       slot_gnt_snap_q[s] <= slot_granted_q[s];
       slot_bucket_q[s] <= floor_log2(slot_rem[s]);
     end
@@ -482,9 +489,19 @@ module rcc_grant_slots
     end
   end
 
+  // The borrow of the written-off bytes is taken after the slot select, so
+  // the per-slot difference holds no 32-bit carry.
+  logic [  HalfW:0] writeoff_low_q;
+  logic [HalfW-1:0] writeoff_high_q;
+
   always_ff @(posedge clk) begin
-    writeoff_bytes_o <= slot_out_q[release_slot];
+    writeoff_low_q  <= slot_out_low_q[release_slot];
+    writeoff_high_q <= slot_out_high_q[release_slot];
   end
+
+  assign writeoff_bytes_o = {
+    writeoff_high_q - HalfW'(writeoff_low_q[HalfW]), writeoff_low_q[HalfW-1:0]
+  };
 
   // SLOT VIEW
   always_comb begin
