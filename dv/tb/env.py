@@ -12,7 +12,7 @@ from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFra
                            AxiStreamSource)
 
 from .desc import FB_DESC, GRANT_DESC, REQ_DESC, unpack_beat
-from .model import BuildConfig, Model
+from .model import TX_PIPE_DEPTH, BuildConfig, Model
 from .ports import ReadySink
 from .regs import MasterAccess, RawAccess, Regs
 from .scoreboard import Scoreboard
@@ -101,19 +101,17 @@ class Env:
         self.reset_violations = 0
         self.fb_drops_seen = {}
         self.check_period = 1000
+        # Every decision of a pass stamped before this cycle has been seen
+        self.seen_cycle = 0
         self.sleeping = False
         self.wake_event = Event()
         self.start_cycle = None
 
-        # From random initial values (RCC_INIT=random) clock and reset could
-        # both start at 0, and a rising edge at time 0 would race the reset, so
-        # the clock then starts low and first rises half a period after reset
-        # is asserted. Other runs keep the suite's clock phase, because
-        # test_pacer_rules.test_time_write_listed fails its service bound with
-        # the clock started low, which is listed and not yet traced.
+        # The clock starts low and first rises half a period after reset is
+        # asserted. From random initial values clock and reset could both
+        # start at 0, and a rising edge at time 0 would race the reset.
         dut.rst_n.value = 0
-        start_high = os.environ.get("RCC_INIT", "unknown") != "random"
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=start_high))
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self._monitor())
 
     def set_stall(self, tx_stall, grant_stall=0.0):
@@ -224,6 +222,11 @@ class Env:
                     listener(desc, reason, cycle)
             if _bit(tx_valid) and not _bit(tx_ready):
                 model.stall_times.append(now)
+            # Decisions leave in the order they were made, so a beat shows every
+            # pass stamped before its own, and an empty output queue every pass
+            # that ended before it. The margin of TX_PIPE_DEPTH covers the pass
+            # length and a probe, which is stamped as it enters the queue.
+            seen = cycle - TX_PIPE_DEPTH - 1
             if _bit(tx_valid) and _bit(tx_ready):
                 self.tx_beats += 1
                 slots = unpack_beat(int(tx_data.value))
@@ -232,6 +235,12 @@ class Env:
                 for slot in slots:
                     if slot.valid:
                         scoreboard.on_decision(slot, cycle)
+                        if model.time.known():
+                            stamp = model.time.unwrap(slot.ts, cycle)
+                            self.seen_cycle = max(self.seen_cycle, min(
+                                seen, cycle - (now - stamp) - TX_PIPE_DEPTH))
+            elif not _bit(tx_valid):
+                self.seen_cycle = seen
             if _bit(gr_valid) and _bit(gr_ready):
                 self.grants.append((cycle, GRANT_DESC.unpack(int(gr_data.value))))
 
@@ -240,8 +249,10 @@ class Env:
                 action()
             for hook in self.cycle_hooks:
                 hook(cycle)
+            # A decision still queued behind a low tready is not yet seen, so a
+            # due flow is judged at the last cycle up to which every pass shows.
             if cycle % self.check_period == 0:
-                scoreboard.check_starvation(cycle)
+                scoreboard.check_starvation(min(cycle, self.seen_cycle))
             if cycle % WATCH_PERIOD == 0 and (model.timer.watch or model.timer.armed) and \
                     model.time.known():
                 model.timer.watchdog(now)
