@@ -9,16 +9,19 @@ from .model import FRAC, TX_PIPE_DEPTH, TimeBase
 OUTPUT_LATENCY_MAX = 2000
 
 # SERVICE BOUND
-# Release, pop and pass of a due flow when its class is alone, plus the
-# level-1 cascade lateness and the 3-cycle spacing of one flow's events.
-SINGLE_CLASS_LATENCY = 64 + 16 + 3
-READY_STRIPES = 4
-TURN_PATIENCE = 8
-REFUND_DELAY = TX_PIPE_DEPTH - 2
-SLOT_RELEASE_CYCLES = 2
+# L of the service bound, and its level-1 term for a flow listed more than
+# LEVEL0_TAKE cycles before its time
+SINGLE_CLASS_LATENCY = 64
+LEVEL1_LATENESS = 16
+LEVEL0_TAKE = 960
+READY_STRIPES = 4  # K = 4 x n[c] - 1, Service bound
+TURN_PATIENCE = 8  # the 8 per turn, Service bound
+REFUND_DELAY = TX_PIPE_DEPTH - 2  # passes refunded in X[k], Service bound
+# The service bound holds with m_axis_tx ready. A wait with stalled cycles
+# adds them and the decisions the output queue holds.
 DECISION_QUEUE = 32
-LEVEL0_SPAN = 1020
-LEVEL1_FIRST_PASS = 1 << 21
+LEVEL0_SPAN = 1020  # idle past half the stamp range, Timing bounds
+LEVEL1_FIRST_PASS = 1 << 21  # first pass after a SETUP, Timing bounds
 # Events this long before the due time can still cost a pass inside the wait
 SILENT_PASS_LEAD = 64
 
@@ -404,8 +407,14 @@ class Scoreboard:
         stalls = count_between(model.stall_times, start, end)
         if stalls:
             stalls += DECISION_QUEUE
-        bound = SINGLE_CLASS_LATENCY + SLOT_RELEASE_CYCLES * own + ahead
+        bound = SINGLE_CLASS_LATENCY + ahead
         bound += turns * round_pops + holds + silent + stalls
+        # The ports do not show when the flow was listed. Its listing for this
+        # wait follows its last pass, so the lead is taken from that pass.
+        _, listed_for = model.next_elig_bounds(state)
+        if listed_for is not None and state.last_ts is not None and \
+                listed_for - state.last_ts > LEVEL0_TAKE:
+            bound += LEVEL1_LATENESS
         period = 1 << model.build.stamp_w
         if state.last_ts is None or end - state.last_ts > period // 2:
             # An aliased eligible time can read as recent and hold the flow one spacing
