@@ -4,18 +4,18 @@ from cocotb.triggers import ClockCycles
 from tb.bench import adopt_intervals, bench, rate_raw
 from tb.desc import Mode
 from tb.env import figure
+from tb.model import FRAC
 
 # Runs on the narrow build, whose 20-bit stored times alias after 2^20 cycles.
 RCC_BUILD = "narrow"
 
 MTU = 4096
 STAMP_W = 20
-READY_TO_DECISION = 64 + 12
-LEVEL0_SPAN = 1024
 # Timing bounds: a due flow decides within DUE_BOUND cycles of its event, and
-# one idle past half the stored-time range may take IDLE_EXTRA more.
+# one idle past half the stored-time range may take one level-0 span and its
+# last spacing more.
 DUE_BOUND = 64
-IDLE_EXTRA = 1020
+LEVEL0_SPAN = 1020
 
 
 @cocotb.test()
@@ -48,14 +48,14 @@ async def test_idle_past_alias(dut):
     post_now = env.now()
     count = len(env.model.flow(half).record)
     host.post(half, MTU)
-    await ClockCycles(dut.clk, LEVEL0_SPAN + 2 * READY_TO_DECISION)
+    await ClockCycles(dut.clk, LEVEL0_SPAN + 2 * DUE_BOUND)
     record = env.model.flow(half).record
     if len(record) == count:
         env.scoreboard.error("flow idle for 2^19 cycles did not send within the bound")
     else:
         wait = record[count][0] - post_now
-        figure("alias_half_wait_cycles", wait, f"<={LEVEL0_SPAN + READY_TO_DECISION}")
-        if wait > LEVEL0_SPAN + READY_TO_DECISION:
+        figure("alias_half_wait_cycles", wait, f"<={LEVEL0_SPAN + DUE_BOUND}")
+        if wait > LEVEL0_SPAN + DUE_BOUND:
             env.scoreboard.error(f"flow idle for 2^19 cycles waited {wait} cycles")
     await env.drain(limit=5000, quiet_cycles=300)
 
@@ -66,8 +66,9 @@ async def test_idle_past_alias(dut):
     await env.idle(target - env.now())
     post_now = env.now()
     count = len(state.record)
+    last_spacing = -(-env.model.spacing_bounds(state)[1] // FRAC)
     host.post(aliased, 3 * MTU)
-    bound = spacing + LEVEL0_SPAN + READY_TO_DECISION
+    bound = last_spacing + LEVEL0_SPAN + DUE_BOUND
     await ClockCycles(dut.clk, bound + 3 * spacing)
     record = env.model.flow(aliased).record
     if len(record) < count + 3:
@@ -111,14 +112,14 @@ async def test_spacing_clamp(dut):
     # Sleep until shortly before the clamp ends, then watch the second packet
     first = state.record[0][0]
     await env.idle(first + clamp - 2000 - env.now())
-    await ClockCycles(dut.clk, 2000 + LEVEL0_SPAN + 2 * READY_TO_DECISION)
+    await ClockCycles(dut.clk, 2000 + LEVEL0_SPAN + 2 * DUE_BOUND)
     if len(state.record) != 2:
         env.scoreboard.error(f"flow sent {len(state.record)} packets by the clamp's end, "
                              f"expected 2")
     else:
         gap = state.record[1][0] - first
-        figure("clamp_gap_cycles", gap, f"{clamp} to {clamp + READY_TO_DECISION}")
-        if not clamp <= gap <= clamp + READY_TO_DECISION:
+        figure("clamp_gap_cycles", gap, f"{clamp} to {clamp + DUE_BOUND}")
+        if not clamp <= gap <= clamp + DUE_BOUND:
             env.scoreboard.error(f"second packet {gap} cycles after the first, clamp {clamp}")
     await env.drain(limit=5000, quiet_cycles=300)
     await env.regs.check_flow(flow)
@@ -141,9 +142,9 @@ async def post_after_alias(env, host, flow, setup_now, lead):
         env.scoreboard.error(f"flow {flow:#06x} sent nothing after its POST")
         return None
     wait = state.record[count][0] - post_now
-    if wait > DUE_BOUND + IDLE_EXTRA:
+    if wait > DUE_BOUND + LEVEL0_SPAN:
         env.scoreboard.error(f"flow {flow:#06x} sent {wait} cycles after its POST, "
-                             f"bound {DUE_BOUND + IDLE_EXTRA}")
+                             f"bound {DUE_BOUND + LEVEL0_SPAN}")
     return wait
 
 
@@ -178,7 +179,7 @@ async def test_wake_after_alias(dut):
                                   ("renewed", renewed, renewed_setup)):
         wait = await post_after_alias(env, host, flow, setup_now, lead)
         if wait is not None:
-            figure(f"alias_wake_{name}_wait_cycles", wait, f"<={DUE_BOUND + IDLE_EXTRA}")
+            figure(f"alias_wake_{name}_wait_cycles", wait, f"<={DUE_BOUND + LEVEL0_SPAN}")
         await env.drain(limit=5000, quiet_cycles=300)
     for flow in (fresh, renewed):
         await env.regs.check_flow(flow)

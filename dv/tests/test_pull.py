@@ -10,11 +10,12 @@ from tb.regs import Regs
 
 MTU = 4096
 
-# A flow made ready by an event decides within 64 cycles of its transfer, plus
-# the 12-cycle spacing of events of one flow in this build.
-READY_TO_DECISION = 64 + 12
-# First pass of a flow after its SETUP, when its old entry sits in a far slot
-FIRST_PASS = 1040
+# A flow made ready by an event decides within 64 cycles of its transfer
+# (Timing bounds)
+DUE_BOUND = 64
+LEVEL0_SPAN = 1020  # Timing bounds
+# The command bound of Flow commands
+COMMAND_CYCLES = 256
 
 
 async def wait_for(env, predicate, limit, step=5):
@@ -117,8 +118,8 @@ async def test_unscheduled_window(dut):
         if kinds != want:
             env.scoreboard.error(f"unscheduled window decisions {kinds}, expected {want}")
         latency = log[0][1] - env.model.time.now(posts[-1])
-        figure("post_to_decision_cycles", latency, f"<={READY_TO_DECISION}")
-        if latency > READY_TO_DECISION:
+        figure("post_to_decision_cycles", latency, f"<={DUE_BOUND}")
+        if latency > DUE_BOUND:
             env.scoreboard.error(f"first decision {latency} cycles after the POST transfer")
     await ClockCycles(dut.clk, 300)
     if len(log) != 4:
@@ -132,8 +133,8 @@ async def test_unscheduled_window(dut):
             if dec.kind != DecKind.DATA or dec.unsched:
                 env.scoreboard.error(f"scheduled packet {dec} not plain data")
         latency = log[4][1] - env.model.time.now(grants[-1][0])
-        figure("grant_to_decision_cycles", latency, f"<={READY_TO_DECISION}")
-        if latency > READY_TO_DECISION:
+        figure("grant_to_decision_cycles", latency, f"<={DUE_BOUND}")
+        if latency > DUE_BOUND:
             env.scoreboard.error(f"first granted decision {latency} cycles after the GRANT")
     await end_checks(env, [flow])
     env.finish()
@@ -308,7 +309,7 @@ async def test_teardown_and_setup_again(dut):
     # it due when its level-1 slot is cascaded (Timing bounds, Pacer levels),
     # so the first pass comes no later than the old entry's time plus one
     # level-0 span, then the two packets.
-    late_bound = log[0][1] + 5000 + FIRST_PASS + 2 * READY_TO_DECISION - env.now()
+    late_bound = log[0][1] + 5000 + LEVEL0_SPAN + 2 * DUE_BOUND - env.now()
     if not await wait_for(env, lambda: len(log) >= start + 2, max(late_bound, 0)):
         env.scoreboard.error("new generation sent nothing by the old entry's time plus one "
                              "level-0 span")
@@ -468,8 +469,10 @@ async def test_command_errors(dut):
     irq_status = await regs.rd(Regs.IRQ_STATUS)
     if not irq_status & 2:
         env.scoreboard.error(f"IRQ_STATUS {irq_status:#x} after command errors")
-    figure("setup_command_cycles", setup_cycles, "<=256")
-    if setup_cycles > 256 + 40:
+    # Counted from the CMD_OP write's response to the read that found it done,
+    # so longer than the command itself
+    figure("setup_command_cycles", setup_cycles, f"<={COMMAND_CYCLES}")
+    if setup_cycles > COMMAND_CYCLES:
         env.scoreboard.error(f"SETUP took {setup_cycles} cycles")
     env.finish()
 
@@ -573,8 +576,8 @@ async def test_slow_flows(dut):
         for ts, _, elig in record:
             if elig is not None:
                 late = max(late, ts - elig)
-    figure("slow_flow_max_lateness_cycles", late, f"<={READY_TO_DECISION}")
-    if late > READY_TO_DECISION:
+    figure("slow_flow_max_lateness_cycles", late, f"<={DUE_BOUND}")
+    if late > DUE_BOUND:
         env.scoreboard.error(f"slow flow passed {late} cycles after its eligible time")
     if len(log) != 1:
         env.scoreboard.error(f"flow at the lowest rate sent {len(log)} packets, expected 1")
