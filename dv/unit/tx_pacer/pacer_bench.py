@@ -24,8 +24,8 @@ RESTART_BOUND = 1 << 21
 # time is then past leaves within this many cycles.
 TIME_WRITE_BOUND = 1 << 14
 
-# The arbiter keeps at most this many flows between pop and done.
-MAX_IN_FLIGHT = 16
+# The arbiter keeps at most TxPipeDepth + 1 passes in flight (Class scheduling)
+MAX_IN_FLIGHT = 15
 
 
 def bank_of(flow):
