@@ -23,6 +23,9 @@ SCRATCH_FLOW = 0x03FF
 RECEIVE_CLASSES = 8
 RECEIVE_PER_CLASS = 16
 SENDER_FLOWS = 24
+# The command bound of Flow commands, measured from the CMD_OP write's
+# response to the read that found it done
+COMMAND_CYCLES = 256
 
 # READY BOUND
 # An input port refuses a beat only while a beat taken there would have more
@@ -307,7 +310,7 @@ async def test_receive_load_latency(dut):
             await load.cycle_entry(target, classes[target])
         else:
             result = await regs.read_flow(rng.choice(senders))
-            if result.cycles > 256 + 64:
+            if result.cycles > COMMAND_CYCLES:
                 env.scoreboard.error(f"READ took {result.cycles} cycles under load")
         commands += 1
     running[0] = False

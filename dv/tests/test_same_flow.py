@@ -14,9 +14,9 @@ RUN = 20
 # A MODIFY run outlasts the 256 cycles in which the command must complete,
 # so the command lands inside it even at one beat per cycle
 MODIFY_RUN = 300
+# The command bound of Flow commands. The measured time runs from the CMD_OP
+# write's response to the read that found it done, so it is the longer one.
 COMMAND_CYCLES = 256
-# Polling CMD_STATUS adds a read to the measured command time
-POLL_SLACK = 12
 SCRATCH_FLOW = 0x3FFF
 SENDER_CLASS = dict(target_delay=600, md_shift=3, ai_rate=rate_raw(0.5), ai_window=512,
                     rate_max=rate_raw(200), rate_min=rate_raw(6), window_max=96 * MTU,
@@ -296,7 +296,7 @@ async def runs_with_modify(dut, seed):
                                  f"{allowed[-1]}); closest is place {closest[0]}, where "
                                  f"(seen, expected) are {wrong}")
             continue
-        if result.cycles > COMMAND_CYCLES + POLL_SLACK:
+        if result.cycles > COMMAND_CYCLES:
             env.scoreboard.error(f"{kind} run on flow {flow}: MODIFY took {result.cycles} "
                                  f"cycles under the run, bound {COMMAND_CYCLES}")
         place, chosen = matches[-1]
