@@ -323,18 +323,31 @@ async def test_setup_again_level0(dut):
         old_times[flow] = env.model.flow(flow).record[0][0] + spacing
         await env.regs.teardown(flow)
     issued = {}
+    posted = {}
+
+    def note_post(desc, reason, cycle):
+        if desc.flow in issued and desc.flow not in posted:
+            posted[desc.flow] = env.model.time.now(cycle)
+
+    env.req_listeners.append(note_post)
     for flow in flows:
         result = await env.regs.setup(flow, mode=Mode.PULL, cls=2, dest=2, path=2,
                                       rate=rate_raw(20))
         issued[flow] = result.issue_now
         host.post(flow, 2 * MTU)
-    limit = LEVEL0_SPAN + DUE_BOUND + EVENT_LEAD
+    # The first pass comes within one level-0 span of the SETUP. A POST that
+    # it missed wakes the flow, which then decides within DUE_BOUND of it.
     for flow in flows:
         state = env.model.flow(flow)
-        if not await wait_decisions(env, flow, 1, limit + 200):
-            env.scoreboard.error(f"flow {flow}: nothing sent by {limit + 200} cycles after "
+        if not await wait_decisions(env, flow, 1, LEVEL0_SPAN + DUE_BOUND + EVENT_LEAD + 200):
+            env.scoreboard.error(f"flow {flow}: nothing sent by "
+                                 f"{LEVEL0_SPAN + DUE_BOUND + EVENT_LEAD + 200} cycles after "
                                  f"its SETUP")
             continue
+        if flow not in posted:
+            env.scoreboard.error(f"flow {flow}: POST transfer not seen")
+            continue
+        limit = max(LEVEL0_SPAN, posted[flow] - issued[flow] + DUE_BOUND)
         wait = state.record[0][0] - issued[flow]
         figure(f"setup_level0_wait_flow{flow}", wait,
                f"<={limit}, old entry {old_times[flow] - issued[flow]} ahead")
@@ -481,6 +494,13 @@ async def test_time_write_listed(dut):
         new_spacing = 300 if busy else 205
         packets = (2 * shift) // new_spacing if busy else 2
         issued = {}
+        posted = {}
+
+        def note_post(desc, reason, cycle, issued=issued, posted=posted):
+            if desc.flow in issued and desc.flow not in posted:
+                posted[desc.flow] = env.model.time.now(cycle)
+
+        env.req_listeners.append(note_post)
         for flow in spacings:
             result = await env.regs.setup(flow, mode=Mode.PULL, cls=2, dest=2, path=2,
                                           rate=rate_raw(MTU / new_spacing))
@@ -493,8 +513,13 @@ async def test_time_write_listed(dut):
             await watched_quiet(env, 5000)
         for flow, spacing in spacings.items():
             record = env.model.flow(flow).record
-            bound = LEVEL0_SPAN + DUE_BOUND + EVENT_LEAD if spacing < LEVEL0_SPAN \
-                else LEVEL1_FIRST_PASS
+            # Within one level-0 span of the SETUP, or DUE_BOUND after a POST
+            # that the first pass missed
+            bound = LEVEL1_FIRST_PASS
+            if spacing < LEVEL0_SPAN and flow in posted:
+                bound = max(LEVEL0_SPAN, posted[flow] - issued[flow] + DUE_BOUND)
+            elif spacing < LEVEL0_SPAN:
+                env.scoreboard.error(f"flow {flow}: POST transfer not seen")
             if not record:
                 env.scoreboard.error(f"flow {flow}: nothing sent within {LEVEL1_FIRST_PASS} "
                                      f"cycles of its SETUP after a TIME write")
