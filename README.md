@@ -113,19 +113,35 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 216.55 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
 | Grant rate with grants looped back to the senders of the same engine | 135.84 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -90.5 ps, 890 failing end points, total -26.1 ns; the layout estimate misses by 3 ps | 0 | `make synth` |
-| Full build size | 1,007,942 cells, 207,228 registers, 386 macros, 1,203,699 um2 | | `make synth` |
-| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -252.2 ps, 517 failing end points, total -28.4 ns; the layout estimate meets the clock by 60 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
-| Layout build size | 1,026,262 cells, 223,203 registers, 110 macros, 291,837 um2 | | same run |
-| Layout of units of the layout build at 450 MHz, slow (WC) and fast (BC) corners after extraction: setup WC / hold BC, cells and macros after layout | rcc_ingress +106.3 / +11.8 ps (16,687 cells), rcc_grant_pacer +206.3 / +10.0 ps (38,425 cells), rcc_path_sel +322.6 / +9.3 ps (39,663 cells, 10 macros), rcc_tx_arbiter +49.1 / +8.2 ps (71,111 cells), rcc_csr +383.6 / +10.5 ps (85,791 cells), rcc_grant_sched +257.6 / +9.0 ps (145,549 cells, 8 macros), rcc_timer +76.0 / +10.4 ps (174,520 cells), rcc_ctx_store +6.1 / +8.6 ps (330,255 cells, 48 macros); each with 0 unrouted nets, 0 router DRC violations and its routed netlist proved equal to its RTL (the context store's proof took 1,993 s) | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
-| Layout of the transmit pacer | not run on this tree. On an older tree it routed with no DRC violation and met hold, but missed setup by 322.8 ps | no negative slack, no violation, proved | `make pnr` |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -153.4 ps, 115 failing end points, total -5.0 ns; the layout estimate meets the clock by 41.5 ps | 0 | `make synth` |
+| Full build size | 1,019,102 cells, 208,599 registers, 386 macros, 1,204,615 um2 | | `make synth` |
+| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -251.8 ps, 257 failing end points, total -11.4 ns; the layout estimate misses the clock by 60.2 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
+| Layout build size | 1,026,553 cells, 224,454 registers, 110 macros, 292,121 um2 | | same run |
+| Layout of units of the layout build at 450 MHz, slow (WC) and fast (BC) corners after extraction: setup WC / hold BC, cells and macros after layout | rcc_ingress +106.3 / +11.8 ps (16,687 cells), rcc_grant_pacer +263.9 / +7.7 ps (38,944 cells), rcc_path_sel +322.6 / +7.7 ps (40,374 cells, 10 macros), rcc_tx_arbiter +92.6 / +6.8 ps (72,043 cells), rcc_csr +383.6 / +10.5 ps (85,791 cells), rcc_grant_sched +230.9 / +9.6 ps (147,109 cells, 8 macros), rcc_timer +76.0 / +10.4 ps (174,520 cells), rcc_ctx_store +6.1 / +8.6 ps (330,255 cells, 48 macros); each with 0 unrouted nets, 0 router DRC violations and its routed netlist proved equal to its RTL (the context store's proof took 1,993 s) | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
+| Layout of the transmit pacer (layout build) | setup WC -13.2 ps (total -32.5 ps), hold BC +9.5 ps, 385,479 cells and 44 macros after layout, 0 unrouted nets, 0 router DRC violations, routed netlist proved equal to its RTL (4,120 s). The failing path runs from the input bank_ok_i through the pop choice to the output pop_flow_o | no negative slack, no violation, proved | `make pnr PNR_UNITS=rcc_tx_pacer` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | not run on this tree (on an older tree every unit and the top's own logic were proved) | every unit proved | `make eqcheck` |
-| Gate-level run of the layout netlist from unknown state | not run on this tree (on an older tree both cases passed with every control output known after reset) | pass | `make gatesim` |
+| Gate-level run of the layout netlist from unknown state | test_gates.test_grant_cut alone passed with every control output known in every cycle after reset (8,958 ns of simulated time), on the tree before the path selector, arbiter and grant changes of the timing table below (5,164 s). The default run of both cases was not made on this tree | pass | `make gatesim GATE_CASES=test_grant_cut` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
 | Line and branch coverage of rtl/ | 99.2% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%) except rcc_rate_unit.sv at 75.0% of lines, because its exclusion of the table functions, which run only at elaboration, still named their old lines. In the same run test_csr.test_counter_wrap failed under Verilator, which could not reach the counters it deposits. Both were fixed after the run, and the two affected coverage runs were repeated alone, not the whole step | 90%, every cover point | `make coverage` |
 | Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
+
+### Layout by unit
+
+Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and its routed netlist was proved equal to its RTL. Only the transmit pacer fails, on setup at WC.
+
+| Unit | Cells after layout | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Routed netlist |
+|---|---|---|---|---|---|---|---|
+| rcc_ingress | 16,687 | 0 | +106.3 | +24.8 | +399.4 | +11.8 | proved |
+| rcc_grant_pacer | 38,944 | 0 | +263.9 | +45.7 | +810.3 | +7.7 | proved |
+| rcc_path_sel | 40,374 | 10 | +322.6 | +35.9 | +850.4 | +7.7 | proved |
+| rcc_tx_arbiter | 72,043 | 0 | +92.6 | +40.7 | +414.2 | +6.8 | proved |
+| rcc_csr | 85,791 | 0 | +383.6 | +45.5 | +957.6 | +10.5 | proved |
+| rcc_grant_sched | 147,109 | 8 | +230.9 | +44.4 | +479.0 | +9.6 | proved |
+| rcc_timer | 174,520 | 0 | +76.0 | +46.4 | +413.8 | +10.4 | proved |
+| rcc_ctx_store | 330,255 | 48 | +6.1 | +41.9 | +401.9 | +8.6 | proved |
+| rcc_tx_pacer | 385,479 | 44 | -13.2 | +40.9 | +342.3 | +9.5 | proved |
 
 ### Synthesis by unit
 
@@ -133,40 +149,41 @@ Cells, registers and memory macros of each unit in the two synthesis runs of the
 
 | Unit | Full build cells | Registers | Macros | Layout build cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| rcc_csr | 73,394 | 19,383 | 0 | 73,707 | 19,383 | 0 |
-| rcc_ingress | 14,707 | 3,937 | 0 | 14,504 | 3,849 | 0 |
-| rcc_ctx_store | 204,230 | 38,763 | 192 | 190,020 | 38,659 | 48 |
-| rcc_tx_pacer | 335,515 | 67,416 | 64 | 342,527 | 68,720 | 44 |
-| rcc_tx_arbiter | 55,402 | 15,507 | 0 | 54,871 | 15,231 | 0 |
-| rcc_grant_sched | 132,990 | 28,400 | 32 | 123,561 | 25,878 | 8 |
-| rcc_grant_pacer | 29,544 | 3,453 | 0 | 28,872 | 3,425 | 0 |
-| rcc_path_sel | 85,043 | 16,725 | 82 | 35,316 | 9,208 | 10 |
-| rcc_timer | 76,887 | 13,644 | 16 | 162,699 | 38,850 | 0 |
+| rcc_csr | 74,181 | 19,383 | 0 | 74,308 | 19,383 | 0 |
+| rcc_ingress | 13,728 | 3,937 | 0 | 14,455 | 3,849 | 0 |
+| rcc_ctx_store | 206,603 | 38,763 | 192 | 189,394 | 38,659 | 48 |
+| rcc_tx_pacer | 340,691 | 67,416 | 64 | 340,226 | 68,720 | 44 |
+| rcc_tx_arbiter | 56,034 | 15,584 | 0 | 55,624 | 15,308 | 0 |
+| rcc_grant_sched | 134,767 | 29,489 | 32 | 124,499 | 26,967 | 8 |
+| rcc_grant_pacer | 30,004 | 3,454 | 0 | 29,159 | 3,426 | 0 |
+| rcc_path_sel | 86,306 | 16,929 | 82 | 36,718 | 9,292 | 10 |
+| rcc_timer | 76,576 | 13,644 | 16 | 161,934 | 38,850 | 0 |
 
 The layout build's timer is larger because its tables fall below the size that the RAM wrapper maps to macros, so they are built in flops.
 
 | Worst end points of the full build (register, failing bits) | Slack | Start |
 |---|---|---|
-| pacer ready-list write buffer address (281) | -90.5 ps | level-0 executor class |
-| pacer ready-list write buffer data (361) | -89.7 ps | level-0 executor class |
-| context store result (17) | -84.4 ps | rate stage limits |
-| level-0 lag (43) | -82.3 ps | level-0 cursor |
-| rate stage window (15) | -76.4 ps | rate stage limits |
-| grant pacer deficit (18) | -69.2 ps | grant pacer turn |
-| grant scheduler slot outputs (88) | -66.7 ps | slots' granted bytes |
-| path selector probe wrap bits (25) | -53.0 ps | probe destination |
-| level-0 accumulator (13) | -51.0 ps | level-0 cursor |
-| level-0 cursor (4) | -46.2 ps | level-0 cursor |
+| pacer level-1 head RAM address (55) | -153.4 ps | level-1 fence |
+| pacer level-1 start pending (1) | -75.0 ps | level-1 fence |
+| pacer ready-list segment heads (14) | -70.2 ps | level-0 insert queue count |
+| level-0 accumulator (29) | -58.7 ps | level-0 cursor |
+| context store FB RAM row (2) | -49.8 ps | arbiter pipeline read |
+| ingress bank count (1) | -33.7 ps | feedback skid buffer data |
+| pacer level-1 load (1) | -30.2 ps | level-1 fence |
+| level-0 lag (8) | -24.2 ps | level-0 cursor |
+| pacer level-1 head RAM row (1) | -21.5 ps | level-1 fence |
+| ingress hold (1) | -18.6 ps | feedback skid buffer data |
 
 ## Known issues
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists none on this tree.
 
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 90.5 ps (890 failing end points, the table under Synthesis by unit gives the worst) and the layout build by 252.2 ps, worst in the context store's FB reservation count from its result register (the shared write buffer's release), then the rate stage's window recurrence (-156.2 ps) and the arbiter's credit difference from the context word (-138.1 ps) (`make synth`). By the synthesis's layout estimate the full build misses by 3 ps and the layout build meets the clock by 60 ps. Synthesized alone at the full configuration, the units gave: grant pacer +33.1 ps, grant scheduler -39.0 ps, transmit arbiter -2.3 ps, rate unit +148.7 ps, path selector +23.8 ps, ingress +82.1 ps. Full-build figures vary by up to about 150 ps between runs of the same RTL while the clock is missed, because the synthesis relaxes other paths then.
-- `make pnr` was run on this tree unit by unit for eight of the nine units, which pass. The transmit pacer (342,527 cells synthesized at the layout size) was not laid out on it, so the default `make pnr` over every unit has not passed. `make eqcheck` and `make gatesim` were not run on this tree.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +57.5 ps, the grant scheduler +66.6 ps, the transmit pacer -57.1 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
+- The transmit pacer misses setup after layout by 13.2 ps at the slow corner (total -32.5 ps, `make pnr PNR_UNITS=rcc_tx_pacer`), on a path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes, and the other eight units pass. This was the second layout of the pacer at this clock (the first, on older RTL, missed by 322.8 ps). Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round. `make pnr` was run unit by unit with `PNR_UNITS`, each unit on the RTL of this tree, not as one run over all nine.
+- `make eqcheck` was not run on this tree. Each unit's routed netlist was proved equal to its RTL within `make pnr`, and the top's own logic between the units was last proved on an older tree.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
-- `make gatesim GATE_CASES=test_grant_cut`, which runs the pull-mode case alone from unknown state, has not been run. In the default run it follows the reset-value case, so registers without reset start from the values that case left.
-- The whole suite has not been run with random initial values (`make test INIT=random`). In such runs the testbench starts the clock low with reset asserted, which removed the cycle-0 stops, and 20 modules passed on seeds 1 to 3 (`make test INIT=random TESTS=<module> SEED=n`). Other runs keep the clock starting high, because with the clock started low test_pacer_rules.test_time_write_listed fails its service bound after a time-base write (three flows of class 2 due and credited for 337 to 454 cycles against a bound of 133), also on the pacer RTL from before this tree's pacer changes. That failure has not been traced to the design or the testbench.
+- The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
+- The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
