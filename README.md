@@ -89,7 +89,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9970 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
 | Feedback events per cycle, same run | 0.9968 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
 | Worst feedback latency, transfer to FB write (FB_LAT_MAX), 8-class run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
-| Worst wait of a due flow against its service bound, same run | 51,577 against 85,479 cycles | within the bound | `make test`, test_throughput.test_throughput |
+| Worst wait of a due flow against its service bound, same run | 51,577 against 81,364 cycles | within the bound | `make test`, test_throughput.test_throughput |
 | Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
 | Worst feedback latency, runs of 48 distinct flows of one bank | 12 cycles | 16 cycles | `make test`, test_bank_runs.test_bank_run_long |
 | Worst feedback latency, RTS and RX_PROG on every cycle for 20,000 cycles with the grant scheduler's promotions, releases and relists and feedback beats between them | 14 cycles | 16 cycles | `make test`, test_receive_load.test_receive_load_latency |
@@ -124,7 +124,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
-| Line and branch coverage of rtl/ | 99.2% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%) except rcc_rate_unit.sv at 75.0% of lines, because its exclusion of the table functions, which run only at elaboration, still named their old lines. In the same run test_csr.test_counter_wrap failed under Verilator, which could not reach the counters it deposits. Both were fixed after the run, and the two affected coverage runs were repeated alone, not the whole step | 90%, every cover point | `make coverage` |
+| Line and branch coverage of rtl/ | 99.4% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%). In the same run test_pacing_bank.test_crowded_slot_one_bank failed under coverage, as in `make test`, before it was listed as a known issue | 90%, every cover point | `make coverage` |
 | Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
 
 ### Layout by unit
