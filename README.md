@@ -119,7 +119,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Layout build size | 1,026,553 cells, 224,454 registers, 110 macros, 292,121 um2 | | same run |
 | Layout of units of the layout build at 450 MHz, slow (WC) and fast (BC) corners after extraction: setup WC / hold BC, cells and macros after layout | rcc_ingress +106.3 / +11.8 ps (16,687 cells), rcc_grant_pacer +263.9 / +7.7 ps (38,944 cells), rcc_path_sel +322.6 / +7.7 ps (40,374 cells, 10 macros), rcc_tx_arbiter +92.6 / +6.8 ps (72,043 cells), rcc_csr +383.6 / +10.5 ps (85,791 cells), rcc_grant_sched +230.9 / +9.6 ps (147,109 cells, 8 macros), rcc_timer +76.0 / +10.4 ps (174,520 cells), rcc_ctx_store +6.1 / +8.6 ps (330,255 cells, 48 macros); each with 0 unrouted nets, 0 router DRC violations and its routed netlist proved equal to its RTL (the context store's proof took 1,993 s) | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Layout of the transmit pacer (layout build) | setup WC -13.2 ps (total -32.5 ps), hold BC +9.5 ps, 385,479 cells and 44 macros after layout, 0 unrouted nets, 0 router DRC violations, routed netlist proved equal to its RTL (4,120 s). The failing path runs from the input bank_ok_i through the pop choice to the output pop_flow_o | no negative slack, no violation, proved | `make pnr PNR_UNITS=rcc_tx_pacer` |
-| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | not run on this tree (on an older tree every unit and the top's own logic were proved) | every unit proved | `make eqcheck` |
+| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s), in three runs of the target that each named some of the units with `EQ_UNITS` | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_grant_cut alone passed with every control output known in every cycle after reset (8,958 ns of simulated time), on the tree before the path selector, arbiter and grant changes of the timing table below (5,164 s). The default run of both cases was not made on this tree | pass | `make gatesim GATE_CASES=test_grant_cut` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
@@ -181,7 +181,6 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - test_pacing_bank.test_crowded_slot_one_bank fails its service-bound check since the scoreboard takes the bound's L as the specification gives it (64 cycles, plus 16 only through level 1) and no longer adds 19 cycles and 2 cycles per listed flow of the class. Two decisions of class 0 in the crowded slot of one bank come 8 and 1 cycles past the bound (flow 688, due from cycle stamp 1,116,740, decided at 1,117,067: 327 cycles against 319). Whether the design is late or the bound lacks a term for the release of a crowded slot was not traced. The test stays in the suite (`make test`, test_pacing_bank).
 - Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +57.5 ps, the grant scheduler +66.6 ps, the transmit pacer -57.1 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
 - The transmit pacer misses setup after layout by 13.2 ps at the slow corner (total -32.5 ps, `make pnr PNR_UNITS=rcc_tx_pacer`), on a path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes, and the other eight units pass. This was the second layout of the pacer at this clock (the first, on older RTL, missed by 322.8 ps). Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round. `make pnr` was run unit by unit with `PNR_UNITS`, each unit on the RTL of this tree, not as one run over all nine.
-- `make eqcheck` was not run on this tree. Each unit's routed netlist was proved equal to its RTL within `make pnr`, and the top's own logic between the units was last proved on an older tree.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
