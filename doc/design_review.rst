@@ -1262,3 +1262,51 @@ synthesis of the first build.
        alone, and the step picks among them (assertion floor_slot_p).
      - ``make synth SYNTH_TOP=rcc_tx_pacer``, test_tx_pacer,
        test_ready_hazard.
+
+Tighter checks and layout
+-------------------------
+
+The testbench's bounds were set against the specification's figures, so
+that no check is looser than the figure it measures, and every unit was laid
+out on the RTL of this tree. These are the findings. SB1 and SB3 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SB1
+     - With the service bound's L at 64 cycles (plus 16 only through level
+       1), where the scoreboard had added 19 cycles and 2 cycles per listed
+       flow of the class, two decisions of the crowded slot of one bank
+       came 8 and 1 cycles past the bound (flow 688, 327 cycles against
+       319). Either the design is late or the bound lacks a term for the
+       release of a crowded slot. Not traced.
+     - medium
+     - Open. The case is listed in dv/known_issues.txt.
+     - test_pacing_bank.test_crowded_slot_one_bank (fails).
+   * - SB2
+     - The testbench's periodic starvation check compared a flow's last
+       decision with the current cycle, so right after a stretch of low
+       tready it flagged flows whose decisions, made on time, still waited
+       in the output queue. Whether a check cycle fell there moved with the
+       cycle at which a test started, so the result changed with the clock
+       start. A testbench fault, not the design's.
+     - medium
+     - The check judges a flow only up to the last cycle by which every
+       pass shows at the port, and the clock starts low in every run.
+     - test_pacer_rules.test_time_write_listed, with either clock start
+       and from random initial values.
+   * - SB3
+     - After layout the transmit pacer misses setup at the slow corner by
+       13.2 ps from the input bank_ok_i, through the pop choice, to the
+       output pop_flow_o (the path of RL32, which made it meet in
+       synthesis).
+     - medium
+     - Open. Taking bank_ok_i from a register or registering the pop cuts
+       the path, and moves the bank hold or the pop by a cycle.
+     - ``make pnr PNR_UNITS=rcc_tx_pacer`` (fails on setup only).
