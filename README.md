@@ -117,8 +117,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Full build size | 1,019,102 cells, 208,599 registers, 386 macros, 1,204,615 um2 | | `make synth` |
 | Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -251.8 ps, 257 failing end points, total -11.4 ns; the layout estimate misses the clock by 60.2 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
 | Layout build size | 1,026,553 cells, 224,454 registers, 110 macros, 292,121 um2 | | same run |
-| Layout of units of the layout build at 450 MHz, slow (WC) and fast (BC) corners after extraction: setup WC / hold BC, cells and macros after layout | rcc_ingress +106.3 / +11.8 ps (16,687 cells), rcc_grant_pacer +263.9 / +7.7 ps (38,944 cells), rcc_path_sel +322.6 / +7.7 ps (40,374 cells, 10 macros), rcc_tx_arbiter +92.6 / +6.8 ps (72,043 cells), rcc_csr +383.6 / +10.5 ps (85,791 cells), rcc_grant_sched +230.9 / +9.6 ps (147,109 cells, 8 macros), rcc_timer +76.0 / +10.4 ps (174,520 cells), rcc_ctx_store +6.1 / +8.6 ps (330,255 cells, 48 macros); each with 0 unrouted nets, 0 router DRC violations and its routed netlist proved equal to its RTL (the context store's proof took 1,993 s) | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
-| Layout of the transmit pacer (layout build) | setup WC -13.2 ps (total -32.5 ps), hold BC +9.5 ps, 385,479 cells and 44 macros after layout, 0 unrouted nets, 0 router DRC violations, routed netlist proved equal to its RTL (4,120 s). The failing path runs from the input bank_ok_i through the pop choice to the output pop_flow_o | no negative slack, no violation, proved | `make pnr PNR_UNITS=rcc_tx_pacer` |
+| Layout of each unit of the layout build at 450 MHz, setup and hold at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | eight of nine units pass. The transmit pacer misses setup at WC by 13.2 ps (total -32.5 ps) from the input bank_ok_i through the pop choice to the output pop_flow_o, and passes every other check. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s), in three runs of the target that each named some of the units with `EQ_UNITS` | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_grant_cut alone passed with every control output known in every cycle after reset (8,958 ns of simulated time), on the tree before the path selector, arbiter and grant changes of the timing table below (5,164 s). The default run of both cases was not made on this tree | pass | `make gatesim GATE_CASES=test_grant_cut` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
