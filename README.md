@@ -67,7 +67,7 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores, the whole CI run took 96 minutes (.ci/run, its steps sharing the cores in one make, while layout runs of single units took two to three more cores), on this tree before its last Makefile change and the coverage fixes. It passed lint, elab, every test (227 passed, 0 failed), every proof and every mutant row, and failed at the coverage step on the two faults that the results table gives. That is above the half hour that CI aims at. The two long throughput runs take 40 to 45 minutes each in the simulator, and in that run their coverage runs only started after 65 minutes, because the mutant rows had taken the job slots that freed while the coverage models were built. The mutant rows of `make ci` now start only once the top-level coverage models are built, so that the long coverage runs start first. This ordering has not yet been timed in a CI run.
+On a clean clone with 8 cores, the whole CI run (.ci/run, its steps sharing the cores in one make) took 69 minutes on this tree, while an equivalence run took two more cores, with the mutant rows waiting for the top-level coverage models so that the long coverage runs start first. It passed lint, elab, every proof and every mutant row, and failed make test and make coverage on test_pacing_bank.test_crowded_slot_one_bank alone, which was then listed as a known issue. That is above the half hour that CI aims at. The two long throughput runs take 33 to 45 minutes each in the simulator.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
@@ -205,4 +205,4 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The default `make gatesim` (the reset-value case followed by the pull-mode case, about an hour and 11 GB) was not run on this tree. Only the pull-mode case alone was run, on the tree before the path selector, arbiter and grant changes (see the results table).
 - The specification gives two figures for how far ahead level 0 takes a time (960 cycles in Timing bounds, 1,019 in Pacer levels), and the 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use 960 and the service bound. Which figures the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- On a clean clone with 8 cores, CI takes about 96 minutes, above the half hour that it aims at. The measured run was slowed by the late start of the long coverage runs, which the last Makefile change addresses (see Running).
+- On a clean clone with 8 cores, CI takes about 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
