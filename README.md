@@ -67,7 +67,7 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores, the whole CI run (.ci/run, its steps sharing the cores in one make) took 69 minutes on this tree, while an equivalence run took two more cores, with the mutant rows waiting for the top-level coverage models so that the long coverage runs start first. It passed lint, elab, every proof and every mutant row, and failed make test and make coverage on test_pacing_bank.test_crowded_slot_one_bank alone, which was then listed as a known issue. That is above the half hour that CI aims at. The two long throughput runs take 33 to 45 minutes each in the simulator.
+On a clean clone with 8 cores, the whole CI run (.ci/run, its steps sharing the cores in one make, with the mutant rows waiting for the top-level coverage models so that the long coverage runs start first) took 48 minutes on this tree and passed: lint, elab, every test but test_pacing_bank.test_crowded_slot_one_bank, which is a listed known issue (226 passed), every proof, every mutant row and coverage. An earlier run on the same RTL, before that case was listed, took 69 minutes while an equivalence run took two more cores. Both are above the half hour that CI aims at. The two long throughput runs take 33 to 45 minutes each in the simulator.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
@@ -123,7 +123,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
-| Line and branch coverage of rtl/ | 99.4% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%). In the same run test_pacing_bank.test_crowded_slot_one_bank failed under coverage, as in `make test`, before it was listed as a known issue | 90%, every cover point | `make coverage` |
+| Line and branch coverage of rtl/ | 99.4% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%). test_pacing_bank.test_crowded_slot_one_bank, a listed known issue, failed under coverage as in `make test` | 90%, every cover point | `make coverage` |
 | Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
 
 ### Layout by unit
@@ -205,4 +205,4 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The default `make gatesim` (the reset-value case followed by the pull-mode case, about an hour and 11 GB) was not run on this tree. Only the pull-mode case alone was run, on the tree before the path selector, arbiter and grant changes (see the results table).
 - The specification gives two figures for how far ahead level 0 takes a time (960 cycles in Timing bounds, 1,019 in Pacer levels), and the 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use 960 and the service bound. Which figures the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- On a clean clone with 8 cores, CI takes about 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
+- On a clean clone with 8 cores, CI takes 48 to 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
