@@ -6,6 +6,9 @@ from cocotbext.axi.constants import AxiResp
 from .desc import CmdOp, Mode, Policy, READ_WORDS, cmd_args_word, unpack_read
 from .model import TimeBase, interval_in_bound
 
+# The command bound of Flow commands. A test measures it from the CMD_OP
+# write's response to the read that finds the command done.
+COMMAND_CYCLES = 256
 OKAY = AxiResp.OKAY
 SLVERR = AxiResp.SLVERR
 

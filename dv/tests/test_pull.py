@@ -6,7 +6,7 @@ from tb.desc import (CmdOp, DecKind, Drop, FbType, Mode, Policy, cmd_args_word, 
                      pack_req, seq_add)
 from tb.env import figure
 from tb.model import TX_PIPE_DEPTH
-from tb.regs import Regs
+from tb.regs import COMMAND_CYCLES, Regs
 
 MTU = 4096
 
@@ -14,8 +14,6 @@ MTU = 4096
 # (Timing bounds)
 DUE_BOUND = 64
 LEVEL0_SPAN = 1020  # Timing bounds
-# The command bound of Flow commands
-COMMAND_CYCLES = 256
 
 
 async def wait_for(env, predicate, limit, step=5):

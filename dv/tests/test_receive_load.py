@@ -10,6 +10,7 @@ from tb.env import figure
 from tb.loopback import LoopbackRxModel
 from tb.ports import ReadyWatch
 from tb.readback import quiesce
+from tb.regs import COMMAND_CYCLES
 from tb.rx_model import CNT_GRANTS, CNT_RX_DROPS, CNT_WRITEOFF, rts_word, rx_prog_word
 from tb.timeouts import Loss, wait_for
 
@@ -23,9 +24,6 @@ SCRATCH_FLOW = 0x03FF
 RECEIVE_CLASSES = 8
 RECEIVE_PER_CLASS = 16
 SENDER_FLOWS = 24
-# The command bound of Flow commands, measured from the CMD_OP write's
-# response to the read that found it done
-COMMAND_CYCLES = 256
 
 # READY BOUND
 # An input port refuses a beat only while a beat taken there would have more

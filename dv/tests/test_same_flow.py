@@ -7,6 +7,7 @@ from tb.bench import adopt_intervals, bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, Drop, FbType, Mode, Policy, cmd_args_word, pack_fb, pack_req, seq_add
 from tb.env import figure
 from tb.readback import ReadbackStats, check_readback, quiesce, read_clear_of_passes
+from tb.regs import COMMAND_CYCLES
 
 MTU = 4096
 STAMP_MASK = 0xFFFFFFFF
@@ -14,9 +15,6 @@ RUN = 20
 # A MODIFY run outlasts the 256 cycles in which the command must complete,
 # so the command lands inside it even at one beat per cycle
 MODIFY_RUN = 300
-# The command bound of Flow commands. The measured time runs from the CMD_OP
-# write's response to the read that found it done, so it is the longer one.
-COMMAND_CYCLES = 256
 SCRATCH_FLOW = 0x3FFF
 SENDER_CLASS = dict(target_delay=600, md_shift=3, ai_rate=rate_raw(0.5), ai_window=512,
                     rate_max=rate_raw(200), rate_min=rate_raw(6), window_max=96 * MTU,

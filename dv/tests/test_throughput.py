@@ -10,6 +10,7 @@ from tb.desc import DecKind, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
 from tb.env import CLOCK_PERIOD_NS, figure
 from tb.flow_setup import setup_flows
 from tb.model import interval_in_bound
+from tb.regs import COMMAND_CYCLES
 
 MTU = 4096
 TARGET = 0.98
@@ -91,7 +92,7 @@ async def full_load(dut, seed, one_class):
     slowest = await setup_flows(env, classes, rate_raw(255))
     setup_cycles = sim_cycle() - setup_start
     figure("throughput_setup_cycles_per_flow", f"{setup_cycles / len(flows):.1f}")
-    figure("throughput_setup_slowest_command_cycles", slowest, "<=256")
+    figure("throughput_setup_slowest_command_cycles", slowest, f"<={COMMAND_CYCLES}")
     figure("throughput_setup_wall_seconds", f"{time.time() - setup_wall:.0f}")
     # Some flows of one class move to sender mode before anything is posted
     marked_class = 0 if one_class else MARKED_CLASS
