@@ -323,10 +323,10 @@
 
 /* READ DATA */
 /* CMD_DATA word k holds bits [32k+31:32k] of {TX, FB}, FB in the low bits. */
-#define RCC_CTX_BITS              711u
-#define RCC_CTX_WORDS             23u
-#define RCC_CTX_FB_BITS           464u
-#define RCC_CTX_TX_LSB            464u
+#define RCC_CTX_BITS                719u
+#define RCC_CTX_WORDS               23u
+#define RCC_CTX_FB_BITS             468u
+#define RCC_CTX_TX_LSB              468u
 
 #define RCC_CTX_FB_VALID_LSB        0u
 #define RCC_CTX_FB_VALID_WIDTH      1u
@@ -370,30 +370,34 @@
 #define RCC_CTX_FB_LAST_PROG_WIDTH  32u
 #define RCC_CTX_FB_INTERVAL_LSB     424u
 #define RCC_CTX_FB_INTERVAL_WIDTH   40u
+#define RCC_CTX_FB_RTS_CNT_LSB      464u
+#define RCC_CTX_FB_RTS_CNT_WIDTH    4u
 
-#define RCC_CTX_TX_GEN_LSB          464u
+#define RCC_CTX_TX_GEN_LSB          468u
 #define RCC_CTX_TX_GEN_WIDTH        8u
-#define RCC_CTX_TX_BUSY_LSB         472u
+#define RCC_CTX_TX_BUSY_LSB         476u
 #define RCC_CTX_TX_BUSY_WIDTH       1u
-#define RCC_CTX_TX_SND_NXT_LSB      473u
+#define RCC_CTX_TX_SND_NXT_LSB      477u
 #define RCC_CTX_TX_SND_NXT_WIDTH    32u
-#define RCC_CTX_TX_SND_MAX_LSB      505u
+#define RCC_CTX_TX_SND_MAX_LSB      509u
 #define RCC_CTX_TX_SND_MAX_WIDTH    32u
-#define RCC_CTX_TX_DEMAND_SENT_LSB  537u
+#define RCC_CTX_TX_DEMAND_SENT_LSB  541u
 #define RCC_CTX_TX_DEMAND_SENT_WIDTH 32u
-#define RCC_CTX_TX_ELIG_LSB         569u
+#define RCC_CTX_TX_ELIG_LSB         573u
 #define RCC_CTX_TX_ELIG_WIDTH       32u
-#define RCC_CTX_TX_ELIG_FRAC_LSB    601u
+#define RCC_CTX_TX_ELIG_FRAC_LSB    605u
 #define RCC_CTX_TX_ELIG_FRAC_WIDTH  24u
-#define RCC_CTX_TX_LAST_LEN_LSB     625u
+#define RCC_CTX_TX_LAST_LEN_LSB     629u
 #define RCC_CTX_TX_LAST_LEN_WIDTH   14u
-#define RCC_CTX_TX_PATH_LSB         639u
+#define RCC_CTX_TX_PATH_LSB         643u
 #define RCC_CTX_TX_PATH_WIDTH       4u
-#define RCC_CTX_TX_LAST_SEND_LSB    643u
+#define RCC_CTX_TX_LAST_SEND_LSB    647u
 #define RCC_CTX_TX_LAST_SEND_WIDTH  32u
-#define RCC_CTX_TX_REWIND_CNT_LSB   675u
+#define RCC_CTX_TX_REWIND_CNT_LSB   679u
 #define RCC_CTX_TX_REWIND_CNT_WIDTH 4u
-#define RCC_CTX_TX_IDLE_SINCE_LSB   679u
+#define RCC_CTX_TX_IDLE_SINCE_LSB   683u
 #define RCC_CTX_TX_IDLE_SINCE_WIDTH 32u
+#define RCC_CTX_TX_RTS_CNT_LSB      715u
+#define RCC_CTX_TX_RTS_CNT_WIDTH    4u
 
 #endif /* RCC_REGS_H */
