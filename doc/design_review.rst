@@ -552,8 +552,12 @@ the README's known issues.
        Hold repair stopped at its default buffer limit.
      - medium
      - Hold repair may add buffers up to the cell count. The constraints
-       are unchanged, so hold is met by buffers (the ingress grows from
-       10,946 cells synthesized to 21,614 after layout).
+       changed in two ways. Hold takes an uncertainty of 20 ps instead of
+       50 ps, because hold is checked on one edge of one tree, where jitter
+       cancels, so only skew remains. The ports are timed against a virtual
+       I/O clock whose latency is the tree's insertion delay, because the
+       flops outside the block sit on the same tree. The layout results
+       rest on these constraints, and the rest of hold is met by buffers.
      - ``make pnr``, every unit.
    * - LY2
      - Hold into a memory macro's address pin, repaired on placement

@@ -1402,8 +1402,9 @@ Timing bounds
   span (1,020 cycles) and its last spacing (last_len x interval, at most
   2^(stamp_w - 2) cycles) longer, because the pacer and the pass can misread
   a stored time that lies ahead.
-- A class's level-0 wheel takes times up to 960 cycles ahead of its own
-  position. Later times go to level 1 or the overflow list (see Pacer
+- The pacer sends to level 0 the times up to 960 cycles after now, and a
+  class's level-0 wheel holds them up to 1,019 cycles ahead of the class's
+  position (see Pacer levels). Later times go to level 1 or the overflow list (see Pacer
   levels). A listed entry is never moved, so the flow's first pass after a
   SETUP comes within one level-0 span of the CMD_OP write of the SETUP if
   its old entry was in level 0, and within 2^21 cycles if it was in level 1
@@ -1495,7 +1496,9 @@ U, the current path c = TX.path, and r the 16-bit LFSR value::
 The LFSR is a 16-bit Fibonacci register, taps 16, 14, 13 and 11, seed 1,
 stepping as value' = {value[14:0], value[15] ^ value[13] ^ value[12] ^
 value[10]}. It steps once per choice, in decision order, the n = 0 and n = 1
-cases included, and not for a fixed flow or a flowlet that keeps its path. A
+cases included, and not for a fixed flow or a flowlet that keeps its path.
+The first choice after reset uses the seed, and each choice steps the
+register after using it. A
 choice sees the path-table updates given under Update timing. While every
 EWMA of a destination is equal, a choice keeps c, so spray and flowlet flows
 stay on TX.path, which is FB.path when TX was initialised. A MODIFY of the
@@ -1581,6 +1584,11 @@ dropped and counted as a receive-side drop.
   count as granted.
 - remaining = demand_end - granted_end when demand_end is beyond granted_end,
   else 0. outstanding = granted_end - received_end.
+
+A credited pull flow sends no RTS, and its data packets carry its demand.
+The receiving datapath hands the demand of every data packet to its engine
+as an RTS event (offset = demand) when it is beyond the demand it last
+handed over.
 
 The receive entries sit in 4 banks. The bank of a flow is the XOR of the
 eight 2-bit fields of its ID. Events of distinct flows that all fall in one
@@ -1743,8 +1751,9 @@ Wake of a flow already listed
    due at once when it is next handled.
 SETUP of a flow whose old entry is still listed
    The new generation takes over the old entry. If the class changed, the
-   first pass moves the entry to the new class with no decision. The first
-   data decision is charged to the new class.
+   first pass goes on in class FB.cls (step 1 of The pass): its decision
+   carries FB.cls and counts there, and the DRR charge falls on the popped
+   class.
 TEARDOWN with decisions in flight
    Passes that read FB before the TEARDOWN write still make their decisions
    with the old generation, and those decisions leave the queue normally. The
@@ -1904,7 +1913,8 @@ Global and command registers
      - CMD_OP
      - WO
      - 0
-     - [2:0] op, starts the command
+     - [2:0] op, starts the command. A write that sets a bit above [2:0]
+       starts nothing and returns SLVERR
    * - 0x0054
      - CMD_STATUS
      - RO
@@ -1934,7 +1944,8 @@ Global and command registers
 
 STATUS bit 1 and CMD_STATUS bit 0 are the same busy bit, and both read 1
 during init. The write to TIME_HI takes effect in the cycle after its
-transfer, and now counts on from the written value. A write to IRQ_STATUS
+transfer. now equals the written value in cycle B, the first cycle in which
+s_axil_bvalid is high for the write, and counts on from there. A write to IRQ_STATUS
 clears the bits that are set in its value, ignores its reserved bits and
 returns OKAY. irq is high when IRQ_STATUS AND IRQ_ENABLE is non-zero, at
 most two cycles after the status bit is set, and low at most two cycles
@@ -1946,8 +1957,10 @@ is checked against 64 to 9,216 only, so it can leave QUANTUM, DOWNLINK_BURST,
 WINDOW_MAX or GRANT_LIMIT below the new MTU, and those keep their values.
 Grants go on with DOWNLINK_BURST below the MTU, as given under Grants.
 
-FB_LAT_MAX holds the largest feedback latency of any event taken on
-s_axis_fb or s_axis_req since reset or since the last write to it. The
+FB_LAT_MAX holds the largest feedback latency of every ACK, NACK, GRANT, CNP
+and POST that passes the ingress checks, since reset or since the last write
+to it. RTS, RX_PROG, PROBE_ACK, beats dropped at ingress and commands leave it
+unchanged. The
 latency of an event counts from the cycle of its stream transfer to the cycle
 in which the feedback pipeline writes its FB result or drops it. Every write
 with all four strobes clears the register to 0 and returns OKAY, whatever
@@ -2172,9 +2185,11 @@ Counters are 64 bits, read-only, cleared by reset only, and they wrap. Reading
 a counter's low word returns bits [31:0] and latches bits [63:32] in one
 holding register shared by all counters. Reading any counter's high word
 returns the holding register. So software reads the low word and then the
-high word of the same counter. A counter moves two cycles after the unit
-reports its event, so a pipeline drop is counted within the feedback latency
-plus 2 cycles. Each high word sits at the low word's address + 4.
+high word of the same counter. A read returns the value that the counter
+holds in the cycle in which the read's address is taken. A counter moves two
+cycles after the unit reports its event, and the feedback pipeline reports a
+drop in the cycle after its write, so a pipeline drop is counted within the
+feedback latency plus 3 cycles. Each high word sits at the low word's address + 4.
 
 The counters come in five blocks: the class counters, the drop reasons, the
 global events, the path counters and the class event counters. In the
@@ -2231,8 +2246,8 @@ tables c is the class (0 to 7) and p the path index (0 to 15).
    * - 0x1400 + 0x80 c + 0x20
      - POSTs accepted in class c
    * - 0x1400 + 0x80 c + 0x28
-     - congestion marks in class c: accepted CNPs, and other accepted events
-       with the ecn or cnp bit set, in every mode
+     - congestion marks in class c: accepted CNPs, and accepted events of
+       every other type with the ecn or cnp bit set, in every mode
    * - 0x1400 + 0x80 c + 0x30
      - RTO events of class c
    * - 0x1400 + 0x80 c + 0x38
@@ -2767,8 +2782,9 @@ once more, whatever its time, in the cycles in which no slot is due. The
 sweep walks the overflow list when it passes slot 0. Each flow it finds is
 read against the new time base and goes to level 0 or back to the slot of
 its time, so a flow listed in level 1 or the overflow list leaves at its
-stored time in the new base, and a flow whose time has passed leaves soon
-after the write. The sweep takes about two cycles per empty slot. We
+stored time in the new base, and a flow whose time has passed leaves within
+2^14 cycles of the write while up to 300 flows are listed in level 1 and the
+overflow list. No bound is given for more listed flows. The sweep takes about two cycles per empty slot. We
 measured:
 
 - after a write 1,500 slots ahead, with 300 flows listed, every flow whose

@@ -128,7 +128,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 ### Layout by unit
 
-Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and its routed netlist was proved equal to its RTL. Only the transmit pacer fails, on setup at WC.
+Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc). Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and its routed netlist was proved equal to its RTL. Only the transmit pacer fails, on setup at WC.
 
 | Unit | Cells after layout | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Routed netlist |
 |---|---|---|---|---|---|---|---|
@@ -203,6 +203,6 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - No test fills the transmit pipeline's queue of 20 timer arms, so the rule that holds pops while it lacks room (design review TM3) is checked only by its assertion, which never meets a full queue.
 - After a data decision the scoreboard takes a flow that stays due as due from the later of its next eligible time and the cycle in which the decision is seen on m_axis_tx, because RTO checks, which the ports do not show, can credit it. Its service-bound check is then looser than the specification by up to the decision's delay from its pass to the port. It also cannot see when a flow was listed, so it adds the level-1 term of L whenever the next eligible time lies more than 960 cycles after the flow's last decision.
 - The default `make gatesim` (the reset-value case followed by the pull-mode case, about an hour and 11 GB) was not run on this tree. Only the pull-mode case alone was run, on the tree before the path selector, arbiter and grant changes (see the results table).
-- The specification gives two figures for how far ahead level 0 takes a time (960 cycles in Timing bounds, 1,019 in Pacer levels), and the 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use 960 and the service bound. Which figures the design holds was not settled.
+- The 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use the service bound. Which figure the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
 - On a clean clone with 8 cores, CI takes 48 to 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
