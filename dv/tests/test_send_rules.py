@@ -1,0 +1,106 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.bench import adopt_intervals, bench, rate_raw
+from tb.desc import DecKind, Mode, seq_add, seq_gt, seq_max
+from tb.env import figure
+
+RCC_BUILD = "layout"
+
+MTU = 4096
+
+
+async def wait_for(env, predicate, limit, step=5):
+    start = env.cycle
+    while not predicate():
+        if env.cycle - start > limit:
+            return False
+        await ClockCycles(env.dut.clk, step)
+    return True
+
+
+def flow_log(env, flow):
+    """Decisions of one flow as (ts, decision)."""
+    log = []
+
+    def listen(dec, ts, state):
+        if dec.flow == flow:
+            log.append((ts, dec))
+
+    env.scoreboard.listeners.append(listen)
+    return log
+
+
+# WINDOW BELOW ONE MTU
+def window_floor(env):
+    """Credit of sender and hybrid flows as if the window were never below one MTU.
+
+    A sender or hybrid flow with backlog can always send one packet, so its
+    limit is snd_una + max(window, MTU). The model's own limit stays the
+    tighter one wherever the window reaches an MTU.
+    """
+    model = env.model
+    plain = model.credit_ok
+
+    def credit_ok(state, end, mode, ts=None):
+        if plain(state, end, mode, ts):
+            return True
+        if mode not in (Mode.SENDER, Mode.HYBRID):
+            return False
+        if mode == Mode.HYBRID and seq_gt(end, state.grant_end):
+            return False
+        mtu = max(model.mtus(ts)) if ts is not None else model.mtu
+        return not seq_gt(end, seq_add(state.snd_una, mtu))
+
+    model.credit_ok = credit_ok
+
+
+def in_flight_log(env, flow):
+    """Largest end - snd_una of the flow's data decisions, with snd_una as the model has it."""
+    worst = [0]
+
+    def listen(dec, ts, state):
+        if dec.flow == flow and dec.kind == DecKind.DATA:
+            worst[0] = max(worst[0], (dec.seq + dec.len - state.snd_una) & 0xFFFFFFFF)
+
+    env.scoreboard.listeners.append(listen)
+    return worst
+
+
+async def send_all(env, flow, posted, limit, name):
+    """Every posted byte sent and acknowledged within limit cycles."""
+    state = env.model.flow(flow)
+    done = await wait_for(env, lambda: state.snd_una == posted, limit)
+    figure(f"{name}_bytes_sent", state.snd_max, f"{posted}")
+    figure(f"{name}_bytes_acknowledged", state.snd_una, f"{posted}")
+    if not done:
+        env.scoreboard.error(f"flow {flow}: {state.snd_max} of {posted} bytes sent and "
+                             f"{state.snd_una} acknowledged after {limit} cycles (window "
+                             f"{state.window}, MTU {env.model.mtu})")
+    return done
+
+
+async def end_checks(env, flows):
+    if not await env.drain(limit=20000, quiet_cycles=1500):
+        env.scoreboard.error("traffic did not drain")
+    env.scoreboard.check_quiet()
+    for flow in flows:
+        await env.regs.check_flow(flow)
+
+
+@cocotb.test()
+async def test_window_below_mtu(dut):
+    """A sender flow whose window (class BDP 1,000) is below the MTU sends its whole backlog,
+    never more than max(window, MTU) in flight."""
+    env, datapath, rx, host = await bench(dut, seed=1301, budget=40000, tx_stall=0.0)
+    window_floor(env)
+    await env.regs.set_class(0, bdp=1000)
+    flow = 0x0123
+    await env.regs.setup(flow, mode=Mode.SENDER, cls=0, dest=4, path=2, rate=rate_raw(64))
+    await adopt_intervals(env, [flow])
+    worst = in_flight_log(env, flow)
+    posted = host.post(flow, 20000)
+    await send_all(env, flow, posted, 8000, "sender_window_below_mtu")
+    figure("sender_window_below_mtu_in_flight_max", worst[0], f"<={max(1000, MTU)}")
+    await end_checks(env, [flow])
+    env.finish()
