@@ -104,3 +104,58 @@ async def test_window_below_mtu(dut):
     figure("sender_window_below_mtu_in_flight_max", worst[0], f"<={max(1000, MTU)}")
     await end_checks(env, [flow])
     env.finish()
+
+
+@cocotb.test()
+async def test_hybrid_window_below_mtu(dut):
+    """A hybrid flow whose window (class BDP 1,000) is below the MTU sends its unscheduled
+    1,000 bytes and then the rest on the grants of the demand that packet announced."""
+    env, datapath, rx, host = await bench(dut, seed=1302, budget=40000, tx_stall=0.0)
+    window_floor(env)
+    await env.regs.set_class(0, bdp=1000)
+    flow = 0x0234
+    await env.regs.setup(flow, mode=Mode.HYBRID, cls=0, dest=5, path=3, rate=rate_raw(64))
+    await adopt_intervals(env, [flow])
+    worst = in_flight_log(env, flow)
+    log = flow_log(env, flow)
+    posted = host.post(flow, 20000)
+    await send_all(env, flow, posted, 8000, "hybrid_window_below_mtu")
+    figure("hybrid_window_below_mtu_decisions",
+           " ".join(f"{DecKind(dec.kind).name}:{dec.seq}+{dec.len}" for _, dec in log[:8]))
+    figure("hybrid_window_below_mtu_in_flight_max", worst[0], f"<={max(1000, MTU)}")
+    await end_checks(env, [flow])
+    env.finish()
+
+
+@cocotb.test()
+async def test_mtu_write_above_window(dut):
+    """An MTU write from 4,096 to 8,192 above a live sender flow's window of 6,000 bytes:
+    the flow still sends its whole backlog, never more than max(window, MTU) in flight."""
+    env, datapath, rx, host = await bench(dut, seed=1303, budget=40000, tx_stall=0.0)
+    window_floor(env)
+    window = 6000
+    new_mtu = 2 * MTU
+    # AI_WINDOW 0 keeps the window at the BDP, and QUANTUM covers the new MTU
+    await env.regs.set_class(0, bdp=window, quantum=new_mtu, ai_window=0)
+    flow = 0x0345
+    await env.regs.setup(flow, mode=Mode.SENDER, cls=0, dest=6, path=4, rate=rate_raw(64))
+    await adopt_intervals(env, [flow])
+    state = env.model.flow(flow)
+    worst = in_flight_log(env, flow)
+
+    # The first packet fills the window, and the flow sleeps until its ACK
+    datapath.hold(flow)
+    posted = host.post(flow, 40000)
+    if not await wait_for(env, lambda: state.decisions >= 1, 2000):
+        env.scoreboard.error("the first packet was not sent")
+    await ClockCycles(dut.clk, 300)
+    if state.decisions != 1:
+        env.scoreboard.error(f"{state.decisions} packets sent in a window of {window} bytes, "
+                             f"expected 1")
+    await env.regs.set_mtu(new_mtu)
+    await ClockCycles(dut.clk, 20)
+    datapath.release(flow)
+    await send_all(env, flow, posted, 8000, "mtu_write_above_window")
+    figure("mtu_write_above_window_in_flight_max", worst[0], f"<={max(window, new_mtu)}")
+    await end_checks(env, [flow])
+    env.finish()
