@@ -2,8 +2,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import adopt_intervals, bench, rate_raw
-from tb.desc import DecKind, Mode, seq_add, seq_gt, seq_max
+from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add, seq_gt, seq_max
 from tb.env import figure
+from tb.model import FRAC
 
 RCC_BUILD = "layout"
 
@@ -158,4 +159,57 @@ async def test_mtu_write_above_window(dut):
     await send_all(env, flow, posted, 8000, "mtu_write_above_window")
     figure("mtu_write_above_window_in_flight_max", worst[0], f"<={max(window, new_mtu)}")
     await end_checks(env, [flow])
+    env.finish()
+
+
+# PACING FROM THE FIRST DATA PACKET
+@cocotb.test()
+async def test_first_packet_after_rts(dut):
+    """With BDP 0 a POST makes a pull flow send an RTS first. Its GRANT comes 200 to 2,000
+    cycles later, and the second data packet still leaves one spacing after the first."""
+    env, datapath, rx, host = await bench(dut, seed=1304, budget=40000, tx_stall=0.0,
+                                          receiver=False)
+    await env.regs.set_class(0, bdp=0)
+    spacing = 150  # cycles per 4,096-byte packet
+    delays = {0x0111: 200, 0x0222: 900, 0x0333: 2000}
+    flows = list(delays)
+    for index, flow in enumerate(flows):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=0, dest=7 + index, path=index,
+                             rate=rate_raw(MTU / spacing))
+    await adopt_intervals(env, flows)
+    logs = {flow: flow_log(env, flow) for flow in flows}
+    for flow in flows:
+        host.post(flow, 2 * MTU)
+    if not await wait_for(env, lambda: all(logs[f] for f in flows), 1000):
+        env.scoreboard.error("not every flow announced its demand")
+        env.finish()
+        return
+
+    # The first pass found no credit and sent the RTS, which initialised TX
+    for flow in flows:
+        rts_ts, rts = logs[flow][0]
+        if rts.kind != DecKind.RTS or rts.demand != 2 * MTU:
+            env.scoreboard.error(f"flow {flow}: first decision {rts}, expected an RTS of "
+                                 f"{2 * MTU}")
+        word = pack_fb(FbType.GRANT, flow, gen=env.model.flow(flow).gen, offset=2 * MTU)
+        env.after(max(1, rts_ts + delays[flow] - env.now()),
+                  lambda word=word: env.send_fb(word))
+    if not await wait_for(env, lambda: all(len(logs[f]) >= 3 for f in flows),
+                          max(delays.values()) + 1000):
+        env.scoreboard.error("not every flow sent both packets after its GRANT")
+
+    for flow in flows:
+        data = [(ts, dec) for ts, dec in logs[flow] if dec.kind == DecKind.DATA]
+        if len(data) < 2:
+            continue
+        interval = env.model.flow(flow).interval_raw
+        # The first data packet restarts the eligible time, so the second waits one spacing
+        least = -(-MTU * interval // FRAC) if interval is not None else spacing
+        gap = data[1][0] - data[0][0]
+        figure(f"first_packet_after_rts_gap_{delays[flow]}", gap, f">={least}")
+        if gap < least:
+            env.scoreboard.error(f"flow {flow}: GRANT {delays[flow]} cycles after the RTS, "
+                                 f"data packets {gap} cycles apart, spacing {least} (RTS at "
+                                 f"{logs[flow][0][0]}, data at {data[0][0]} and {data[1][0]})")
+    await end_checks(env, flows)
     env.finish()
