@@ -213,3 +213,53 @@ async def test_first_packet_after_rts(dut):
                                  f"{logs[flow][0][0]}, data at {data[0][0]} and {data[1][0]})")
     await end_checks(env, flows)
     env.finish()
+
+
+# GENERATION WRAP
+@cocotb.test()
+async def test_setup_generation_wrap(dut):
+    """A flow set up 256 more times, with a transmit pass after every SETUP, gets its first
+    generation back and still sends a new POST from offset 0 in an unscheduled window."""
+    env, datapath, rx, host = await bench(dut, seed=1305, budget=400000, tx_stall=0.0,
+                                          receiver=False)
+    flow = 0x0155
+    args = dict(mode=Mode.PULL, cls=0, dest=9, path=5, rate=rate_raw(200))
+    await env.regs.setup(flow, **args)
+    state = env.model.flow(flow)
+    first_gen = state.gen
+    host.post(flow, 30000)
+    if not await wait_for(env, lambda: env.model.flow(flow).snd_una == 30000, 4000):
+        env.scoreboard.error(f"first generation sent {state.snd_max} and had "
+                             f"{state.snd_una} of 30000 bytes acknowledged")
+    await ClockCycles(dut.clk, 200)
+
+    # Each SETUP's pass comes within one level-0 span of its CMD_OP write, finds
+    # nothing posted and makes no decision
+    for _ in range(256):
+        await env.regs.teardown(flow, **args)
+        await env.regs.setup(flow, **args)
+        await env.idle(1100)
+    state = env.model.flow(flow)
+    figure("generation_after_256_setups", state.gen, f"{first_gen}")
+    if state.gen != first_gen:
+        env.scoreboard.error(f"generation {state.gen} after 256 more setups, expected "
+                             f"{first_gen}")
+
+    log = flow_log(env, flow)
+    post_cycle = env.cycle
+    host.post(flow, 20000)
+    await wait_for(env, lambda: state.snd_una == 20000, 5000)
+    data = [dec for _, dec in log if dec.kind == DecKind.DATA]
+    figure("generation_wrap_bytes_sent", sum(dec.len for dec in data), "20000")
+    figure("generation_wrap_first_seq", data[0].seq if data else "none", "0")
+    if not data or data[0].seq != 0 or state.snd_una != 20000:
+        result = await env.regs.read_flow(flow)
+        env.scoreboard.error(
+            f"after the POST of 20,000 bytes {len(data)} data decisions in "
+            f"{env.cycle - post_cycle} cycles, first seq "
+            f"{data[0].seq if data else None}, snd_una {state.snd_una} (READ: TX gen "
+            f"{result.tx.gen} snd_nxt {result.tx.snd_nxt}, FB gen {result.fb.gen} grant_end "
+            f"{result.fb.grant_end})")
+    await end_checks(env, [flow])
+    await env.regs.check_counters(classes=[0])
+    env.finish()
