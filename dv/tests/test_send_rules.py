@@ -263,3 +263,78 @@ async def test_setup_generation_wrap(dut):
     await end_checks(env, [flow])
     await env.regs.check_counters(classes=[0])
     env.finish()
+
+
+# RATE CHANGE BY MODIFY
+# Service bound W of a lone pull flow of a lone class: L = 64 + 16 (the flow
+# was listed through level 1, far ahead at the old rate) and K = 4 x 1 - 1.
+# No other class has flows and no bank is held, so the other terms are 0.
+LONE_FLOW_BOUND = 64 + 16 + 3
+
+
+def spacing_cycles(env, flow, length=MTU):
+    """Whole cycles of one packet's spacing, at most, by the flow's rate or read-back interval."""
+    _, high = env.model.interval_bounds(env.model.flow(flow))
+    return -(-length * high // FRAC)
+
+
+async def rate_change(env, host, flow, old_spacing, new_spacing, packets):
+    """Post, MODIFY 300 cycles after the first packet, and return (first ts, MODIFY time, log)."""
+    args = dict(mode=Mode.PULL, cls=0, dest=10, path=6)
+    await env.regs.setup(flow, rate=rate_raw(MTU / old_spacing), **args)
+    await adopt_intervals(env, [flow])
+    log = flow_log(env, flow)
+    host.post(flow, packets * MTU)
+    if not await wait_for(env, lambda: log, 1000, step=1):
+        env.scoreboard.error(f"flow {flow}: first packet not sent")
+        return None, None, log
+    first = log[0][0]
+    await ClockCycles(env.dut.clk, max(1, first + 300 - env.now()))
+    result = await env.regs.modify(flow, rate=rate_raw(MTU / new_spacing), **args)
+    await adopt_intervals(env, [flow])
+    return first, result.issue_now, log
+
+
+@cocotb.test()
+async def test_modify_raises_rate(dut):
+    """A MODIFY from one packet per 12,000 cycles to one per 100, 300 cycles after the first
+    packet, reaches the very next packet: it leaves within W of the later of its new eligible
+    time and 16 cycles after the MODIFY. A MODIFY that lowers the rate from one packet per
+    2,000 cycles to one per 8,000 holds the next packet to the new eligible time."""
+    env, datapath, rx, host = await bench(dut, seed=1306, budget=60000, tx_stall=0.0)
+    raised, lowered = 0x0166, 0x0277
+
+    first, modified, log = await rate_change(env, host, raised, 12000, 100, 3)
+    if first is not None:
+        due = max(first + spacing_cycles(env, raised), modified + 16)
+        await wait_for(env, lambda: len(log) >= 3, 14000)
+        if len(log) < 2:
+            env.scoreboard.error(f"flow {raised}: no packet after the MODIFY")
+        else:
+            second = log[1][0]
+            figure("modify_raise_second_packet_after_due", second - due,
+                   f"<={LONE_FLOW_BOUND}")
+            if second - due > LONE_FLOW_BOUND:
+                env.scoreboard.error(
+                    f"flow {raised}: rate raised by a MODIFY at {modified}, 300 cycles after "
+                    f"the first packet at {first}; the second left at {second}, "
+                    f"{second - due} cycles after it was due at {due} (W {LONE_FLOW_BOUND})")
+    await end_checks(env, [raised])
+
+    first, modified, log = await rate_change(env, host, lowered, 2000, 8000, 2)
+    if first is not None:
+        state = env.model.flow(lowered)
+        least, _ = env.model.next_elig_bounds(state)
+        await wait_for(env, lambda: len(log) >= 2, 10000)
+        if len(log) < 2:
+            env.scoreboard.error(f"flow {lowered}: no packet after the MODIFY")
+        else:
+            second = log[1][0]
+            figure("modify_lower_second_packet_after_eligible", second - least,
+                   f">=0 and <={LONE_FLOW_BOUND}")
+            if not 0 <= second - least <= LONE_FLOW_BOUND:
+                env.scoreboard.error(
+                    f"flow {lowered}: rate lowered by a MODIFY at {modified}; the second "
+                    f"packet left at {second}, eligible at {least} by the new rate")
+    await end_checks(env, [lowered])
+    env.finish()
