@@ -2,9 +2,14 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import adopt_intervals, bench, rate_raw
-from tb.desc import DecKind, FbType, Mode, pack_fb, seq_add, seq_gt, seq_max
-from tb.env import figure
-from tb.model import FRAC
+from tb.counters import FAIL_THRESHOLD, PROBE_INTERVAL
+from tb.datapath import Host
+from tb.desc import DecKind, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
+from tb.env import Env, figure
+from tb.flow_setup import setup_flows
+from tb.model import FRAC, TX_PIPE_DEPTH
+from tb.path_model import PathChecker
+from tb.regs import Regs
 
 RCC_BUILD = "layout"
 
@@ -337,4 +342,152 @@ async def test_modify_raises_rate(dut):
                     f"flow {lowered}: rate lowered by a MODIFY at {modified}; the second "
                     f"packet left at {second}, eligible at {least} by the new rate")
     await end_checks(env, [lowered])
+    env.finish()
+
+
+# PROBES AND UNREACHABLE PASSES UNDER LOAD
+LINE_RATE = 0xDE000000
+RTO_MIN = 2000
+RTO_MAX = 4000
+# A check acts within 8,192 cycles of its time, with room for the checks of the
+# other failing flows (Timer unit and RTO)
+RTO_LATE = 8192 + 1024
+FAR = 1 << 62
+# Probe spacing: the walk may miss an interval by about 8 cycles where it
+# changes destination (Path choice), and a probe enters the output queue only
+# in a cycle in which no pass pushes a decision, up to one pass length
+# (TxPipeDepth + 1 cycles) after it is offered (Output queue)
+PROBE_WALK_SLACK = 8
+PROBE_ENTRY_SLACK = TX_PIPE_DEPTH + 1
+DECISION_TARGET = 0.98
+
+
+async def path_bench(dut, seed, budget):
+    """Environment with the path selector model and no datapath, so that nothing is
+    acknowledged unless the test does it."""
+    env = Env(dut, seed=seed, tx_stall=0.0, grant_stall=0.0, cycle_budget=budget)
+    await env.start()
+    checker = PathChecker(env)
+    probes = []
+    checker.probe_listeners.append(lambda dec, ts: probes.append((ts, dec.dest, dec.path)))
+    return env, checker, Host(env), probes
+
+
+async def take_paths_down(env, checker, host, probes, dest, paths, cls, first_flow):
+    """RTO checks fail the paths of dest at FAIL_THRESHOLD 1.
+
+    One fixed pull flow of cls per path sends a packet that is never
+    acknowledged. Returns when every path has been probed, or None.
+    """
+    regs = env.regs
+    await regs.wr(FAIL_THRESHOLD, 1)
+    checker.threshold = 1
+    # RTO_MIN first, so that each write stays within the other's bound
+    await regs.wr(Regs.cls_reg(cls, Regs.CLS_SENDER["rto_min"]), RTO_MIN)
+    await regs.wr(Regs.cls_reg(cls, Regs.CLS_SENDER["rto_max"]), RTO_MAX)
+    env.model.classes[cls].rto_min = RTO_MIN
+    env.model.classes[cls].rto_max = RTO_MAX
+    flows = [first_flow + index for index in range(len(paths))]
+    for flow, path in zip(flows, paths):
+        await regs.setup(flow, mode=Mode.PULL, cls=cls, policy=Policy.FIXED, path=path,
+                         dest=dest, rate=rate_raw(32))
+    for flow in flows:
+        host.post(flow, MTU)
+    await ClockCycles(env.dut.clk, 50)
+    first_send = env.now()
+    for path in paths:
+        checker.mark_down(dest, path, first_send + RTO_MIN, FAR)
+
+    def probed():
+        return {path for _, probe_dest, path in probes if probe_dest == dest}
+
+    limit = env.cycle + 2 * (RTO_MAX + RTO_LATE)
+    while probed() != set(paths) and env.cycle < limit:
+        await ClockCycles(env.dut.clk, 100)
+    if probed() != set(paths):
+        env.scoreboard.error(f"probes reached only paths {sorted(probed())} of {paths}")
+        return None
+    for path in paths:
+        first = min(ts for ts, probe_dest, probe_path in probes
+                    if (probe_dest, probe_path) == (dest, path))
+        checker.up_changes[(dest, path)][-1] = (first_send + RTO_MIN, first, False)
+    return flows
+
+
+async def load_classes(env, classes, count, first_flow):
+    """count line-rate pull flows spread over classes, set up with nothing posted, in classes
+    whose unscheduled window is 2^30 bytes."""
+    for cls in classes:
+        await env.regs.set_class(cls, bdp=1 << 30)
+    flows = [first_flow + index for index in range(count)]
+    by_class = {}
+    for index, flow in enumerate(flows):
+        by_class.setdefault(classes[index % len(classes)], []).append(flow)
+    await setup_flows(env, by_class, LINE_RATE)
+    return flows
+
+
+def decision_log(env):
+    """Pass times of every data and RTS decision, with their classes."""
+    log = []
+    env.scoreboard.listeners.append(lambda dec, ts, state: log.append((ts, dec.cls)))
+    return log
+
+
+@cocotb.test()
+async def test_probe_under_load(dut):
+    """Four failed paths of one destination are probed once per PROBE_INTERVAL while 64
+    line-rate pull flows in classes 0 to 6 keep a decision leaving in every cycle."""
+    env, checker, host, probes = await path_bench(dut, seed=1307, budget=90000)
+    interval = 400
+    dest, paths = 30, [0, 1, 2, 3]
+    await env.regs.wr(PROBE_INTERVAL, interval)
+    # The load flows are set up while the port is quiet, and posted later
+    load = await load_classes(env, list(range(7)), 64, 128)
+    if await take_paths_down(env, checker, host, probes, dest, paths, 7, 900) is None:
+        env.finish()
+        return
+    await ClockCycles(dut.clk, 3 * interval)
+    idle_probes = [ts for ts, _, _ in probes]
+    idle_gap = max(b - a for a, b in zip(idle_probes[-4:], idle_probes[-3:]))
+    figure("probe_spacing_unloaded", idle_gap, f"{interval}")
+
+    log = decision_log(env)
+    for flow in load:
+        host.post(flow, 1 << 29)
+    await ClockCycles(dut.clk, 500)
+    start = env.now()
+    await ClockCycles(dut.clk, 12000)
+    end = env.now()
+
+    taken = len([ts for ts, _ in log if start <= ts < end])
+    shown = [(ts, d, p) for ts, d, p in probes if start <= ts < end]
+    rate = (taken + len(shown)) / (end - start)
+    figure("probe_load_decisions_per_cycle", f"{rate:.3f}", f">={DECISION_TARGET}")
+    if rate < DECISION_TARGET:
+        env.scoreboard.error(f"{rate:.3f} decisions per cycle over {end - start} cycles of "
+                             f"load, target {DECISION_TARGET}")
+
+    # Every stretch of the window holds a probe, in destination then path order
+    before = [ts for ts, _, _ in probes if ts < start]
+    times = [before[-1] if before else start] + [ts for ts, _, _ in shown] + [end]
+    gaps = [b - a for a, b in zip(times, times[1:])]
+    longest = interval + PROBE_WALK_SLACK + PROBE_ENTRY_SLACK
+    shortest = interval - PROBE_ENTRY_SLACK
+    figure("probes_under_load", len(shown), f"about {(end - start) // interval}")
+    figure("probe_gap_under_load_max", max(gaps), f"<={longest}")
+    if max(gaps) > longest:
+        env.scoreboard.error(f"{len(shown)} probes in {end - start} cycles of load, longest "
+                             f"gap {max(gaps)} cycles, PROBE_INTERVAL {interval} (bound "
+                             f"{longest})")
+    inner = gaps[1:-1]
+    if inner and min(inner) < shortest:
+        env.scoreboard.error(f"probes {min(inner)} cycles apart under load, PROBE_INTERVAL "
+                             f"{interval} (bound {shortest})")
+    order = sorted((dest, path) for path in paths)
+    for (_, d, p), (_, next_d, next_p) in zip(shown, shown[1:]):
+        want = order[(order.index((d, p)) + 1) % len(order)]
+        if (next_d, next_p) != want:
+            env.scoreboard.error(f"probe of {next_d}/{next_p} after {d}/{p}, expected "
+                                 f"{want[0]}/{want[1]}")
     env.finish()
