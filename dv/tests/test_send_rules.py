@@ -491,3 +491,86 @@ async def test_probe_under_load(dut):
             env.scoreboard.error(f"probe of {next_d}/{next_p} after {d}/{p}, expected "
                                  f"{want[0]}/{want[1]}")
     env.finish()
+
+
+# CLASS SHARE WHILE ONE CLASS MAKES NO DECISION
+# With equal QUANTUM every class with due flows gets one pop per round. If each
+# pass of class 0 without a decision still took a whole turn, classes 1 to 3
+# would keep 3 of every 4 pops, so 0.75 of the rate they had alone is the least
+# that the class scheduling rules allow them. Passes refunded in full should
+# leave them more.
+SHARE_FLOOR = 0.75
+SMALL_MTU = 256
+
+
+def class_rate(log, classes, start, end):
+    """Data and RTS decisions of the classes per cycle, by pass time, in [start, end)."""
+    return len([ts for ts, cls in log if cls in classes and start <= ts < end]) / (end - start)
+
+
+async def small_packet_classes(env):
+    """MTU and every QUANTUM at 256 bytes."""
+    await env.regs.set_mtu(SMALL_MTU)
+    for cls in range(8):
+        await env.regs.set_class(cls, quantum=SMALL_MTU)
+
+
+@cocotb.test()
+async def test_class_share_without_decisions(dut):
+    """One ACK per cycle for 4,000 cycles wakes 64 class-0 pull flows that have nothing left
+    to send, while 24 line-rate pull flows of classes 1 to 3 keep m_axis_tx busy: classes 1
+    to 3 keep their share by QUANTUM."""
+    env, checker, host, probes = await path_bench(dut, seed=1308, budget=80000)
+    await small_packet_classes(env)
+    packets = 160
+    idle_class = list(range(256, 256 + 64))
+    others = [1, 2, 3]
+    await env.regs.set_class(0, bdp=packets * SMALL_MTU)
+    busy = await load_classes(env, others, 24, 512)
+    await setup_flows(env, {0: idle_class}, LINE_RATE)
+
+    # Class 0 sends everything it has, and none of it is acknowledged
+    sent = {}
+    env.scoreboard.listeners.append(
+        lambda dec, ts, state: sent.__setitem__((dec.flow, dec.seq + dec.len), ts)
+        if dec.cls == 0 and dec.kind == DecKind.DATA else None)
+    for flow in idle_class:
+        host.post(flow, packets * SMALL_MTU)
+    total = len(idle_class) * packets
+    if not await wait_for(env, lambda: len(sent) >= total, 3 * total, step=50):
+        env.scoreboard.error(f"class 0 sent {len(sent)} of {total} packets")
+        env.finish()
+        return
+
+    log = decision_log(env)
+    for flow in busy:
+        host.post(flow, 1 << 22)
+    await ClockCycles(dut.clk, 500)
+    start = env.now()
+    await ClockCycles(dut.clk, 2000)
+    before = class_rate(log, others, start, env.now())
+    figure("share_classes_1_to_3_before_acks", f"{before:.3f}")
+
+    # One ACK per cycle, each acknowledging one more packet of a class-0 flow
+    acks = []
+    env.fb_listeners.append(lambda desc, reason, cycle: acks.append(env.model.time.now(cycle))
+                            if desc.kind == FbType.ACK else None)
+    count = 4000
+    for index in range(count):
+        flow = idle_class[index % len(idle_class)]
+        end = SMALL_MTU * (index // len(idle_class) + 1)
+        env.send_fb(pack_fb(FbType.ACK, flow, gen=env.model.flow(flow).gen, offset=end,
+                            ts_echo=sent[(flow, end)], dest=0, path=0))
+    await wait_for(env, lambda: len(acks) >= count, 3 * count, step=20)
+    first, last = acks[0], acks[-1]
+    during = class_rate(log, others, first, last)
+    zero = class_rate(log, [0], first, last)
+    figure("share_ack_cycles", last - first, f"{count} ACKs")
+    figure("share_classes_1_to_3_during_acks", f"{during:.3f}",
+           f">={SHARE_FLOOR * before:.3f}")
+    figure("share_class_0_decisions_during_acks", f"{zero:.3f}", "0")
+    if during < SHARE_FLOOR * before:
+        env.scoreboard.error(f"classes 1 to 3 made {during:.3f} decisions per cycle while the "
+                             f"ACKs woke class 0, {before:.3f} before, floor "
+                             f"{SHARE_FLOOR} of it")
+    env.finish()
