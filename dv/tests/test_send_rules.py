@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import adopt_intervals, bench, rate_raw
-from tb.counters import FAIL_THRESHOLD, PROBE_INTERVAL
+from tb.counters import FAIL_THRESHOLD, PROBE_INTERVAL, UNREACH_RETRY
 from tb.datapath import Host
 from tb.desc import DecKind, FbType, Mode, Policy, pack_fb, seq_add, seq_gt
 from tb.env import Env, figure
@@ -392,7 +392,7 @@ async def take_paths_down(env, checker, host, probes, dest, paths, cls, first_fl
         await regs.setup(flow, mode=Mode.PULL, cls=cls, policy=Policy.FIXED, path=path,
                          dest=dest, rate=rate_raw(32))
     for flow in flows:
-        host.post(flow, MTU)
+        host.post(flow, env.model.mtu)
     await ClockCycles(env.dut.clk, 50)
     first_send = env.now()
     for path in paths:
@@ -573,4 +573,68 @@ async def test_class_share_without_decisions(dut):
         env.scoreboard.error(f"classes 1 to 3 made {during:.3f} decisions per cycle while the "
                              f"ACKs woke class 0, {before:.3f} before, floor "
                              f"{SHARE_FLOOR} of it")
+    env.finish()
+
+
+@cocotb.test()
+async def test_class_share_while_unreachable(dut):
+    """Every path of a destination is down, and spray flows of class 0 to it pass without a
+    decision (16 flows at UNREACH_RETRY 1, then 64 at UNREACH_RETRY 64), while 24 line-rate
+    pull flows of classes 1 to 3 keep m_axis_tx busy: classes 1 to 3 keep their share by
+    QUANTUM."""
+    env, checker, host, probes = await path_bench(dut, seed=1309, budget=90000)
+    await small_packet_classes(env)
+    await env.regs.wr(PROBE_INTERVAL, 300)
+    dest = 40
+    others = [1, 2, 3]
+    await env.regs.set_class(0, bdp=1 << 30)
+    busy = await load_classes(env, others, 24, 512)
+    phases = {1: list(range(700, 716)), 64: list(range(600, 664))}
+    for flows in phases.values():
+        for index, flow in enumerate(flows):
+            await env.regs.setup(flow, mode=Mode.PULL, cls=0, policy=Policy.SPRAY,
+                                 path=index % 16, dest=dest, rate=LINE_RATE)
+    if await take_paths_down(env, checker, host, probes, dest, list(range(16)), 4,
+                             900) is None:
+        env.finish()
+        return
+    checker.allow_unseen_steps()
+
+    # Passes that find no path up make no decision, so the flows of the destination
+    # are never due
+    unreachable = [flow for flows in phases.values() for flow in flows]
+
+    def never_due(cycle):
+        for flow in unreachable:
+            env.model.flow(flow).sendable_since = None
+
+    env.cycle_hooks.append(never_due)
+    log = decision_log(env)
+    for flow in busy:
+        host.post(flow, 1 << 22)
+    await ClockCycles(dut.clk, 500)
+
+    for retry, flows in phases.items():
+        start = env.now()
+        await ClockCycles(dut.clk, 2000)
+        before = class_rate(log, others, start, env.now())
+        await env.regs.wr(UNREACH_RETRY, retry)
+        for flow in flows:
+            host.post(flow, 1 << 20)
+        await ClockCycles(dut.clk, 200)
+        start = env.now()
+        await ClockCycles(dut.clk, 4000)
+        during = class_rate(log, others, start, env.now())
+        figure(f"share_classes_1_to_3_before_unreachable_{len(flows)}_flows", f"{before:.3f}")
+        figure(f"share_classes_1_to_3_unreachable_{len(flows)}_flows_retry_{retry}",
+               f"{during:.3f}", f">={SHARE_FLOOR * before:.3f}")
+        if during < SHARE_FLOOR * before:
+            env.scoreboard.error(f"classes 1 to 3 made {during:.3f} decisions per cycle while "
+                                 f"{len(flows)} class-0 flows found no path (UNREACH_RETRY "
+                                 f"{retry}), {before:.3f} before, floor {SHARE_FLOOR} of it")
+        sent = [flow for flow in flows if env.model.flow(flow).decisions]
+        if sent:
+            env.scoreboard.error(f"flows {sent} of the unreachable destination sent data")
+        for flow in flows:
+            await env.regs.teardown(flow)
     env.finish()
