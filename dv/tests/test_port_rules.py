@@ -1,8 +1,11 @@
-import cocotb
-from cocotb.triggers import ClockCycles
+import time
 
-from tb.desc import CmdOp, Mode
-from tb.env import Env
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from tb.bench import adopt_intervals, bank_flows, bench, rate_raw
+from tb.desc import CmdOp, DecKind, FbType, Mode, pack_fb, pack_req
+from tb.env import Env, figure
 from tb.regs import COMMAND_CYCLES, Regs
 
 
@@ -43,4 +46,101 @@ async def test_cmd_op_none(dut):
 
     # The flow is untouched
     await regs.check_flow(flow)
+    env.finish()
+
+
+# BANK FED FROM BOTH PORTS
+MTU = 4096
+FLOOD_BANK = 6
+BANK_FLOWS = 32
+OTHER_FLOWS = 16
+FLOW_RATE = 32  # bytes per cycle, one MTU per 128 cycles
+PHASE_CYCLES = 12000
+# Posted on every flow, and credited whole by the unscheduled window of BDP
+POSTED = 1 << 29
+BDP = 1 << 30
+# Duplicates: a GRANT end below grant_end and a post_end below post_end
+DUPLICATE_GRANT = 1 << 20
+DUPLICATE_POST = 1000
+# No RTO check may act in the run, since nothing is acknowledged
+RTO_MIN = 1 << 22
+# The pops get one cycle in three of the bank whether one port or both feed
+# it, which is more than the flows' rate needs (one pop in four cycles), so
+# the flows send at their rate in both phases. The share allows for the
+# spacing windows that straddle the phase edges.
+SHARE = 0.9
+
+
+async def flood_ports(env, flows, ports, stop):
+    """Offer a duplicate GRANT on s_axis_fb and a duplicate POST on s_axis_req in every cycle."""
+    index = 0
+    while not stop():
+        await RisingEdge(env.dut.clk)
+        state = env.model.flow(flows[index % len(flows)])
+        index += 1
+        if "fb" in ports() and env.fb_source.count() < 2:
+            env.send_fb(pack_fb(FbType.GRANT, state.flow, gen=state.gen, offset=DUPLICATE_GRANT))
+        if "req" in ports() and env.req_source.count() < 2:
+            env.send_req(pack_req(state.flow, state.gen, DUPLICATE_POST))
+
+
+@cocotb.test()
+async def test_bank_fed_from_both_ports(dut):
+    """Duplicate events of one bank's flows on both stream ports in every cycle still leave the
+    pops one cycle in three of that bank, so its flows send at their rate as with one port."""
+    wall = time.time()
+    env, _, _, host = await bench(dut, seed=2102, budget=3 * PHASE_CYCLES + 30000,
+                                  tx_stall=0.0, grant_stall=0.0, receiver=False, ack=False)
+    await env.regs.set_class(0, bdp=BDP, rto_min=RTO_MIN)
+    flows = bank_flows(FLOOD_BANK, BANK_FLOWS, start=0x0400)
+    others = []
+    for bank in range(16):
+        if bank != FLOOD_BANK and len(others) < OTHER_FLOWS:
+            others += bank_flows(bank, 2, start=0x2000)
+    for index, flow in enumerate(flows + others):
+        await env.regs.setup(flow, mode=Mode.PULL, cls=0, dest=index % 16, path=index % 16,
+                             rate=rate_raw(FLOW_RATE))
+    await adopt_intervals(env, flows + others)
+    for flow in flows + others:
+        host.post(flow, POSTED)
+    await ClockCycles(dut.clk, 1000)
+
+    decisions = []
+
+    def on_decision(dec, ts, state):
+        if dec.kind == DecKind.DATA and dec.flow in flows:
+            decisions.append(ts)
+    env.scoreboard.listeners.append(on_decision)
+    env.scoreboard.flood_bank(FLOOD_BANK)
+
+    ports = {"now": ()}
+    phases = [("fb", ("fb",)), ("both", ("fb", "req"))]
+    done = [False]
+    cocotb.start_soon(flood_ports(env, flows, lambda: ports["now"], lambda: done[0]))
+    counts = {}
+    for name, open_ports in phases:
+        ports["now"] = open_ports
+        fb_before, req_before = env.fb_accepted, env.req_accepted
+        start = env.now()
+        await ClockCycles(dut.clk, PHASE_CYCLES)
+        end = env.now()
+        # Decisions of the phase still in flight show within the pass and queue depth
+        await ClockCycles(dut.clk, 64)
+        counts[name] = sum(1 for ts in decisions if start <= ts < end)
+        figure(f"bank_both_ports_{name}_decisions", counts[name])
+        figure(f"bank_both_ports_{name}_beats_fb_req",
+               f"{env.fb_accepted - fb_before} {env.req_accepted - req_before}")
+    done[0] = True
+
+    # The flows' own rate allows this many decisions in a phase
+    paced = BANK_FLOWS * PHASE_CYCLES * FLOW_RATE // MTU
+    figure("bank_both_ports_paced_decisions", paced)
+    figure("bank_both_ports_wall_seconds", f"{time.time() - wall:.0f}")
+    if counts["fb"] < SHARE * paced:
+        env.scoreboard.error(f"{counts['fb']} decisions of the bank's flows with s_axis_fb "
+                             f"alone, their rate gives {paced}")
+    if counts["both"] < SHARE * counts["fb"]:
+        env.scoreboard.error(f"{counts['both']} decisions of the bank's flows with both ports "
+                             f"fed, {counts['fb']} with s_axis_fb alone (at least {SHARE:.0%} "
+                             f"expected)")
     env.finish()
