@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles
 
 from tb.desc import CmdOp
 from tb.env import Env, figure
-from tb.rx_model import FRAC, SLOTS_PER_CLASS, RxDatapath, RxModel, rts_word
+from tb.rx_model import FRAC, SLOTS_PER_CLASS, RxDatapath, RxModel, rts_word, rx_prog_word
 
 RCC_BUILD = "layout"
 
@@ -36,8 +36,8 @@ async def wait_until(env, predicate, limit, step=10):
     return True
 
 
-def finish(env, rx, wall):
-    figure("grant_rules_wall_seconds", f"{time.time() - wall:.0f}")
+def finish(env, rx, wall, name):
+    figure(f"{name}_wall_seconds", f"{time.time() - wall:.0f}")
     env.log.info("grants %d, bytes %d, worst token-bucket excess %.1f bytes, most senders "
                  "with outstanding bytes per class %s", rx.grants_seen, rx.grant_bytes,
                  rx.bucket_worst / FRAC, rx.max_outstanding_senders)
@@ -129,4 +129,124 @@ async def test_slot_held_until_grant_received(dut):
                      attempt["sent"] - RX_PROG_DELAY[1], near, flow, entry.first_grant)
     figure("slot_held_most_senders_outstanding", rx.max_outstanding_senders[cls],
            f"limit {SLOTS_PER_CLASS}")
-    finish(env, rx, wall)
+    finish(env, rx, wall, "slot_held")
+
+
+# GRANT SPACING
+# 0.125 cycles per byte, so a grant of one MTU is followed by S = 512 cycles
+SPACED_INTERVAL = 0x00200000
+
+
+def spacing_of(length):
+    """S of Grants, ceil(len x GRANT_INTERVAL / 2^24) cycles."""
+    return -(-length * SPACED_INTERVAL // FRAC)
+
+
+def gaps(entry):
+    """Cycles between consecutive grants of a sender at the port, with the earlier length."""
+    grants = entry.grants
+    return [(later[0] - earlier[0], earlier[2]) for earlier, later in zip(grants, grants[1:])]
+
+
+SLOT_LOSS_GRANTS = 12
+
+
+@cocotb.test()
+async def test_grant_spacing_across_slot_loss(dut):
+    """A sender whose slot frees on completion after every grant and is promoted again by its
+    next RTS keeps S cycles between its grants."""
+    wall = time.time()
+    env, rx = await start(dut, seed=2202, budget=20000 + SLOT_LOSS_GRANTS * 1000)
+    await rx.configure(grant_interval=SPACED_INTERVAL)
+    cls = 3
+    sender = 300
+    await rx_setup(env, rx, sender, cls)
+
+    # Each grant is received at once and followed by an RTS for one MTU more, so
+    # the slot frees on completion and the sender is promoted again.
+    def on_grant(cycle, state, length):
+        if state.flow != sender:
+            return
+        env.send_fb(rx_prog_word(sender, SENDER_GEN, state.granted_end))
+        if len(state.grants) < SLOT_LOSS_GRANTS:
+            env.send_fb(rts_word(sender, SENDER_GEN, state.granted_end + MTU))
+    rx.grant_listeners.append(on_grant)
+    env.send_fb(rts_word(sender, SENDER_GEN, MTU))
+
+    entry = rx.entry(sender)
+    limit = SLOT_LOSS_GRANTS * (spacing_of(MTU) + 200)
+    if not await wait_until(env, lambda: len(entry.grants) >= SLOT_LOSS_GRANTS, limit):
+        env.scoreboard.error(f"{len(entry.grants)} grants of sender {sender} within {limit} "
+                             f"cycles, expected {SLOT_LOSS_GRANTS}")
+    seen = gaps(entry)
+    env.log.info("grants of sender %d at %s", sender, [cycle for cycle, _, _ in entry.grants])
+    figure("spacing_slot_loss_least_gap_cycles", min((gap for gap, _ in seen), default=0),
+           f"S {spacing_of(MTU)}")
+    # The receive model checks every gap against S as the grant leaves
+    finish(env, rx, wall, "spacing_slot_loss")
+
+
+# Runs of m_axis_grant_tready high and low
+READY_RUN = (100, 1500)
+STALL_RUN = (50, 450)
+STALL_CYCLES = 40000
+STALL_DEMAND = 1 << 30
+
+
+async def stall_grants(env, stop):
+    rng = env.rng
+    while not stop():
+        env.grant_sink.pause = False
+        await ClockCycles(env.dut.clk, rng.randint(*READY_RUN))
+        env.grant_sink.pause = True
+        await ClockCycles(env.dut.clk, rng.randint(*STALL_RUN))
+    env.grant_sink.pause = False
+
+
+@cocotb.test()
+async def test_grant_spacing_after_stall(dut):
+    """Grants of one sender keep S cycles apart at the port when m_axis_grant_tready was held
+    low for a while before them."""
+    wall = time.time()
+    env, rx = await start(dut, seed=2203, budget=STALL_CYCLES + 20000)
+    await rx.configure(grant_interval=SPACED_INTERVAL)
+    cls = 4
+    sender = 400
+    await rx_setup(env, rx, sender, cls)
+    datapath = RxDatapath(env, rx, delay=(40, 120))
+    datapath.enabled = {sender}
+
+    stalls = []
+
+    def watch(cycle):
+        paused = env.grant_sink.pause
+        if paused and (not stalls or stalls[-1][1] is not None):
+            stalls.append([cycle, None])
+        elif not paused and stalls and stalls[-1][1] is None:
+            stalls[-1][1] = cycle
+    env.cycle_hooks.append(watch)
+
+    env.send_fb(rts_word(sender, SENDER_GEN, STALL_DEMAND))
+    done = [False]
+    cocotb.start_soon(stall_grants(env, lambda: done[0]))
+    await ClockCycles(dut.clk, STALL_CYCLES)
+    done[0] = True
+
+    # Gaps across the end of a stall, the earlier grant held back by it or not. The
+    # hook sees the pause a cycle before tready follows it.
+    entry = rx.entry(sender)
+    after_stall = []
+    for (earlier, _, _), (later, _, _) in zip(entry.grants, entry.grants[1:]):
+        if any(earlier - 2 <= end <= later for _, end in stalls if end is not None):
+            after_stall.append(later - earlier)
+    figure("spacing_after_stall_grants", len(entry.grants))
+    figure("spacing_after_stall_stalls", len(stalls))
+    figure("spacing_after_stall_gaps_cycles", " ".join(str(gap) for gap in after_stall[:16]),
+           f"S {spacing_of(MTU)}")
+    figure("spacing_after_stall_least_gap_cycles", min(after_stall, default=0),
+           f"S {spacing_of(MTU)}")
+    if len(entry.grants) < 2 or not after_stall:
+        env.scoreboard.error(f"{len(entry.grants)} grants and no gap across the end of a "
+                             f"stall: the case did not arise")
+    # The receive model checks every gap against S as the grant leaves
+    finish(env, rx, wall, "spacing_after_stall")
