@@ -274,6 +274,12 @@ class RxModel:
         if excess > limit:
             self.error(f"grants exceed the token bucket by {(excess - limit) / FRAC:.1f} bytes")
 
+    def restart_bucket_check(self):
+        """Judge the token bucket from the next grant on, as after a DOWNLINK_RATE write whose
+        new value the model holds. The grants before then are not compared with later ones."""
+        self._bytes_sum = 0
+        self._bucket_min = None
+
     def rate_between(self, start_cycle, end_cycle):
         """Granted bytes per cycle over a span of output cycles."""
         total = sum(length for when, _, length in self.grant_log
