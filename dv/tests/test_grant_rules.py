@@ -250,3 +250,107 @@ async def test_grant_spacing_after_stall(dut):
                              f"stall: the case did not arise")
     # The receive model checks every gap against S as the grant leaves
     finish(env, rx, wall, "spacing_after_stall")
+
+
+# SHORTEST REMAINING FIRST WHILE THE BUCKET REFUSES
+# A bucket of one MTU that refills at a few bytes per cycle refuses most choices.
+SRPT_BURST = MTU
+SRPT_LIMIT = 1 << 30
+# Rounds of (class, DOWNLINK_RATE in bytes per cycle, senders as (demand, cycles
+# after the round's first RTS)). The long sender of a round goes on granting in
+# the later rounds, in its own class.
+SRPT_ROUNDS = [
+    (5, 24, [(200000, 0), (40000, 200)]),
+    (6, 8, [(200000, 0), (40000, 200)]),
+    (7, 64, [(60000, 0), (20000, 150), (45000, 300), (10000, 450), (30000, 600)]),
+]
+# A sender's RTS has been acted on this long after its transfer (as the grant
+# tests take it), and a grant chosen then is offered 4 cycles later.
+RTS_ACTED = 64
+CHOICE_TO_PORT = 4
+PROMOTION_ALLOWANCE = RTS_ACTED + CHOICE_TO_PORT
+
+
+class ShortestFirst:
+    """Every grant goes to an active sender with the smallest remaining.
+
+    A sender is taken as active once its RTS is PROMOTION_ALLOWANCE cycles
+    old, so a grant chosen before then may go to another. The remaining of
+    each sender is the receive model's as the grant leaves. That equals the one
+    at its choice, because each grant is answered by an RX_PROG to its end and
+    the bucket of one MTU lets no other grant of a sender with demand left
+    leave between a choice and the port.
+    """
+
+    def __init__(self, env, rx, senders):
+        self.env = env
+        self.rx = rx
+        self.senders = senders
+        self.wrong = []
+        self.grants = []
+        rx.grant_listeners.append(self.on_grant)
+
+    def on_grant(self, cycle, state, length):
+        if state.flow not in self.senders:
+            return
+        # The model has already moved granted_end by this grant
+        remaining = state.remaining() + length
+        self.grants.append((cycle, state.flow))
+        for flow in self.senders:
+            other = self.rx.entry(flow)
+            if flow == state.flow or other.rts_cycle is None or \
+                    cycle - other.rts_cycle < PROMOTION_ALLOWANCE:
+                continue
+            if 0 < other.remaining() < remaining:
+                self.wrong.append((cycle, state.flow, remaining, flow, other.remaining()))
+                self.env.scoreboard.error(f"grant to sender {state.flow} with {remaining} bytes "
+                                          f"remaining while sender {flow} has "
+                                          f"{other.remaining()}")
+                break
+
+
+@cocotb.test()
+async def test_srpt_while_bucket_refuses(dut):
+    """While the downlink bucket refuses most choices, every grant of a class goes to the sender
+    with the smallest remaining, so a short sender that arrives takes them from a long one."""
+    wall = time.time()
+    env, rx = await start(dut, seed=2204, budget=80000)
+    await rx.configure(grant_interval=0, downlink_burst=SRPT_BURST)
+    datapath = RxDatapath(env, rx, delay=(1, 1))
+    flow = 500
+    for cls, rate, plan in SRPT_ROUNDS:
+        senders = list(range(flow, flow + len(plan)))
+        flow += len(plan)
+        await rx.configure_class(cls, grant_limit=SRPT_LIMIT)
+        for sender in senders:
+            await rx_setup(env, rx, sender, cls)
+        await rx.configure(downlink_rate=rate << 24)
+        # A grant chosen before the write can leave CHOICE_TO_PORT cycles after it
+        await ClockCycles(dut.clk, CHOICE_TO_PORT + 4)
+        rx.restart_bucket_check()
+        # Every grant is received at once
+        datapath.enabled |= set(senders)
+        order = ShortestFirst(env, rx, senders)
+
+        first = env.cycle
+        for sender, (demand, after) in zip(senders, plan):
+            env.at(first + after, lambda sender=sender, demand=demand:
+                   env.send_fb(rts_word(sender, SENDER_GEN, demand)))
+        # The long sender of a two-sender round goes on after the round
+        waited = senders[1:] if len(plan) == 2 else senders
+        total = sum(demand for demand, _ in plan)
+        limit = 4 * total // rate
+        done = await wait_until(env, lambda: all(
+            rx.entry(f).received_end == rx.entry(f).demand_end and rx.entry(f).demand_end
+            for f in waited), limit)
+        if not done:
+            env.scoreboard.error(f"class {cls} at {rate} bytes per cycle: senders "
+                                 f"{[f for f in waited if rx.entry(f).remaining()]} not "
+                                 f"granted their demand within {limit} cycles")
+        names = {sender: chr(ord("A") + index) for index, sender in enumerate(senders)}
+        demands = " ".join(f"{names[s]}:{d}" for s, (d, _) in zip(senders, plan))
+        figure(f"srpt_bucket_class{cls}_rate{rate}_grants",
+               "".join(names[f] for _, f in order.grants[:48]), f"senders by demand {demands}")
+        figure(f"srpt_bucket_class{cls}_rate{rate}_wrong_grants",
+               f"{len(order.wrong)} of {len(order.grants)}", "0")
+    finish(env, rx, wall, "srpt_bucket")
