@@ -354,3 +354,95 @@ async def test_srpt_while_bucket_refuses(dut):
         figure(f"srpt_bucket_class{cls}_rate{rate}_wrong_grants",
                f"{len(order.wrong)} of {len(order.grants)}", "0")
     finish(env, rx, wall, "srpt_bucket")
+
+
+# RECEIVE ENTRY SET UP AGAIN IN ANOTHER CLASS
+FULL_LIMIT = 4096
+FULL_DEMAND = 1 << 30
+# Bucket 30, behind the active senders' bucket 29 once they hold a grant, so
+# these senders demote nobody and wait in the full class.
+WAITING_DEMAND = (1 << 30) + 4096
+LATE_DEMAND = (1 << 30) + 8192
+MOVED_DEMAND = 60000
+MOVED_GEN = 2
+# The specification gives no cycle count for a promotion. A sender's RTS has
+# been acted on within RTS_ACTED cycles of its transfer (as the grant tests
+# take it), its grant is offered CHOICE_TO_PORT cycles after the choice, and
+# the bucket, which the full class keeps below its depth, refills one MTU at
+# the reset DOWNLINK_RATE of 222 bytes per cycle in 19 cycles.
+BUCKET_REFILL = -(-MTU * (1 << 24) // 0xDE000000)
+PROMOTED_WITHIN = RTS_ACTED + CHOICE_TO_PORT + BUCKET_REFILL
+# How long the case waits for the moved sender before it frees a slot of the old class
+MOVED_WAIT = 6000
+
+
+@cocotb.test()
+async def test_rx_setup_new_class(dut):
+    """A sender listed in a full class and set up again in an empty one is promoted there at once,
+    and its stale listing in the old class neither grants it nor takes a slot there."""
+    wall = time.time()
+    env, rx = await start(dut, seed=2205, budget=30000)
+    old_cls, new_cls = 1, 6
+    await rx.configure_class(old_cls, grant_limit=FULL_LIMIT)
+    active = list(range(600, 600 + SLOTS_PER_CLASS))
+    moved, late = 620, 621
+    for flow in active + [moved, late]:
+        await rx_setup(env, rx, flow, old_cls)
+    datapath = RxDatapath(env, rx, delay=RX_PROG_DELAY)
+    datapath.enabled = set(active + [moved, late])
+    for flow in active:
+        env.send_fb(rts_word(flow, SENDER_GEN, FULL_DEMAND))
+    if not await wait_until(env, lambda: all(rx.entry(f).grants for f in active), 2000):
+        env.scoreboard.error("the eight senders of the full class were not all granted")
+
+    # Both wait in bucket 30 of the full class, the moved sender first
+    env.send_fb(rts_word(moved, SENDER_GEN, WAITING_DEMAND))
+    await ClockCycles(dut.clk, 20)
+    env.send_fb(rts_word(late, SENDER_GEN, LATE_DEMAND))
+    await ClockCycles(dut.clk, 500)
+    for flow in (moved, late):
+        if rx.entry(flow).grants:
+            env.scoreboard.error(f"sender {flow} granted in the full class, where it should "
+                                 f"wait")
+
+    # Set up again in the empty class, with a new generation learned from its RTS
+    result = await env.regs.command(CmdOp.RX_TEARDOWN, moved, check=False)
+    if result.error != rx.expect_teardown(moved):
+        env.scoreboard.error(f"RX_TEARDOWN of sender {moved}: error {result.error}")
+    await rx_setup(env, rx, moved, new_cls)
+    env.send_fb(rts_word(moved, MOVED_GEN, MOVED_DEMAND))
+    entry = rx.entry(moved)
+    await wait_until(env, lambda: entry.rts_cycle is not None, 100, step=1)
+    granted = await wait_until(env, lambda: entry.first_grant is not None, MOVED_WAIT)
+    wait = (entry.first_grant if granted else env.cycle) - entry.rts_cycle
+    figure("rx_setup_new_class_first_grant_cycles", wait if granted else f"none in {wait}",
+           f"<={PROMOTED_WITHIN}")
+    if not granted or wait > PROMOTED_WITHIN:
+        env.scoreboard.error(f"sender {moved} set up again in empty class {new_cls}: first grant "
+                             f"{wait} cycles after its RTS, bound {PROMOTED_WITHIN}"
+                             f"{'' if granted else ' (none yet)'}")
+
+    # A slot of the old class frees: the stale listing must not take it, so the
+    # sender behind it is promoted. The freed sender is held at its limit first,
+    # so that no grant of it can leave around its RX_TEARDOWN.
+    freed = active[0]
+    datapath.hold(freed)
+    freed_entry = rx.entry(freed)
+    await wait_until(env, lambda: freed_entry.outstanding() == FULL_LIMIT, 2000, step=1)
+    await ClockCycles(dut.clk, 8)
+    result = await env.regs.command(CmdOp.RX_TEARDOWN, freed, check=False)
+    if result.error != rx.expect_teardown(freed):
+        env.scoreboard.error(f"RX_TEARDOWN of sender {freed}: error {result.error}")
+    freed_at = env.cycle
+    late_entry = rx.entry(late)
+    promoted = await wait_until(env, lambda: late_entry.first_grant is not None, 2000, step=1)
+    late_wait = (late_entry.first_grant if promoted else env.cycle) - freed_at
+    figure("rx_setup_new_class_old_slot_to_next_cycles", late_wait, f"<={PROMOTED_WITHIN}")
+    if not promoted or late_wait > PROMOTED_WITHIN:
+        env.scoreboard.error(f"sender {late} waiting in class {old_cls} first granted {late_wait} "
+                             f"cycles after a slot freed there, bound {PROMOTED_WITHIN}")
+    if not await wait_until(env, lambda: entry.received_end == MOVED_DEMAND, 4000):
+        env.scoreboard.error(f"sender {moved} received {entry.received_end} of {MOVED_DEMAND} "
+                             f"bytes in class {new_cls}")
+    # The receive model holds every grant of the moved sender to class new_cls
+    finish(env, rx, wall, "rx_setup_new_class")
