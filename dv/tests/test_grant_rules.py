@@ -111,6 +111,9 @@ async def test_slot_held_until_grant_received(dut):
 
     if not await wait_until(env, lambda: all(rx.entry(f).grants for f in big), 2000):
         env.scoreboard.error("the eight first senders were not all granted")
+    # Attempts in which a grant of the worst sender left after the small sender's
+    # RTS, so that it was chosen about when the demotion came
+    crossed = 0
     for index, flow in enumerate(small):
         attempt["index"] = index
         attempt["armed"] = True
@@ -123,12 +126,17 @@ async def test_slot_held_until_grant_received(dut):
             break
         near = [cycle for cycle, _, _ in rx.entry(worst).grants
                 if attempt["sent"] - RX_PROG_DELAY[1] <= cycle <= entry.first_grant]
+        crossed += any(cycle > attempt["sent"] for cycle in near)
         env.log.info("RTS of sender %d at %d, %d cycles after the RX_PROG of sender %d, "
                      "whose grants from %d on left at %s; first grant of %d at %d", flow,
                      attempt["sent"], RTS_OFFSETS[index % len(RTS_OFFSETS)], worst,
                      attempt["sent"] - RX_PROG_DELAY[1], near, flow, entry.first_grant)
     figure("slot_held_most_senders_outstanding", rx.max_outstanding_senders[cls],
            f"limit {SLOTS_PER_CLASS}")
+    figure("slot_held_grants_across_demotion", f"{crossed} of {attempts}")
+    if not crossed:
+        env.scoreboard.error("no grant of the demoted sender left after the RTS that demoted "
+                             "it: the case did not arise")
     finish(env, rx, wall, "slot_held")
 
 
