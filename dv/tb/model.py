@@ -634,6 +634,8 @@ class Model:
     def command(self, op, flow, args, now):
         """Apply a flow command at its issue. Returns (error, gen)."""
         mode, cls, policy, path, dest, rate = args
+        if op == CmdOp.NOP:
+            raise ValueError("op 0 starts no command, so it has no issue to model")
         if op not in (CmdOp.SETUP, CmdOp.TEARDOWN, CmdOp.MODIFY, CmdOp.READ,
                       CmdOp.RX_SETUP, CmdOp.RX_TEARDOWN):
             # op 7
