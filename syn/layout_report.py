@@ -5,11 +5,12 @@ import argparse
 import pathlib
 import sys
 
-FIGURES = ["cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted",
-           "wiring_faults", "drc"]
+SLACKS = ["setup_WC", "hold_WC", "recovery_WC", "removal_WC",
+          "setup_BC", "hold_BC", "recovery_BC", "removal_BC"]
+RESET = ["reset_pins", "reset_untimed", "reset_other", "reset_fanout", "reset_depth"]
+FIGURES = ["cells", "macros", "area", *SLACKS, *RESET, "unrouted", "wiring_faults", "drc"]
 # A slack this large means that no path was timed
 UNTIMED = 1e6
-SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 
 
 def read_figures(path):
@@ -53,6 +54,12 @@ def judge(out, unit):
             problems.append(f"{name} slack {figures[name]:.1f} ps")
         elif figures.get(name, 0) > UNTIMED:
             problems.append(f"{name} has no timed path")
+    if figures.get("reset_pins", 1) < 1:
+        problems.append("no reset pin reached from rst_n")
+    if figures.get("reset_untimed", 0) > 0:
+        problems.append(f"{figures['reset_untimed']:.0f} reset pins without recovery or removal check")
+    if figures.get("reset_other", 0) > 0:
+        problems.append(f"{figures['reset_other']:.0f} set or clear pins neither on rst_n nor tied")
 
     # The line is "UNIT PASS|FAIL exit=N seconds=S".
     result_file = folder / "equivalence" / "result.txt"
@@ -82,7 +89,10 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ["unit", "cells", "macros", "area um2", "setup WC", "hold WC", "setup BC", "hold BC",
+    header = ["unit", "cells", "macros", "area um2",
+              "setup WC", "hold WC", "recovery WC", "removal WC",
+              "setup BC", "hold BC", "recovery BC", "removal BC",
+              "reset pins", "reset fanout", "reset depth",
               "unrouted", "wiring", "DRC", "equivalence", "synthesis and layout s", "proof s", "result"]
     rows = []
     failed = 0
@@ -94,6 +104,7 @@ def main():
                      cell(figures.get("macros"), "{:.0f}"),
                      cell(figures.get("area"), "{:.1f}"),
                      *[cell(figures.get(name), "{:.1f}") for name in SLACKS],
+                     *[cell(figures.get(name), "{:.0f}") for name in ("reset_pins", "reset_fanout", "reset_depth")],
                      cell(figures.get("unrouted"), "{:.0f}"),
                      cell(figures.get("wiring_faults"), "{:.0f}"),
                      cell(figures.get("drc"), "{:.0f}"),

@@ -21,18 +21,25 @@ set_clock_latency $io_latency [get_clocks clk]
 set_clock_uncertainty -setup 50 [get_clocks clk_io]
 set_clock_uncertainty -hold 20 [get_clocks clk_io]
 
-# Port budgets: a third of the cycle outside the block, each side. The reset
-# takes both delays too, so that every port has a minimum and a maximum.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# Port budgets: a third of the cycle outside the block, each side. The
+# release of rst_n comes from a flop on clk outside the block, so it takes the
+# same budgets as the data inputs and is checked for recovery and removal at
+# every flop with an asynchronous reset.
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk_io -max [expr {$clk_period * 0.33}] $timed_inputs
 set_input_delay -clock clk_io -min 20 $timed_inputs
 set_output_delay -clock clk_io -max [expr {$clk_period * 0.33}] [all_outputs]
 set_output_delay -clock clk_io -min 20 [all_outputs]
 
-# The asynchronous reset is not timed as data. Its deassertion is
-# synchronised outside the block, and the net is unbuffered before placement.
-set_false_path -from [get_ports rst_n]
+# RESET TREE
+# Synthesis takes the reset net as ideal, because its tree is built by the
+# layout's repair of high-fanout nets, and unbuffered the net would show one
+# driver's delay into every reset pin. OpenROAD times an ideal network as it
+# is, so the layout times the tree that its repair builds. rst_n has no
+# driving cell for the same reason: until the port is buffered, that cell
+# would drive every reset pin.
+set_ideal_network [get_ports rst_n]
 
+set data_inputs [delete_from_list $timed_inputs [get_ports rst_n]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 1.0 [all_outputs]
