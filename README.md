@@ -74,7 +74,7 @@ Outside CI:
 - `make synth` synthesizes and times the full build, and `make synth SYNTH_TOP=<module>` one unit with the full configuration.
 - `make eqcheck` synthesizes each unit of the layout build alone at the layout configuration and proves its netlist equal to its RTL, with the memory macros compared at their pins. It then proves the logic of the layout top between the units, with every unit a black box in both designs (syn/unit_boxes.py writes a stand-in for each unit that holds one black box with all its pins). Only a proof passes. `make eqcheck-netlist EQ_UNIT=<unit> EQ_NETLIST=<file> [EQ_STAGES=<folder>]` proves a netlist made elsewhere, such as a routed one, in the same way. The context store's proof needs about 12 GB.
 - `make gatesim` synthesizes the layout build and runs dv/gates/test_gates.py on the netlist from unknown register values, with the ASAP7 cell models and the macro models and no timing checks. Every control output (each stream's tvalid and tready, the AXI4-Lite valid and ready signals, irq) must be known in every cycle after reset, and test_smoke.test_reset_values and test_pull.test_grant_cut must pass against the model. The run needs about 11 GB (12 GB free) and about an hour.
-- `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup and hold slack are not negative at the slow (WC) and fast (BC) corners after extraction, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are all nine units of the layout build (ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler, context store, timer and transmit pacer), the last six at the full layout size although they are past 40,000 cells. The ports are timed against a virtual I/O clock whose latency stands for the clock tree's insertion delay, and hold has an uncertainty of its own (syn/rcc.sdc gives the reasons). The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
+- `make pnr` takes units of the layout build (1,024 flows and 256 destinations) one at a time through synthesis and the stock OpenROAD-flow-scripts on ASAP7 (`$FLOW_HOME`, platform asap7), from syn/layout.mk and syn/rcc.sdc at 450 MHz, with minimum and maximum delays on every port. Each unit's module is synthesized alone with the layout configuration. A unit fails unless every net is routed, the router's DRC and wiring checks find nothing, setup, hold, recovery and removal slack are not negative at the slow (WC) and fast (BC) corners after extraction, every set or clear pin of a register is reached from rst_n with a recovery and a removal check or tied to a constant, and its routed netlist is proved equal to its RTL (`make eqcheck-netlist`). `PNR_UNITS` names the units. By default these are all nine units of the layout build (ingress, grant pacer, path selector, transmit arbiter, registers, grant scheduler, context store, timer and transmit pacer), the last six at the full layout size although they are past 40,000 cells. The ports are timed against a virtual I/O clock whose latency stands for the clock tree's insertion delay, and hold has an uncertainty of its own (syn/rcc.sdc gives the reasons). rst_n takes the same minimum and maximum delays as the data inputs, so its release is timed for recovery and removal at every register with an asynchronous reset. Synthesis takes the reset net as ideal, and the layout times the reset tree that its repair builds. The memory macros are the ASAP7 platform's own fakeram abstracts (LEF and Liberty in `$FLOW_HOME/platforms/asap7`). Their Liberty view is for the typical corner only, so it is read at both corners. The table is written to build/pnr/summary.txt.
 
 Which tool runs each step is in tools/README.rst.
 
