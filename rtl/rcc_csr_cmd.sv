@@ -50,9 +50,9 @@ module rcc_csr_cmd
   logic [   RateW-1:0] stage_rate_q;
 
   // FLOW COMMANDS
-  // CMD_OP starts a command only when init is done and none is in flight.
-  // A command that fails the field checks ends at once with an error and
-  // never leaves this block.
+  // CMD_OP starts a command only when init is done and none is in flight,
+  // and op 0 starts nothing. A command that fails the field checks ends at
+  // once with an error and never leaves this block.
   localparam int unsigned RspDataW = $bits(cmd_rsp_i.tx) + $bits(cmd_rsp_i.fb);
 
   if (RspDataW > CmdDataWords * DataW) begin : g_bad_rsp
@@ -89,7 +89,7 @@ module rcc_csr_cmd
   assign dest_bad = (start_op == CmdSetup) && (32'(stage_dest_q) >= Cfg.num_dests);
   assign rate_bad = (start_op == CmdSetup || start_op == CmdModify) && (stage_rate_q < RateMin);
 
-  assign cmd_start = we_cmd_op_i && init_done_i && !cmd_busy_q;
+  assign cmd_start = we_cmd_op_i && init_done_i && !cmd_busy_q && start_op != CmdNop;
   assign cmd_reject = cmd_start && (!op_known || flow_bad || dest_bad || rate_bad);
   assign cmd_issue = cmd_start && !cmd_reject;
 
