@@ -1114,12 +1114,17 @@ bank for the transmit pops:
   kept in a row add up to 32, where a cycle in which the arbiter had due
   flows listed and decision room but popped none counts four, both ports
   and the internal sources space their events for the next 64 cycles. While
-  spacing, events join only in a cycle after two cycles in which none
-  joined. An event taken with nothing ahead of it holds its bank for two
-  cycles, so every bank is then free for the pops in one cycle of three,
-  with a cycle between for the write buffers. Held by events, a bank is
-  therefore kept from waiting pops for 8 cycles before the spacing starts,
-  and the events already taken then issue within their 6 cycles.
+  spacing, at most one event joins in a cycle, and only after two cycles in
+  which none joined. Such a cycle is given, in the cycle before, to one
+  source with an event waiting there (tvalid high, or a command or check
+  offered). A command or check gets it when neither port has a beat waiting,
+  or when the ports have taken 7 slots ahead of it as in the share above.
+  Otherwise the two ports get it in turn, and only the port given the cycle
+  has tready high in it. An event taken with nothing ahead of it holds its
+  bank for two cycles, so every bank is then free for the pops in one cycle
+  of three, with a cycle between for the write buffers. Held by events, a
+  bank is therefore kept from waiting pops for 8 cycles before the spacing
+  starts, and the events already taken then issue within their 6 cycles.
 
 The argument for the room rule is a count. Let R be the reservations held
 in a bank and H the events held in ingress (queued or in the skid

@@ -297,8 +297,10 @@ module rcc_ingress
   // RoomNeed covers that cycle's issue and arrivals.
   logic room_ok;
   logic room_ok_q;
-  logic spaced;  // events may join this cycle
-  logic spaced_next;
+  logic fb_spaced_next;  // the feedback port may take a beat next cycle
+  logic req_spaced_next;  // the request port may take a beat next cycle
+  logic int_spaced_q;  // an internal event may join this cycle
+  logic int_lost_slot;  // a port took the next spaced cycle from a waiting internal event
 
   always_comb begin
     room_ok = 1'b1;
@@ -354,7 +356,7 @@ module rcc_ingress
   logic [OccupancyW-1:0] held_next;
 
   assign held = held_q;
-  assign int_room = room_ok_q && spaced && count <= CountW'(IntAhead) &&
+  assign int_room = room_ok_q && int_spaced_q && count <= CountW'(IntAhead) &&
       held <= OccupancyW'(FbAhead + 1);
   assign int_spare = held < OccupancyW'(FbAhead - 1);
   assign ext_fb_want = fb_go && fb_to_queue;
@@ -408,7 +410,7 @@ module rcc_ingress
 
       if (grant_cmd || grant_rto) begin
         int_wait_q <= '0;
-      end else if (int_want && (grant_fb || grant_req)) begin
+      end else if (int_want && (grant_fb || grant_req) || int_lost_slot) begin
         int_wait_q <= int_wait_q + 1'b1;
       end
     end
@@ -612,9 +614,9 @@ module rcc_ingress
       req_accept_q <= 1'b0;
     end else begin
       held_q <= held_next;
-      fb_accept_q  <= room_ok && spaced_next && held_next <= OccupancyW'(FbAhead) &&
+      fb_accept_q  <= room_ok && fb_spaced_next && held_next <= OccupancyW'(FbAhead) &&
           rx_open_next && probe_open_next;
-      req_accept_q <= room_ok && spaced_next && held_next <= OccupancyW'(ReqAhead);
+      req_accept_q <= room_ok && req_spaced_next && held_next <= OccupancyW'(ReqAhead);
     end
   end
 
@@ -667,9 +669,10 @@ module rcc_ingress
   // TRANSMIT SHARE
   // A bank kept from the pops for DenyLimit cycles in a row, or for fewer
   // while pops wait, makes the ports and internal sources space their
-  // events for SpaceCycles cycles. An event taken with nothing ahead holds
-  // its bank for two cycles, so the pops get one cycle in three of every
-  // bank and the write buffers a free cycle.
+  // events for SpaceCycles cycles. One event joins after two cycles in
+  // which none joined. An event taken with nothing ahead holds its bank for
+  // two cycles, so the pops get one cycle in three of every bank and the
+  // write buffers a free cycle.
   localparam int unsigned DenyLimit = 32;
   localparam int unsigned WaitWeight = 4;  // a cycle in which pops wait counts this many
   localparam int unsigned SpaceCycles = 64;
@@ -683,6 +686,15 @@ module rcc_ingress
   logic [  SpaceW-1:0]            space_left_q;
   logic                           joined;
   logic [         1:0]            joined_q;  // events joined one and two cycles ago
+  logic                           space_next;
+  logic                           slot_next;
+  logic                           fb_ask;
+  logic                           req_ask;
+  logic                           int_ask;
+  logic                           int_pick;
+  logic                           fb_pick;
+  logic                           req_pick;
+  logic                           req_turn_q;
 
   assign denied    = hold_q | drain_hold_i;
   assign deny_step = pop_wait_i ? DenyW'(WaitWeight) : DenyW'(1);
@@ -697,17 +709,39 @@ module rcc_ingress
     end
   end
 
-  // While spacing, events join only two cycles after the last ones
-  assign spaced      = space_left_q == '0 || joined_q == 2'b00;
-  assign spaced_next = (space_left_q == '0 && !starved) || (!joined && !joined_q[0]);
+  // Spaced cycles. The next one goes to a single source, chosen now from
+  // those with an event waiting, because two events that join together hold
+  // a bank for three cycles and leave the pops none. A waiting beat keeps
+  // tvalid up, so the port chosen takes it. The internal sources keep their
+  // share, and the two ports take turns.
+  assign space_next = space_left_q != '0 || starved;
+  assign slot_next = !joined && !joined_q[0];
+  assign fb_ask = s_axis_fb_tvalid && port_enable_i && room_ok &&
+      held_next <= OccupancyW'(FbAhead) && rx_open_next && probe_open_next;
+  assign req_ask = s_axis_req_tvalid && port_enable_i && room_ok &&
+      held_next <= OccupancyW'(ReqAhead);
+  assign int_ask = (cmd_to_queue || rto_valid_i) && room_ok && held_next < OccupancyW'(FbAhead - 1);
+  assign int_pick = int_ask && (int_wait_q == ShareLimit || !(fb_ask || req_ask));
+  assign fb_pick = !int_pick && fb_ask && !(req_ask && req_turn_q);
+  assign req_pick = !int_pick && req_ask && !fb_pick;
+
+  assign fb_spaced_next = !space_next || (slot_next && fb_pick);
+  assign req_spaced_next = !space_next || (slot_next && req_pick);
+  assign int_lost_slot = space_next && slot_next && int_ask && (fb_pick || req_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deny_q       <= '0;
       space_left_q <= '0;
       joined_q     <= '0;
+      int_spaced_q <= 1'b0;
+      req_turn_q   <= 1'b0;
     end else begin
-      joined_q <= {joined_q[0], joined};
+      joined_q     <= {joined_q[0], joined};
+      int_spaced_q <= !space_next || (slot_next && int_pick);
+      if (space_next && slot_next && (fb_pick || req_pick)) begin
+        req_turn_q <= fb_pick;
+      end
       if (starved) begin
         space_left_q <= SpaceW'(SpaceCycles);
       end else if (space_left_q != '0) begin
@@ -774,6 +808,14 @@ module rcc_ingress
       space_left_q != '0
   ) && joined |-> joined_q == 2'b00)
   else $error("rcc_ingress: events joined less than three cycles apart while spacing");
+  a_spaced_one :
+  assert property (@(posedge clk) disable iff (!rst_n) space_left_q != '0 |-> $onehot0(
+      {fb_in_fire, req_in_fire, grant_cmd || grant_rto}
+  ))
+  else $error("rcc_ingress: two events joined in one cycle while spacing");
+  c_spaced_sources_meet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      space_next && slot_next && fb_ask && req_ask && int_ask);
   c_spacing :
   cover property (@(posedge clk) disable iff (!rst_n) starved);
 
@@ -884,7 +926,7 @@ module rcc_ingress
   else $error("rcc_ingress: feedback port open while a receive command waits");
   a_fb_ready_causes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && room_ok && spaced_next && held_next <= OccupancyW'(FbAhead) && !cmd_rx_wait ##1
+      rst_n && room_ok && fb_spaced_next && held_next <= OccupancyW'(FbAhead) && !cmd_rx_wait ##1
       port_enable_i && fb_entries != 2'd2 && rx_places_q < RxPlaceW'(RxPlaces) &&
       probe_places_q < ProbePlaceW'(ProbeDepth) |-> s_axis_fb_tready)
   else $error("rcc_ingress: feedback port closed for no stated cause");
