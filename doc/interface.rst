@@ -1606,10 +1606,12 @@ its granted bytes are received or written off. A sender with remaining
 demand and no slot waits in an SRPT bucket, floor(log2(remaining)) when it
 is listed (bucket 0 to 31, lower is better, first in first out within a
 bucket). It keeps that bucket until it is promoted, and a later RTS or
-RX_PROG does not move it. A flow set up again in another class while it is
-listed is listed again in the new class when its old node is popped. A freed
-slot promotes the head of the best bucket, and a stale node (invalid, other
-generation, already active, or no remaining demand) is skipped.
+RX_PROG does not move it. RX_TEARDOWN takes a waiting sender out of its
+bucket, so after an RX_SETUP in any class its next RTS lists it in that
+class at once. For this the scheduler takes an RX_TEARDOWN only once the
+operations ahead of it have left its pipeline, and takes no receive event
+in the 7 cycles after it. A freed slot promotes the head of the best
+bucket, and a sender with no remaining demand by then is skipped.
 
 A class is full when every slot is active or reserved by a promotion in
 flight. Every RTS from a waiting sender runs the demotion check. When the

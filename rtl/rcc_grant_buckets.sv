@@ -9,9 +9,12 @@ module rcc_grant_buckets
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    // Push of a flow at the tail, or pop of the head, never both
+    // Push of a flow at the tail, pop of the head, or removal of a listed
+    // flow, one at a time. Nothing else comes in the two cycles after a
+    // removal.
     input  logic                                  push_i,
     input  logic                                  pop_i,
+    input  logic                                  remove_i,
     input  logic [       ClassW-1:0]              cls_i,
     input  logic [      BucketW-1:0]              bucket_i,
     input  logic [        FlowW-1:0]              flow_i,
@@ -29,20 +32,37 @@ module rcc_grant_buckets
   logic [NumClassesMax-1:0][NumBuckets-1:0][FlowW-1:0] head_q;
   logic [NumClassesMax-1:0][NumBuckets-1:0][FlowW-1:0] tail_q;
 
-  // LINK RAM
-  // An append writes the old tail's next pointer. A pop reads the head's,
-  // which becomes the new head two cycles later.
+  // LINK RAMS
+  // An append writes the old tail's next pointer and the flow's previous
+  // one. A pop reads the head's next pointer, which becomes the new head two
+  // cycles later. A head's previous pointer and a tail's next pointer are
+  // stale and never read.
   logic                                                append;
   logic                                                pop_last;
   logic                                                link_req;
   logic                                                link_we;
   logic [        FlowW-1:0]                            link_addr;
+  logic [        FlowW-1:0]                            link_wdata;
   logic [        FlowW-1:0]                            link_rdata;
   logic                                                p1_pop_q;
   logic                                                p2_pop_q;
   logic                                                p3_pop_q;
   logic                                                p1_next_q;
   logic                                                p2_next_q;
+  logic                                                prev_req;
+  logic                                                prev_we;
+  logic [        FlowW-1:0]                            prev_addr;
+  logic [        FlowW-1:0]                            prev_wdata;
+  logic [        FlowW-1:0]                            prev_rdata;
+  logic                                                r1_remove_q;
+  logic                                                r2_remove_q;
+  logic [       ClassW-1:0]                            r1_cls_q;
+  logic [       ClassW-1:0]                            r2_cls_q;
+  logic [        FlowW-1:0]                            r1_flow_q;
+  logic [        FlowW-1:0]                            r2_flow_q;
+  logic [   NumBuckets-1:0]                            r2_head_hit;
+  logic [   NumBuckets-1:0]                            r2_tail_hit;
+  logic                                                r2_inner;
   logic [       ClassW-1:0]                            p1_cls_q;
   logic [       ClassW-1:0]                            p2_cls_q;
   logic [       ClassW-1:0]                            p3_cls_q;
@@ -53,9 +73,25 @@ module rcc_grant_buckets
   assign pop_last = tail_q[cls_i][bucket_i] == flow_i;
 
   always_comb begin
-    link_req  = append || (pop_i && !pop_last);
-    link_we   = append;
-    link_addr = append ? tail_q[cls_i][bucket_i] : flow_i;
+    link_req   = append || (pop_i && !pop_last) || remove_i || r2_inner;
+    link_we    = append || r2_inner;
+    link_addr  = flow_i;
+    link_wdata = flow_i;
+    if (append) begin
+      link_addr = tail_q[cls_i][bucket_i];
+    end else if (r2_inner) begin
+      link_addr  = prev_rdata;
+      link_wdata = link_rdata;
+    end
+
+    prev_req   = append || remove_i || r2_inner;
+    prev_we    = append || r2_inner;
+    prev_addr  = flow_i;
+    prev_wdata = tail_q[cls_i][bucket_i];
+    if (r2_inner) begin
+      prev_addr  = link_rdata;
+      prev_wdata = prev_rdata;
+    end
   end
 
   rcc_ram_sp #(
@@ -66,27 +102,60 @@ module rcc_grant_buckets
       .req_i  (link_req),
       .we_i   (link_we),
       .addr_i (link_addr),
-      .wdata_i(flow_i),
+      .wdata_i(link_wdata),
       .rdata_o(link_rdata)
   );
+
+  rcc_ram_sp #(
+      .Depth(NumFlows),
+      .Width(FlowW)
+  ) u_prev_ram (
+      .clk    (clk),
+      .req_i  (prev_req),
+      .we_i   (prev_we),
+      .addr_i (prev_addr),
+      .wdata_i(prev_wdata),
+      .rdata_o(prev_rdata)
+  );
+
+  // REMOVAL
+  // A removal reads both pointers of the flow and, two cycles later, joins
+  // its neighbours or moves the head or tail of its list past it. The lists
+  // of its class are still as they were, because nothing else comes
+  // meanwhile, so the flow's place is found then.
+  always_comb begin
+    for (int k = 0; k < NumBuckets; k++) begin
+      r2_head_hit[k] = nonempty_q[r2_cls_q][k] && head_q[r2_cls_q][k] == r2_flow_q;
+      r2_tail_hit[k] = nonempty_q[r2_cls_q][k] && tail_q[r2_cls_q][k] == r2_flow_q;
+    end
+  end
+
+  assign r2_inner = r2_remove_q && r2_head_hit == '0 && r2_tail_hit == '0;
 
   // LIST UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty_q <= '0;
-      p1_pop_q   <= 1'b0;
-      p2_pop_q   <= 1'b0;
-      p3_pop_q   <= 1'b0;
-      p1_next_q  <= 1'b0;
-      p2_next_q  <= 1'b0;
+      p1_pop_q <= 1'b0;
+      p2_pop_q <= 1'b0;
+      p3_pop_q <= 1'b0;
+      p1_next_q <= 1'b0;
+      p2_next_q <= 1'b0;
+      r1_remove_q <= 1'b0;
+      r2_remove_q <= 1'b0;
     end else begin
-      p1_pop_q  <= pop_i;
-      p2_pop_q  <= p1_pop_q;
-      p3_pop_q  <= p2_pop_q;
+      r1_remove_q <= remove_i;
+      r2_remove_q <= r1_remove_q;
+      p1_pop_q <= pop_i;
+      p2_pop_q <= p1_pop_q;
+      p3_pop_q <= p2_pop_q;
       p1_next_q <= pop_i && !pop_last;
       p2_next_q <= p1_next_q;
       if (pop_i && pop_last) nonempty_q[cls_i][bucket_i] <= 1'b0;
       if (push_i) nonempty_q[cls_i][bucket_i] <= 1'b1;
+      for (int k = 0; k < NumBuckets; k++) begin
+        if (r2_remove_q && r2_head_hit[k] && r2_tail_hit[k]) nonempty_q[r2_cls_q][k] <= 1'b0;
+      end
     end
   end
 
@@ -96,6 +165,10 @@ module rcc_grant_buckets
     p3_cls_q    <= p2_cls_q;
     p1_bucket_q <= bucket_i;
     p2_bucket_q <= p1_bucket_q;
+    r1_cls_q    <= cls_i;
+    r2_cls_q    <= r1_cls_q;
+    r1_flow_q   <= flow_i;
+    r2_flow_q   <= r1_flow_q;
     if (push_i) begin
       tail_q[cls_i][bucket_i] <= flow_i;
       if (!nonempty_q[cls_i][bucket_i]) begin
@@ -103,6 +176,10 @@ module rcc_grant_buckets
       end
     end
     if (p2_next_q) head_q[p2_cls_q][p2_bucket_q] <= link_rdata;
+    for (int k = 0; k < NumBuckets; k++) begin
+      if (r2_remove_q && r2_head_hit[k] && !r2_tail_hit[k]) head_q[r2_cls_q][k] <= link_rdata;
+      if (r2_remove_q && r2_tail_hit[k] && !r2_head_hit[k]) tail_q[r2_cls_q][k] <= prev_rdata;
+    end
   end
 
   assign pop_done_o     = p3_pop_q;
@@ -122,9 +199,23 @@ module rcc_grant_buckets
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_push_or_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push_i && pop_i))
-  else $error("rcc_grant_buckets: push and pop in one cycle");
+  a_one_operation :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({push_i, pop_i, remove_i}))
+  else $error("rcc_grant_buckets: two list operations in one cycle");
+
+  a_remove_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (r1_remove_q || r2_remove_q) |-> !push_i && !pop_i && !remove_i && !p1_pop_q && !p2_pop_q)
+  else $error("rcc_grant_buckets: list operation while a removal is in flight");
+
+  // A removed flow is found at most once, as a head and as a tail of one list
+  a_remove_one_list :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_remove_q |-> $onehot0(
+      r2_head_hit
+  ) && $onehot0(
+      r2_tail_hit
+  ) && (r2_head_hit == '0 || r2_tail_hit == '0 || r2_head_hit == r2_tail_hit))
+  else $error("rcc_grant_buckets: removed flow heads or ends more than one list");
 
   a_pop_is_head :
   assert property (@(posedge clk) disable iff (!rst_n) pop_i |->

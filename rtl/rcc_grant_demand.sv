@@ -46,6 +46,7 @@ module rcc_grant_demand
     // S4 list operation and demotion check
     output logic                                       push_o,
     output logic                                       pop_o,
+    output logic                                       remove_o,
     output logic     [       ClassW-1:0]               list_cls_o,
     output logic     [      BucketW-1:0]               list_bucket_o,
     output logic     [        FlowW-1:0]               list_flow_o,
@@ -63,6 +64,11 @@ module rcc_grant_demand
   localparam int unsigned WbufDepth = 6;
   localparam int unsigned WbufCountW = $clog2(WbufDepth + 1);
   localparam int unsigned SideDepth = 8;
+  // Cycles with no issue after an RX_TEARDOWN: its removal from a bucket list
+  // reaches the lists 4 cycles after the issue and the promotion candidates
+  // 4 cycles later.
+  localparam int unsigned RemoveHold = 7;
+  localparam int unsigned RemoveHoldW = $clog2(RemoveHold + 1);
   localparam int unsigned EntryW = $bits(entry_t);
 
   // TYPES
@@ -133,39 +139,18 @@ module rcc_grant_demand
   logic s3_slot_load_q;
   logic s3_slot_kill_q;
   logic s3_unreserve_q;
-  logic s3_relist_q;
+  logic s3_remove_q;
   logic s3_push_q;
   logic s3_demote_q;
   logic s4_valid_q;
   op_t s4_op_q;
   entry_t s4_entry_q;
   logic s4_push_q;
+  logic s4_remove_q;
   logic s4_demote_q;
   logic [BucketW-1:0] s4_bucket_q;
 
-  // SIDE QUEUES
-  logic relist_push;
-  logic relist_pop;
-  logic relist_full;
-  logic relist_empty;
-  logic [FlowW-1:0] relist_head;
-  logic [$clog2(SideDepth+1)-1:0] relist_count;
-
-  rcc_fifo #(
-      .T    (logic [FlowW-1:0]),
-      .Depth(SideDepth)
-  ) u_relist_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (relist_push),
-      .data_i (s3_op_q.flow),
-      .full_o (relist_full),
-      .pop_i  (relist_pop),
-      .data_o (relist_head),
-      .empty_o(relist_empty),
-      .count_o(relist_count)
-  );
-
+  // SIDE QUEUE
   logic release_pop;
   logic release_empty;
   release_t release_head;
@@ -218,8 +203,17 @@ module rcc_grant_demand
 
   // ISSUE (S0)
   // Internal operations go first: they are few, bounded by the slots, and
-  // external events must not starve promotion.
-  logic relist_room;
+  // external events must not starve promotion. An RX_TEARDOWN waits instead
+  // for an empty pipeline and then goes alone, because the removal of its
+  // flow from a bucket list must meet no other list operation and no
+  // promotion of a candidate read before it.
+  logic teardown_next;
+  logic drained;
+  logic [RemoveHoldW-1:0] remove_hold_q;
+
+  assign teardown_next = rx_valid_i && rx_evt_i.kind == RxTeardown;
+  assign drained = !s1_valid_q && !s2_valid_q && !s3_valid_q;
+
   logic release_room;
   logic [NumClassesMax-1:0] promote_ok;
   logic [ClassW-1:0] promote_rr_q;
@@ -230,14 +224,12 @@ module rcc_grant_demand
   op_t issue_op;
   logic issue_promote;
   logic issue_ext;
-  logic [BankW-1:0] relist_bank;
   logic [BankW-1:0] release_bank;
   logic [BankW-1:0] ext_bank;
   logic [BankW-1:0] issue_bank;
 
   // Each source's bank is found before the choice, so the choice selects a
   // bank instead of folding the chosen flow again.
-  assign relist_bank  = bank_of_flow(relist_head);
   assign release_bank = bank_of_flow(release_head.flow);
   assign ext_bank     = bank_of_flow(rx_evt_i.flow[FlowW-1:0]);
 
@@ -252,7 +244,6 @@ module rcc_grant_demand
         promote_cls = ClassW'(promote_rr_q + ClassW'(k));
     end
 
-    relist_room   = !relist_empty && room_ok[relist_bank];
     release_room  = !release_empty && room_ok[release_bank];
     ext_room      = rx_valid_i && room_ok[ext_bank];
 
@@ -261,14 +252,10 @@ module rcc_grant_demand
     issue         = init_done_q;
     issue_promote = 1'b0;
     issue_ext     = 1'b0;
-    relist_pop    = 1'b0;
     release_pop   = 1'b0;
-    if (relist_room) begin
-      relist_pop    = init_done_q;
-      issue_op.kind = OpRelist;
-      issue_op.flow = relist_head;
-      issue_bank    = relist_bank;
-    end else if (release_room) begin
+    if (remove_hold_q != '0 || (teardown_next && !(drained && ext_room))) begin
+      issue = 1'b0;
+    end else if (release_room && !teardown_next) begin
       release_pop       = init_done_q;
       issue_op.kind     = OpRelease;
       issue_op.flow     = release_head.flow;
@@ -277,7 +264,7 @@ module rcc_grant_demand
       issue_op.slot     = release_head.slot;
       issue_op.writeoff = release_head.writeoff;
       issue_bank        = release_bank;
-    end else if (promote_any) begin
+    end else if (promote_any && !teardown_next) begin
       issue_promote   = init_done_q;
       issue_op.kind   = OpPromote;
       issue_op.flow   = cand_flow_i[promote_cls];
@@ -309,6 +296,16 @@ module rcc_grant_demand
       promote_rr_q <= '0;
     end else if (issue_promote) begin
       promote_rr_q <= promote_cls + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remove_hold_q <= '0;
+    end else if (issue_ext && teardown_next) begin
+      remove_hold_q <= RemoveHoldW'(RemoveHold);
+    end else if (remove_hold_q != '0) begin
+      remove_hold_q <= remove_hold_q - RemoveHoldW'(1);
     end
   end
 
@@ -406,7 +403,7 @@ module rcc_grant_demand
   logic   s2_slot_load;
   logic   s2_slot_kill;
   logic   s2_unreserve;
-  logic   s2_relist;
+  logic   s2_remove;
   logic   s2_push;
   logic   s2_demote;
 
@@ -435,7 +432,7 @@ module rcc_grant_demand
       .slot_load_o(s2_slot_load),
       .slot_kill_o(s2_slot_kill),
       .unreserve_o(s2_unreserve),
-      .relist_o   (s2_relist),
+      .remove_o   (s2_remove),
       .push_o     (s2_push),
       .demote_o   (s2_demote)
   );
@@ -451,7 +448,7 @@ module rcc_grant_demand
       s3_slot_load_q <= 1'b0;
       s3_slot_kill_q <= 1'b0;
       s3_unreserve_q <= 1'b0;
-      s3_relist_q <= 1'b0;
+      s3_remove_q <= 1'b0;
       s3_push_q <= 1'b0;
       s3_demote_q <= 1'b0;
     end else begin
@@ -464,7 +461,7 @@ module rcc_grant_demand
       s3_slot_load_q <= s2_valid_q && s2_slot_load;
       s3_slot_kill_q <= s2_valid_q && s2_slot_kill;
       s3_unreserve_q <= s2_valid_q && s2_unreserve;
-      s3_relist_q <= s2_valid_q && s2_relist;
+      s3_remove_q <= s2_valid_q && s2_remove;
       s3_push_q <= s2_valid_q && s2_push;
       s3_demote_q <= s2_valid_q && s2_demote;
     end
@@ -517,8 +514,6 @@ module rcc_grant_demand
     end
   end
 
-  assign relist_push = s3_relist_q;
-
   // Command completion and drops
   always_comb begin
     rx_cmd_done_o  = s3_cmd_q;
@@ -548,11 +543,13 @@ module rcc_grant_demand
     if (!rst_n) begin
       s4_valid_q  <= 1'b0;
       s4_push_q   <= 1'b0;
+      s4_remove_q <= 1'b0;
       s4_demote_q <= 1'b0;
     end else begin
       s4_valid_q  <= s3_valid_q;
 
       s4_push_q   <= s3_push_q;
+      s4_remove_q <= s3_remove_q;
       s4_demote_q <= s3_demote_q;
     end
   end
@@ -565,12 +562,14 @@ module rcc_grant_demand
 
 
   // S4: LIST OPERATION AND DEMOTION CHECK
-  // Each operation either pushes its flow or, as a promotion, pops it.
+  // An operation pushes its flow, pops it as a promotion, or removes it on
+  // an RX_TEARDOWN.
   logic s4_pop;
 
   assign s4_pop          = s4_valid_q && (s4_op_q.kind == OpPromote);
   assign push_o          = s4_push_q;
   assign pop_o           = s4_pop;
+  assign remove_o        = s4_remove_q;
   assign list_cls_o      = s4_pop ? s4_op_q.cls : s4_entry_q.cls;
   assign list_bucket_o   = s4_pop ? s4_op_q.bucket : s4_bucket_q;
   assign list_flow_o     = s4_op_q.flow;
@@ -579,17 +578,22 @@ module rcc_grant_demand
   assign demote_bucket_o = s4_bucket_q;
 
   logic unused_demand;
-  assign unused_demand = ^{relist_count, release_count, rx_evt_i.flow, s4_op_q.gen, s4_op_q.offset,
+  assign unused_demand = ^{release_count, rx_evt_i.flow, s4_op_q.gen, s4_op_q.offset,
                            s4_op_q.slot, s4_op_q.writeoff, s4_entry_q.valid, s4_entry_q.gen_known,
                            s4_entry_q.demand, s4_entry_q.received, s4_entry_q.slot, s4_entry_q.gen,
                            s4_entry_q.waiting, s4_entry_q.linked, s4_entry_q.active};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The relist queue takes at most one entry per class in promotion.
-  a_relist_room :
-  assert property (@(posedge clk) disable iff (!rst_n) relist_push |-> !relist_full)
-  else $error("rcc_grant_demand: relist queue overflow");
+  // A removal meets no other operation in the pipeline
+  a_remove_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_op_q.kind == OpTeardown |-> !s1_valid_q && !s3_valid_q && !s4_valid_q)
+  else $error("rcc_grant_demand: RX_TEARDOWN in the pipeline with another operation");
+
+  a_remove_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) remove_hold_q != '0 |-> !issue)
+  else $error("rcc_grant_demand: operation issued while a removal settles");
 
   a_rx_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid_i && !rx_ready_o |=> rx_valid_i &&

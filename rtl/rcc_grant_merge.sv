@@ -22,8 +22,8 @@ module rcc_grant_merge
     output logic   slot_load_o,
     output logic   slot_kill_o,
     output logic   unreserve_o,
-    output logic   relist_o,
     output logic   push_o,
+    output logic   remove_o,
     output logic   demote_o
 );
 
@@ -36,8 +36,8 @@ module rcc_grant_merge
   logic   slot_load;
   logic   slot_kill;
   logic   unreserve;
-  logic   relist;
   logic   push;
+  logic   remove;
   logic   demote;
   logic   gen_ok;
   logic   rem_nz;
@@ -53,8 +53,8 @@ module rcc_grant_merge
     slot_load = 1'b0;
     slot_kill = 1'b0;
     unreserve = 1'b0;
-    relist = 1'b0;
     push = 1'b0;
+    remove = 1'b0;
     demote = 1'b0;
     gen_ok = !base_i.gen_known || (base_i.gen == op_i.gen);
     rem_nz = seq_gt(base_i.demand, base_i.received);
@@ -116,23 +116,20 @@ module rcc_grant_merge
           write = 1'b1;
           entry.valid = 1'b0;
           entry.waiting = 1'b0;
+          entry.linked = 1'b0;
           entry.active = 1'b0;
           slot_kill = base_i.active;
+          remove = base_i.linked;
         end
       end
       OpPromote: begin
         write = 1'b1;
         entry.linked = 1'b0;
-        if (ready_to_promote && base_i.cls == op_i.cls) begin
+        if (ready_to_promote) begin
           entry.active = 1'b1;
           entry.slot = op_i.slot;
           entry.waiting = 1'b0;
           slot_load = 1'b1;
-        end else if (ready_to_promote) begin
-          // Set up again in another class while listed: list it there.
-          entry.linked = 1'b1;
-          relist = 1'b1;
-          unreserve = 1'b1;
         end else begin
           entry.waiting = 1'b0;
           unreserve = 1'b1;
@@ -155,13 +152,6 @@ module rcc_grant_merge
         end
       end
       default: begin
-        write = 1'b1;
-        if (ready_to_promote && base_i.linked) begin
-          push = 1'b1;
-        end else begin
-          entry.linked  = 1'b0;
-          entry.waiting = 1'b0;
-        end
       end
     endcase
   end
@@ -175,8 +165,8 @@ module rcc_grant_merge
   assign slot_load_o = slot_load;
   assign slot_kill_o = slot_kill;
   assign unreserve_o = unreserve;
-  assign relist_o    = relist;
   assign push_o      = push;
+  assign remove_o    = remove;
   assign demote_o    = demote;
 
   // The rules do not read the flow or the popped bucket
@@ -188,7 +178,7 @@ module rcc_grant_merge
 `ifndef SYNTHESIS
   a_drop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_i && drop |-> !write && !cmd && !slot_upd && !push && !demote)
+      valid_i && drop |-> !write && !cmd && !slot_upd && !push && !remove && !demote)
   else $error("rcc_grant_merge: dropped event with a write or a slot or list operation");
 
   a_one_slot_change :
@@ -196,6 +186,22 @@ module rcc_grant_merge
       {slot_upd, slot_load, slot_kill, unreserve}
   ))
   else $error("rcc_grant_merge: more than one slot change for one operation");
+
+  // A flow is listed only in the class of its entry, and leaves its list
+  // before the entry is set up again.
+  a_promote_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && op_i.kind == OpPromote |-> base_i.linked && base_i.cls == op_i.cls)
+  else $error("rcc_grant_merge: promotion of a flow not listed in that class");
+
+  a_setup_unlisted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && op_i.kind == OpSetup && !base_i.valid |-> !base_i.linked)
+  else $error("rcc_grant_merge: RX_SETUP of a flow still listed");
+
+  a_known_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> op_i.kind != OpRelist)
+  else $error("rcc_grant_merge: operation of an unused kind");
 
   a_push_linked :
   assert property (@(posedge clk) disable iff (!rst_n) valid_i && push |-> entry.linked)

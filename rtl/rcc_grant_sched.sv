@@ -96,6 +96,7 @@ module rcc_grant_sched
   entry_t result_entry;
   logic list_push;
   logic list_pop;
+  logic list_remove;
   logic [ClassW-1:0] list_cls;
   logic [BucketW-1:0] list_bucket;
   logic [FlowW-1:0] list_flow;
@@ -139,6 +140,7 @@ module rcc_grant_sched
       .entry_o        (result_entry),
       .push_o         (list_push),
       .pop_o          (list_pop),
+      .remove_o       (list_remove),
       .list_cls_o     (list_cls),
       .list_bucket_o  (list_bucket),
       .list_flow_o    (list_flow),
@@ -162,6 +164,7 @@ module rcc_grant_sched
       .rst_n         (rst_n),
       .push_i        (list_push),
       .pop_i         (list_pop),
+      .remove_i      (list_remove),
       .cls_i         (list_cls),
       .bucket_i      (list_bucket),
       .flow_i        (list_flow),

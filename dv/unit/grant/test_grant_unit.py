@@ -592,7 +592,7 @@ async def test_teardown_in_flight(dut):
 
 @cocotb.test()
 async def test_setup_in_other_class_while_listed(dut):
-    """A waiting sender torn down and set up in another class is listed there when its old node is promoted."""
+    """A waiting sender torn down and set up in another class is listed and granted there."""
     bench = Bench(dut)
     await bench.start(interval=8 * GRANT_INTERVAL)
     old_cls = 2
@@ -618,7 +618,8 @@ async def test_setup_in_other_class_while_listed(dut):
     bench.send(RX_RTS, mover, gen=5, offset=8 * 1024)
     await bench.run_until(lambda: bench.model.flows[mover].granted == 8 * 1024, 60000,
                           "the moved sender's demand granted")
-    assert all(bench.model.flows[f].granted == 16 * 1024 for f in big)
+    await bench.run_until(lambda: all(bench.model.flows[f].granted == 16 * 1024 for f in big),
+                          60000, "the old class's demand granted")
     assert bench.model.peak_unreceived[old_cls] <= SLOTS_PER_CLASS
     assert bench.model.peak_unreceived[new_cls] <= SLOTS_PER_CLASS
 
