@@ -300,7 +300,7 @@ module rcc_ingress
   logic fb_spaced_next;  // the feedback port may take a beat next cycle
   logic req_spaced_next;  // the request port may take a beat next cycle
   logic int_spaced_q;  // an internal event may join this cycle
-  logic int_lost_slot;  // a port took the next spaced cycle from a waiting internal event
+  logic int_lost_slot;  // a port beat took a spaced cycle while an internal event waited
 
   always_comb begin
     room_ok = 1'b1;
@@ -716,18 +716,17 @@ module rcc_ingress
   // share, and the two ports take turns.
   assign space_next = space_left_q != '0 || starved;
   assign slot_next = !joined && !joined_q[0];
-  assign fb_ask = s_axis_fb_tvalid && port_enable_i && room_ok &&
-      held_next <= OccupancyW'(FbAhead) && rx_open_next && probe_open_next;
-  assign req_ask = s_axis_req_tvalid && port_enable_i && room_ok &&
-      held_next <= OccupancyW'(ReqAhead);
-  assign int_ask = (cmd_to_queue || rto_valid_i) && room_ok && held_next < OccupancyW'(FbAhead - 1);
+  assign fb_ask = s_axis_fb_tvalid && port_enable_i && room_ok && rx_open_next && probe_open_next;
+  assign req_ask = s_axis_req_tvalid && port_enable_i && room_ok;
+  assign int_ask = (cmd_to_queue || rto_valid_i) && room_ok;
   assign int_pick = int_ask && (int_wait_q == ShareLimit || !(fb_ask || req_ask));
   assign fb_pick = !int_pick && fb_ask && !(req_ask && req_turn_q);
   assign req_pick = !int_pick && req_ask && !fb_pick;
 
   assign fb_spaced_next = !space_next || (slot_next && fb_pick);
   assign req_spaced_next = !space_next || (slot_next && req_pick);
-  assign int_lost_slot = space_next && slot_next && int_ask && (fb_pick || req_pick);
+  assign int_lost_slot = space_left_q != '0 && (fb_in_fire || req_in_fire) &&
+      (cmd_to_queue || rto_valid_i) && int_wait_q != ShareLimit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
