@@ -59,10 +59,11 @@ module rcc_grant_buckets
   logic [       ClassW-1:0]                            r1_cls_q;
   logic [       ClassW-1:0]                            r2_cls_q;
   logic [        FlowW-1:0]                            r1_flow_q;
-  logic [        FlowW-1:0]                            r2_flow_q;
-  logic [   NumBuckets-1:0]                            r2_head_hit;
-  logic [   NumBuckets-1:0]                            r2_tail_hit;
-  logic                                                r2_inner;
+  logic [   NumBuckets-1:0]                            r1_head_hit;
+  logic [   NumBuckets-1:0]                            r1_tail_hit;
+  logic [   NumBuckets-1:0]                            r2_head_hit_q;
+  logic [   NumBuckets-1:0]                            r2_tail_hit_q;
+  logic                                                r2_inner_q;
   logic [       ClassW-1:0]                            p1_cls_q;
   logic [       ClassW-1:0]                            p2_cls_q;
   logic [       ClassW-1:0]                            p3_cls_q;
@@ -73,22 +74,22 @@ module rcc_grant_buckets
   assign pop_last = tail_q[cls_i][bucket_i] == flow_i;
 
   always_comb begin
-    link_req   = append || (pop_i && !pop_last) || remove_i || r2_inner;
-    link_we    = append || r2_inner;
+    link_req   = append || (pop_i && !pop_last) || remove_i || r2_inner_q;
+    link_we    = append || r2_inner_q;
     link_addr  = flow_i;
     link_wdata = flow_i;
     if (append) begin
       link_addr = tail_q[cls_i][bucket_i];
-    end else if (r2_inner) begin
+    end else if (r2_inner_q) begin
       link_addr  = prev_rdata;
       link_wdata = link_rdata;
     end
 
-    prev_req   = append || remove_i || r2_inner;
-    prev_we    = append || r2_inner;
+    prev_req   = append || remove_i || r2_inner_q;
+    prev_we    = append || r2_inner_q;
     prev_addr  = flow_i;
     prev_wdata = tail_q[cls_i][bucket_i];
-    if (r2_inner) begin
+    if (r2_inner_q) begin
       prev_addr  = link_rdata;
       prev_wdata = prev_rdata;
     end
@@ -121,16 +122,27 @@ module rcc_grant_buckets
   // REMOVAL
   // A removal reads both pointers of the flow and, two cycles later, joins
   // its neighbours or moves the head or tail of its list past it. The lists
-  // of its class are still as they were, because nothing else comes
-  // meanwhile, so the flow's place is found then.
+  // of its class stay as they were meanwhile, because nothing else comes, so
+  // the flow's place is found in the cycle between.
   always_comb begin
     for (int k = 0; k < NumBuckets; k++) begin
-      r2_head_hit[k] = nonempty_q[r2_cls_q][k] && head_q[r2_cls_q][k] == r2_flow_q;
-      r2_tail_hit[k] = nonempty_q[r2_cls_q][k] && tail_q[r2_cls_q][k] == r2_flow_q;
+      r1_head_hit[k] = nonempty_q[r1_cls_q][k] && head_q[r1_cls_q][k] == r1_flow_q;
+      r1_tail_hit[k] = nonempty_q[r1_cls_q][k] && tail_q[r1_cls_q][k] == r1_flow_q;
     end
   end
 
-  assign r2_inner = r2_remove_q && r2_head_hit == '0 && r2_tail_hit == '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_inner_q <= 1'b0;
+    end else begin
+      r2_inner_q <= r1_remove_q && r1_head_hit == '0 && r1_tail_hit == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r2_head_hit_q <= r1_head_hit;
+    r2_tail_hit_q <= r1_tail_hit;
+  end
 
   // LIST UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,7 +166,7 @@ module rcc_grant_buckets
       if (pop_i && pop_last) nonempty_q[cls_i][bucket_i] <= 1'b0;
       if (push_i) nonempty_q[cls_i][bucket_i] <= 1'b1;
       for (int k = 0; k < NumBuckets; k++) begin
-        if (r2_remove_q && r2_head_hit[k] && r2_tail_hit[k]) nonempty_q[r2_cls_q][k] <= 1'b0;
+        if (r2_remove_q && r2_head_hit_q[k] && r2_tail_hit_q[k]) nonempty_q[r2_cls_q][k] <= 1'b0;
       end
     end
   end
@@ -168,7 +180,6 @@ module rcc_grant_buckets
     r1_cls_q    <= cls_i;
     r2_cls_q    <= r1_cls_q;
     r1_flow_q   <= flow_i;
-    r2_flow_q   <= r1_flow_q;
     if (push_i) begin
       tail_q[cls_i][bucket_i] <= flow_i;
       if (!nonempty_q[cls_i][bucket_i]) begin
@@ -177,8 +188,8 @@ module rcc_grant_buckets
     end
     if (p2_next_q) head_q[p2_cls_q][p2_bucket_q] <= link_rdata;
     for (int k = 0; k < NumBuckets; k++) begin
-      if (r2_remove_q && r2_head_hit[k] && !r2_tail_hit[k]) head_q[r2_cls_q][k] <= link_rdata;
-      if (r2_remove_q && r2_tail_hit[k] && !r2_head_hit[k]) tail_q[r2_cls_q][k] <= prev_rdata;
+      if (r2_remove_q && r2_head_hit_q[k] && !r2_tail_hit_q[k]) head_q[r2_cls_q][k] <= link_rdata;
+      if (r2_remove_q && r2_tail_hit_q[k] && !r2_head_hit_q[k]) tail_q[r2_cls_q][k] <= prev_rdata;
     end
   end
 
@@ -211,10 +222,10 @@ module rcc_grant_buckets
   // A removed flow is found at most once, as a head and as a tail of one list
   a_remove_one_list :
   assert property (@(posedge clk) disable iff (!rst_n) r2_remove_q |-> $onehot0(
-      r2_head_hit
+      r2_head_hit_q
   ) && $onehot0(
-      r2_tail_hit
-  ) && (r2_head_hit == '0 || r2_tail_hit == '0 || r2_head_hit == r2_tail_hit))
+      r2_tail_hit_q
+  ) && (r2_head_hit_q == '0 || r2_tail_hit_q == '0 || r2_head_hit_q == r2_tail_hit_q))
   else $error("rcc_grant_buckets: removed flow heads or ends more than one list");
 
   a_pop_is_head :
