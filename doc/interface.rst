@@ -1114,12 +1114,17 @@ bank for the transmit pops:
   kept in a row add up to 32, where a cycle in which the arbiter had due
   flows listed and decision room but popped none counts four, both ports
   and the internal sources space their events for the next 64 cycles. While
-  spacing, events join only in a cycle after two cycles in which none
-  joined. An event taken with nothing ahead of it holds its bank for two
-  cycles, so every bank is then free for the pops in one cycle of three,
-  with a cycle between for the write buffers. Held by events, a bank is
-  therefore kept from waiting pops for 8 cycles before the spacing starts,
-  and the events already taken then issue within their 6 cycles.
+  spacing, at most one event joins in a cycle, and only after two cycles in
+  which none joined. Such a cycle is given, in the cycle before, to one
+  source with an event waiting there (tvalid high, or a command or check
+  offered). A command or check gets it when neither port has a beat waiting,
+  or when the ports have taken 7 slots ahead of it as in the share above.
+  Otherwise the two ports get it in turn, and only the port given the cycle
+  has tready high in it. An event taken with nothing ahead of it holds its
+  bank for two cycles, so every bank is then free for the pops in one cycle
+  of three, with a cycle between for the write buffers. Held by events, a
+  bank is therefore kept from waiting pops for 8 cycles before the spacing
+  starts, and the events already taken then issue within their 6 cycles.
 
 The argument for the room rule is a count. Let R be the reservations held
 in a bank and H the events held in ingress (queued or in the skid
@@ -1609,10 +1614,12 @@ its granted bytes are received or written off. A sender with remaining
 demand and no slot waits in an SRPT bucket, floor(log2(remaining)) when it
 is listed (bucket 0 to 31, lower is better, first in first out within a
 bucket). It keeps that bucket until it is promoted, and a later RTS or
-RX_PROG does not move it. A flow set up again in another class while it is
-listed is listed again in the new class when its old node is popped. A freed
-slot promotes the head of the best bucket, and a stale node (invalid, other
-generation, already active, or no remaining demand) is skipped.
+RX_PROG does not move it. RX_TEARDOWN takes a waiting sender out of its
+bucket, so after an RX_SETUP in any class its next RTS lists it in that
+class at once. For this the scheduler takes an RX_TEARDOWN only once the
+operations ahead of it have left its pipeline, and takes no receive event
+in the 7 cycles after it. A freed slot promotes the head of the best
+bucket, and a sender with no remaining demand by then is skipped.
 
 A class is full when every slot is active or reserved by a promotion in
 flight. Every RTS from a waiting sender runs the demotion check. When the
