@@ -1251,8 +1251,10 @@ The pass
    grant_end is beyond snd_nxt, the packet is cut at grant_end: len =
    grant_end - snd_nxt.
 6. Credit. The flow is credited when snd_nxt + len is not beyond the limit of
-   its effective mode: grant_end in pull mode, snd_una + window in sender
-   mode, both in hybrid mode.
+   its effective mode: grant_end in pull mode, snd_una + max(window, MTU) in
+   sender mode, both in hybrid mode. A window below one MTU (a class BDP or
+   WINDOW_MAX below the MTU, or a later MTU write) therefore still lets the
+   flow send one packet once nothing is in flight.
 7. Not credited. In pull or hybrid mode, when post_end is beyond
    demand_sent, the pass emits an RTS decision and sets demand_sent =
    post_end. The flow then sleeps. An accepted GRANT, POST, ACK or NACK, or a
@@ -1333,7 +1335,8 @@ The model checks these on every decision:
   at that pass.
 - credit: in pull and hybrid mode seq + len is not beyond the highest
   grant_end the flow had (grants and unscheduled windows) before the pass.
-  In sender and hybrid mode seq + len is not beyond snd_una + window.
+  In sender and hybrid mode seq + len is not beyond snd_una + max(window,
+  MTU).
 - data decisions of one generation carry contiguous seq ranges, except where
   feedback moved snd_nxt. After a NACK or an RTO with data in flight, seq
   restarts at seq_max(rewind_off, snd_una), and seq is never behind the
@@ -1366,7 +1369,7 @@ poppable in that cycle.
 Moving the turn costs no cycle: every class with a due flow that the turn
 passes over gets its QUANTUM in that cycle.
 
-Each pass uses the MTU in force at its pop, for its length and for its
+Each pass uses the MTU in force at its pop, for its length, its window and its
 charge. Writes under traffic gives the cycles in which QUANTUM and MTU writes
 take effect.
 
@@ -2408,9 +2411,9 @@ congestion increases, and an increase never lowers a value::
    W = max(W, min(W + AI_WINDOW, WINDOW_MAX))
 
 A dropped ACK (Range or Duplicate) has no effect on R, W or the RTT state. In
-sender mode the transmit pass checks credit against snd_una + W. In hybrid
-mode it checks both limits, and the unscheduled window and RTS rules of pull
-mode apply. MODIFY sets R to CMD_RATE. GRANT events still raise grant_end in
+sender mode the transmit pass checks credit against W as step 6 of the pass
+gives. In hybrid mode it checks both limits, and the unscheduled window and
+RTS rules of pull mode apply. MODIFY sets R to CMD_RATE. GRANT events still raise grant_end in
 sender mode, so a switch to pull or hybrid finds it current.
 
 Delay estimator
@@ -2522,12 +2525,16 @@ TX.idle_since) >= E. When TX.gen differs from FB.gen, TX reads as
 initialised (nothing in flight) and only last_prog is tested.
 
 With nothing in flight a pass would raise snd_nxt to snd_una, so the credit
-of the backlog is tested from snd_una as the pass would test it: backlog =
-post_end - snd_una when post_end is beyond snd_una, else 0, and len =
-min(MTU, backlog). When snd_una + len is beyond grant_end and grant_end is
-beyond snd_una, the packet is cut at grant_end (len = grant_end - snd_una).
-The backlog is credited when snd_una + len is not beyond grant_end and, in
-hybrid mode, len is not above the window.
+of the backlog is tested from snd_una: backlog = post_end - snd_una when
+post_end is beyond snd_una, else 0, and len = min(MTU, backlog). When
+snd_una + len is beyond grant_end and grant_end is beyond snd_una, the
+packet is cut at grant_end (len = grant_end - snd_una). The backlog is
+credited when snd_una + len is not beyond grant_end and, in hybrid mode, len
+is not above the window. Unlike the pass, the check does not raise the window
+to one MTU, so it finds a hybrid flow whose window is below len waiting for
+credit although its pass would send. Once the time is reached, such a check
+resends the RTS. This needs the flow to stay unsent for an effective RTO,
+for example while it waits for a distant eligible time or finds no path up.
 
 A check of a flow that waits, with the time reached, acts:
 

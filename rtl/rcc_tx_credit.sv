@@ -69,6 +69,13 @@ module rcc_tx_credit
   assign rewind = !fresh && (fb_in.rewind_cnt != tx_in.rewind_cnt);
   assign resend = !fresh && (fb_in.rts_cnt != tx_in.rts_cnt);
 
+  // A window below the MTU of the pop still credits one packet, so a sender
+  // or hybrid flow with nothing in flight can always send
+  logic [OffsetW-1:0] window_floor;
+
+  assign window_floor = (fb_in.window < OffsetW'(data_slot_i.debit)) ?
+      OffsetW'(data_slot_i.debit) : fb_in.window;
+
   always_comb begin
     ctx_d             = '0;
     ctx_d.slot        = data_slot_i;
@@ -85,7 +92,7 @@ module rcc_tx_credit
     ctx_d.grant_end   = fb_in.grant_end;
     ctx_d.post_end    = fb_in.post_end;
     ctx_d.unsched_end = fb_in.unsched_end;
-    ctx_d.window      = fb_in.window;
+    ctx_d.window      = window_floor;
     ctx_d.interval    = fb_in.interval;
     ctx_d.rewind_cnt  = fb_in.rewind_cnt;
     ctx_d.rts_cnt     = fb_in.rts_cnt;

@@ -303,7 +303,7 @@ class Model:
         if mode in (Mode.PULL, Mode.HYBRID) and seq_gt(end, state.grant_end):
             return False
         if mode in (Mode.SENDER, Mode.HYBRID):
-            limit = seq_add(state.snd_una, state.window)
+            limit = seq_add(state.snd_una, max(state.window, self.mtu))
             if ts is not None:
                 limit = self.sender_limit_max(state, ts)
             if seq_gt(end, limit):
@@ -311,11 +311,13 @@ class Model:
         return True
 
     def sender_limit_max(self, state, ts):
-        """Highest snd_una + window that a pass at ts may have read.
+        """Highest snd_una + max(window, MTU) that a pass at ts may have read.
 
         A pass reads FB with every event transferred FB_LATENCY cycles before it,
-        and possibly later ones, so a window cut shortly before ts may be unseen."""
-        best = seq_add(state.snd_una, state.window)
+        and possibly later ones, so a window cut shortly before ts may be unseen.
+        The window is raised to the MTU of the pass, and snd_una only grows, so the
+        floor is bounded by the current snd_una."""
+        best = seq_add(state.snd_una, max([state.window] + list(self.mtus(ts))))
         earliest = ts - FB_LATENCY - 2
         before = None
         for time, limit in state.limit_hist:
