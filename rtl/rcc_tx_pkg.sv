@@ -112,6 +112,7 @@ package rcc_tx_pkg;
     logic [PathW-1:0]      tx_path;
     logic [StampW-1:0]     last_send;
     logic [StampW-1:0]     idle_since;
+    logic                  tx_stale;     // TX.gen differs from FB.gen
   } rcc_tx_ctx_word_t;
 
   // After step 1: modes, elapsed times and the credit tests of post_end
@@ -155,6 +156,7 @@ package rcc_tx_pkg;
     logic [PathW-1:0]      tx_path;
     logic [StampW-1:0]     last_send;
     logic [StampW-1:0]     idle_since;
+    logic                  tx_stale;
   } rcc_tx_diff_word_t;
 
   // After step 2: length, the credit tests of one and two MTUs, and the
@@ -212,6 +214,7 @@ package rcc_tx_pkg;
     logic [PathW-1:0]      tx_path;
     logic [StampW-1:0]     last_send;
     logic [StampW-1:0]     idle_since;
+    logic                  tx_stale;
   } rcc_tx_space_word_t;
 
   // After step 3: the last spacing, the time differences short of it, and
@@ -271,6 +274,7 @@ package rcc_tx_pkg;
     logic [PathW-1:0]      tx_path;
     logic [StampW-1:0]     last_send;
     logic [StampW-1:0]     idle_since;
+    logic                  tx_stale;
   } rcc_tx_elig_word_t;
 
   // After step 4: the pass outcome
@@ -310,6 +314,7 @@ package rcc_tx_pkg;
     logic [PathW-1:0]      tx_path;
     logic [StampW-1:0]     last_send;
     logic [StampW-1:0]     idle_since;
+    logic                  tx_stale;
   } rcc_tx_make_word_t;
 
 endpackage
