@@ -345,10 +345,19 @@ Every flow has an 8-bit generation. SETUP sets it to the previous value plus
 one, modulo 256, so the first SETUP after reset gives generation 1. Every
 event, decision and grant carries the generation. An event whose generation
 differs from the flow's is dropped, so a grant for a torn-down flow never
-credits its successor. A flow set up 256 times with no transmit pass in
-between cannot be told from its first setup. A pass follows every SETUP
-within the bounds given under transmit decisions, so this arises only when
-software issues 256 setups of one flow in less time.
+credits its successor.
+
+TX.gen names the generation that the TX word was written for. The first
+pass after a SETUP finds it different from FB.gen and writes TX for the new
+generation, with or without a decision (see The pass), and a READ then shows
+TX.gen = FB.gen. Until that pass the transmit and feedback pipelines take
+the older word as initialised, because the generations differ. A flow set
+up 256 times with no pass in between would instead take the word of its own
+generation 256 setups back as current. Software must therefore see a READ
+of the flow that shows TX.gen = FB.gen between every SETUP of a flow and the
+256th SETUP of that flow after it. The first pass after a SETUP comes within
+the bounds given under Timing bounds and Service bound, so that READ never
+has to wait longer than these after the SETUP.
 
 Context banks
 -------------
@@ -687,7 +696,8 @@ TX word
    * - [476]
      - busy
      - 14[28]
-     - post_end beyond snd_una when the word was last written
+     - 1 when a decision wrote the word, 0 when a pass without a decision
+       initialised it
    * - [508:477]
      - snd_nxt
      - {15[28:0], 14[31:29]}
@@ -868,8 +878,8 @@ READ against transmit passes
 ----------------------------
 
 A READ takes FB and TX in one cycle after its CMD_OP write and before it
-completes. A pass writes TX in the cycle its decision enters the output
-queue, so the READ reflects every pass whose decision was transferred on
+completes. A pass writes TX in the cycle its decision, if any, enters the
+output queue, so the READ reflects every pass whose decision was transferred on
 m_axis_tx before the CMD_OP write. It reflects no pass popped after the
 completion. A pass in between, still in flight or with its decision in the
 output queue, may or may not be reflected.
@@ -879,6 +889,9 @@ CMD_OP write leave it when no decision of the flow is transferred from the
 CMD_OP write until the first cycle after the completion in which
 m_axis_tx_tvalid is low. A test that compares TX with the decisions it has
 seen checks this window and repeats a READ that met a decision of its flow.
+A flow with no decision in its generation shows either the TX word of an
+older generation or, once its first pass has run, the word that pass
+initialised (TX.gen = FB.gen, busy = 0), whose times no port shows.
 Quiet streams do not make a flow quiet. A flow that is backlogged and
 credited stays listed until its eligible time, which can be many thousands
 of cycles after its last event at a low rate.
@@ -1231,10 +1244,10 @@ The pass
    another class), the pass goes on in class FB.cls: its decision carries
    FB.cls and the flow is listed again in FB.cls. The popped class is the
    one charged for the pick.
-2. If TX.gen differs from FB.gen, TX is initialised: gen = FB.gen, snd_nxt =
-   snd_max = demand_sent = FB.snd_una, elig = t, elig_frac = 0, last_len = 0,
-   path = FB.path, rewind_cnt = FB.rewind_cnt, rts_cnt = FB.rts_cnt,
-   last_send = t, idle_since = t and busy = 0.
+2. If TX.gen differs from FB.gen, or TX.busy is 0, TX is initialised: gen =
+   FB.gen, snd_nxt = snd_max = demand_sent = FB.snd_una, elig = t, elig_frac
+   = 0, last_len = 0, path = FB.path, rewind_cnt = FB.rewind_cnt, rts_cnt =
+   FB.rts_cnt, last_send = t, idle_since = t and busy = 0.
 3. If FB.rewind_cnt differs from TX.rewind_cnt, the rewind is applied once:
    snd_nxt = seq_max(FB.rewind_off, FB.snd_una) and TX.rewind_cnt =
    FB.rewind_cnt. Then snd_nxt = seq_max(snd_nxt, FB.snd_una). If FB.rts_cnt
@@ -1261,17 +1274,20 @@ The pass
    MODIFY, wakes it.
 8. Credited. The pass chooses the path by the effective policy, as given
    under path choice. If the choice finds no path up, the pass ends with no
-   decision and no TX write, and the flow is listed at t + UNREACH_RETRY.
+   decision, and the flow is listed at t + UNREACH_RETRY.
    Otherwise the pass emits a data decision and updates TX as below.
 9. After a data decision, if another packet is possible (the new backlog is
    non-zero and the packet that step 5 would give is credited), the flow is
    listed at its next eligible time. Otherwise it sleeps, and a wake lists it
    no earlier than that time.
 
-A pass writes TX only when it emits a data or RTS decision. A pass without
-a decision writes nothing, and the next pass redoes the initialisation,
-rewind, raise and RTS resend of steps 2 and 3, which gives the same result. Every TX
-write sets busy = 1. An RTS decision keeps TX.path and the eligible time.
+A pass that emits a data or RTS decision writes TX with busy = 1. An RTS
+decision keeps TX.path and the eligible time. A pass without a decision
+that read TX.gen different from FB.gen, an invalid FB included, writes TX
+initialised as in step 2 and raised as in step 3, with busy = 0. Any other
+pass without a decision writes nothing. Either way the next pass redoes the
+initialisation, rewind, raise and RTS resend of steps 2 and 3, which gives
+the same result.
 
 Data decision
 -------------

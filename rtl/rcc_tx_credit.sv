@@ -55,17 +55,20 @@ module rcc_tx_credit
   assign space_o = space_q;
 
   // CONTEXT CAPTURE
-  // A TX word of another generation is replaced by a fresh one. A pending
+  // A TX word of another generation is replaced by a fresh one, and so is a
+  // word that a pass without a decision wrote as fresh (busy 0). A pending
   // rewind is taken once, by copying the count on the next write.
   fb_ctx_t fb_in;
   tx_ctx_t tx_in;
+  logic    stale;
   logic    fresh;
   logic    rewind;
   logic    resend;
 
   assign fb_in  = fb_i;
   assign tx_in  = tx_i;
-  assign fresh  = tx_in.gen != fb_in.gen;
+  assign stale  = tx_in.gen != fb_in.gen;
+  assign fresh  = stale || !tx_in.busy;
   assign rewind = !fresh && (fb_in.rewind_cnt != tx_in.rewind_cnt);
   assign resend = !fresh && (fb_in.rts_cnt != tx_in.rts_cnt);
 
@@ -97,6 +100,7 @@ module rcc_tx_credit
     ctx_d.rewind_cnt  = fb_in.rewind_cnt;
     ctx_d.rts_cnt     = fb_in.rts_cnt;
     ctx_d.rts_resend  = resend;
+    ctx_d.tx_stale    = stale;
     if (fresh) begin
       ctx_d.nxt_sel     = fb_in.snd_una;
       ctx_d.snd_max     = fb_in.snd_una;
@@ -256,6 +260,7 @@ module rcc_tx_credit
     diff_d.tx_path = ctx_q.tx_path;
     diff_d.last_send = ctx_q.last_send;
     diff_d.idle_since = ctx_q.idle_since;
+    diff_d.tx_stale = ctx_q.tx_stale;
   end
 
   // STEP 2: BACKLOG, LENGTH, CREDIT OFFSETS AND THE LAST SPACING PRODUCTS
@@ -361,6 +366,7 @@ module rcc_tx_credit
     space_d.tx_path = diff_q.tx_path;
     space_d.last_send = diff_q.last_send;
     space_d.idle_since = diff_q.idle_since;
+    space_d.tx_stale = diff_q.tx_stale;
   end
 
   // Context fields this pipeline does not use

@@ -90,6 +90,7 @@ module rcc_tx_elig
     elig_d.tx_path = space_i.tx_path;
     elig_d.last_send = space_i.last_send;
     elig_d.idle_since = space_i.idle_since;
+    elig_d.tx_stale = space_i.tx_stale;
   end
 
   // STEP 4: ELIGIBILITY, LAG AND THE PASS OUTCOME
@@ -192,6 +193,7 @@ module rcc_tx_elig
     make_d.tx_path = elig_q.tx_path;
     make_d.last_send = elig_q.last_send;
     make_d.idle_since = elig_q.idle_since;
+    make_d.tx_stale = elig_q.tx_stale;
   end
 
   logic unused_fields;

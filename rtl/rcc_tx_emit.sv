@@ -79,6 +79,7 @@ module rcc_tx_emit
     logic              another;
     logic              ask;
     logic              idle;
+    logic              tx_stale;
     logic              arm_wait;
     logic [StampW-1:0] deadline;
     logic [StampW-1:0] retry_time;
@@ -170,6 +171,7 @@ module rcc_tx_emit
     emit_d.another = make_q.another;
     emit_d.ask = make_q.policy != PolicyFixed;
     emit_d.idle = make_q.idle;
+    emit_d.tx_stale = make_q.tx_stale;
     emit_d.arm_wait = make_q.arm_wait;
     emit_d.deadline = make_q.deadline;
     emit_d.retry_time = make_q.now[StampW-1:0] + retry_gap_q;
@@ -283,8 +285,10 @@ module rcc_tx_emit
   // With no path up, the pass ends like a pass without a decision and the
   // flow is listed again after the retry time.
   logic path_asked;
+  logic path_none;
 
   assign path_asked = live_path_i && (path_q.pass == PassData) && path_q.ask;
+  assign path_none  = path_asked && choose_none_i;
 
   always_comb begin
     write_d = path_q;
@@ -296,6 +300,23 @@ module rcc_tx_emit
         write_d.refund = path_q.slot.debit;
       end
     end
+
+    // A pass without a decision that read TX of another generation writes
+    // the word as it initialised it, with busy 0 so that the next pass
+    // initialises it again. No older word then outlives the first pass of
+    // a new generation.
+    if (path_q.tx_stale && (path_none || (path_q.pass != PassData && path_q.pass != PassRts))) begin
+      write_d.tx.busy        = 1'b0;
+      write_d.tx.snd_nxt     = path_q.dec.seq;
+      write_d.tx.snd_max     = path_q.dec.seq;
+      write_d.tx.demand_sent = path_q.dec.seq;
+      write_d.tx.elig        = path_q.now;
+      write_d.tx.elig_frac   = '0;
+      write_d.tx.last_len    = '0;
+      write_d.tx.path        = path_q.tx.path;
+      write_d.tx.last_send   = path_q.now;
+      write_d.tx.idle_since  = path_q.now;
+    end
   end
 
   // STEP 7: WRITE, PUSH, REFUND, ARM AND COMPLETION
@@ -306,7 +327,7 @@ module rcc_tx_emit
 
   assign write_dec = (write_q.pass == PassData) || (write_q.pass == PassRts);
   assign dec_push = live_write_i && write_dec;
-  assign tx_wr_valid_o = dec_push;
+  assign tx_wr_valid_o = live_write_i && (write_dec || write_q.tx_stale);
   assign tx_wr_flow_o = write_q.slot.flow;
   assign tx_wr_data_o = write_q.tx;
   assign write_bank_o = write_q.slot.bank;
@@ -448,10 +469,20 @@ module rcc_tx_emit
   assert property (@(posedge clk) disable iff (!rst_n) probe_take |-> !dec_push)
   else $error("rcc_tx_emit: probe pushed with a decision");
 
-  // An unreachable pass writes no TX and makes no decision
+  // An unreachable pass makes no decision, and writes TX only to replace a
+  // word of another generation
   a_unreach_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) unreach_o |-> !tx_wr_valid_o && !dec_push)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unreach_o |-> !dec_push && (!tx_wr_valid_o || write_q.tx_stale))
   else $error("rcc_tx_emit: unreachable pass wrote");
+
+  // A TX write without a decision holds the word as initialised
+  a_fresh_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_wr_valid_o && !dec_push |-> write_q.tx_stale && !tx_wr_data_o.busy
+      && tx_wr_data_o.gen == write_q.dec.gen && tx_wr_data_o.snd_max == tx_wr_data_o.snd_nxt
+      && tx_wr_data_o.last_len == '0)
+  else $error("rcc_tx_emit: TX written without a decision and not as initialised");
 
   // The timer is armed by a data decision or by an uncredited sleep with backlog
   a_timer_arm :

@@ -94,6 +94,27 @@ async def read_clear_of_passes(env, flow, check, drain, tries):
         scoreboard.listeners.remove(on_decision)
 
 
+def check_initialised(model, env, state, tx, compare, compare_time, stats):
+    """TX as the first pass of the generation initialised it without a decision.
+
+    Its pass time t, which no port shows, lies between the SETUP and the READ,
+    and elig, last_send and idle_since all hold it. Its path, rewind_cnt and
+    rts_cnt are FB's at t, which a MODIFY or an RTO check since may have changed.
+    """
+    for name in ("snd_nxt", "snd_max", "demand_sent"):
+        compare("tx." + name, getattr(tx, name), state.snd_una)
+    compare("tx.last_len", tx.last_len, 0)
+    compare("tx.elig_frac", tx.elig_frac, 0)
+    compare("tx.last_send", tx.last_send, tx.elig)
+    compare("tx.idle_since", tx.idle_since, tx.elig)
+    mask = (1 << model.build.stamp_w) - 1
+    if model.time.known() and model.time.now(env.cycle) - state.setup_time <= mask:
+        compare_time("tx.elig", tx.elig, state.setup_time, model.time.now(env.cycle))
+    else:
+        stats.skip("tx.elig of a pass without a decision")
+    stats.skip("tx.path, rewind_cnt and rts_cnt of a pass without a decision")
+
+
 async def check_readback(env, flow, stats=None, adopt=True):
     """READ one flow and compare every FB and TX field with the model.
 
@@ -176,11 +197,18 @@ async def check_readback(env, flow, stats=None, adopt=True):
             state.interval_raw = fb.interval
 
     # TX WORD
-    if not state.tx_written:
+    if not state.tx_written and tx.gen == state.gen and not tx.busy and \
+            state.setup_time is not None:
+        check_initialised(model, env, state, tx, compare, compare_time, stats)
+    elif not state.tx_written:
         if state.gen <= 1:
             # Never passed since reset: the word still holds its reset value
             for name, _ in TX_CTX.fields:
                 compare("tx." + name, getattr(tx, name), 0)
+        elif tx.gen == state.gen:
+            # A word of this generation with busy 1 comes only from a decision
+            errors.append(f"tx.gen {tx.gen} with busy {tx.busy} before any decision of "
+                          f"the generation")
         else:
             stats.skip("tx of an earlier generation")
     else:

@@ -357,7 +357,16 @@ class Regs:
                 compare_time("last_prog", fb.last_prog, state.last_prog_lo, state.last_prog_hi)
                 if state.arith_known:
                     compare_time("last_dec", fb.last_dec, state.last_dec_lo, state.last_dec_hi)
-            if exact and tx.gen == fb.gen and state.valid:
+            # A word that the first pass initialised without a decision
+            # (busy 0) holds FB.path and times of that pass, which no port shows
+            if exact and tx.gen == fb.gen and state.valid and not tx.busy:
+                for name in ("snd_nxt", "snd_max", "demand_sent"):
+                    compare("tx." + name, getattr(tx, name), state.snd_una)
+                compare("tx.last_len", tx.last_len, 0)
+                compare("tx.elig_frac", tx.elig_frac, 0)
+                if state.tx_written:
+                    errors.append("tx.busy 0 after a decision of this generation")
+            elif exact and tx.gen == fb.gen and state.valid:
                 compare("tx.snd_nxt", tx.snd_nxt, state.snd_nxt)
                 compare("tx.snd_max", tx.snd_max, state.snd_max)
                 compare("tx.demand_sent", tx.demand_sent, state.demand_sent)
