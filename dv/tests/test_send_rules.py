@@ -252,7 +252,7 @@ async def test_setup_generation_wrap(dut):
 
     log = flow_log(env, flow)
     post_cycle = env.cycle
-    host.post(flow, 20000)
+    host.post_to(flow, 20000)
     await wait_for(env, lambda: state.snd_una == 20000, 5000)
     data = [dec for _, dec in log if dec.kind == DecKind.DATA]
     figure("generation_wrap_bytes_sent", sum(dec.len for dec in data), "20000")
