@@ -170,7 +170,9 @@ module rcc_tx_elig
     make_d.post_end = elig_q.post_end;
     make_d.rewind_cnt = elig_q.rewind_cnt;
     make_d.rts_cnt = elig_q.rts_cnt;
-    make_d.lag = !lag_gap[GapW-1];
+    // The first packet since TX was initialised restarts the chain from the
+    // pass time, whatever the lag
+    make_d.lag = !lag_gap[GapW-1] || (elig_q.last_len == '0);
     make_d.last_prod = elig_q.prod;
     make_d.elig_wide = elig_q.elig_wide;
     make_d.elig_round = elig_q.elig_round;
