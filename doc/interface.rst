@@ -1353,9 +1353,10 @@ Class scheduling
 The arbiter serves the classes by deficit round robin. Classes take turns in
 index order. At its turn a class's deficit grows by its QUANTUM, and the class
 is served while it has a due flow and a positive deficit. Each pick is
-charged one MTU at once, and 12 cycles later MTU - len is returned (all of
-it when the pass makes no data decision), so RTS decisions and passes
-without a decision cost nothing in the end. A class with no due flow at its
+charged one MTU at once. A pass that makes a data decision gets MTU - len
+back 12 cycles later. A pass without one (an RTS decision, or no decision)
+gets nothing back and costs its class a whole MTU, so passes without
+decisions end a turn as full packets would. A class with no due flow at its
 turn, or whose due flows run out during its turn, loses a positive deficit.
 A class keeps its turn and its deficit while it has a due flow listed, even
 in a cycle in which none of its flows can be popped (a head in a bank that
@@ -1375,7 +1376,9 @@ A pass ends TxPipeDepth = 14 cycles after its pop, so up to TxPipeDepth + 1
 follows from it, and the wait of one due flow is given under Service bound.
 Between two consecutive data decisions of a class c that
 has a due, credited flow throughout and QUANTUM[c] of at least MTU, every
-other class k sends at most QUANTUM[k] + MTU x (TxPipeDepth + 1) bytes. A
+other class k sends at most (z + 1) x QUANTUM[k] + MTU x (TxPipeDepth + 1)
+bytes, where z is the number of passes of class c between the two that make
+no data decision, because each of them can use up a turn of c. A
 class whose QUANTUM is below MTU (left so by a later MTU write, for example)
 needs up to ceil(MTU / QUANTUM[c]) turns for one decision, and the other
 classes take their turns in between, so no such bound is given for it.
@@ -1431,7 +1434,7 @@ cycles after the transfer of the event (or the CMD_OP write) that made it
 valid, backlogged and credited. With m_axis_tx ready, its next decision has
 a ts no later than T0 + W, where::
 
-    W = L + K + R x (sum over listed classes k other than c of (X[k] + 8)) + Z + H
+    W = L + K + R x (sum over listed classes k other than c of (X[k] + 8)) + H
 
     L    = 64, plus 16 when f was listed more than 960 cycles before its time
     K    = 4 x n[c] - 1
@@ -1442,21 +1445,21 @@ The terms are as follows:
 
 - n[k] is the number of flows listed in class k. The number of valid flows
   of class k that are not asleep bounds it.
-- m[k] is the smallest len of a data decision of class k in the window.
+- m[k] is the smallest len of a data decision of class k since reset, or MTU
+  when there is none.
 - L covers the release lateness (3 cycles in level 0, 16 more through level
   1), the wake path and the pass itself.
 - K bounds the pops of class c ahead of f. Each of the 4 ready-list stripes
   of a class is first in, first out, and the stripes are taken in turn.
-- X[k] bounds the pops of class k in one of its turns. Its deficit starts at
-  most QUANTUM[k] above zero, plus the refunds of up to 12 passes still in
-  flight when its last turn ended, and each pop costs at least m[k] once
-  refunded. With every len equal to MTU, X[k] = ceil(QUANTUM[k] / MTU).
+- X[k] bounds the pops of class k in one of its turns, whether they make a
+  decision or not. Its deficit starts at most QUANTUM[k] above zero, plus
+  the refunds of up to 12 data decisions still in flight when its last turn
+  ended, and each pop costs at least m[k] once refunded. With every len
+  equal to MTU, X[k] = ceil(QUANTUM[k] / MTU).
 - R is the number of turns of class c that K pops need. QUANTUM[c] = 0 gives
   no bound.
 - The 8 per turn is the longest a turn holder with listed flows but no
   poppable head keeps the turn while other classes could pop.
-- Z counts the RTS decisions and passes without a decision in the window,
-  of all classes. Each takes one pop and no deficit.
 - H counts the cycles in which f's context bank is not ok or the pacer
   holds pops. A bank is not ok while ingress holds an event of it, while
   four of its FB writes wait in the write buffer, or while the passes in

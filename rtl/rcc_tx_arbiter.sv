@@ -149,9 +149,11 @@ module rcc_tx_arbiter
 
   // CLASS ROUND ROBIN
   // The class holding the turn is served while its deficit is positive. A
-  // pop is debited one MTU at once and refunded the unused part when the
-  // pass ends, so a turn overshoots by at most one MTU plus the refunds still
-  // in flight, and a class with quantum >= MTU is served in every round.
+  // pop is debited one MTU at once, and a data decision is refunded the
+  // unused part when the pass ends. A pass without one is not refunded, so
+  // that passes without decisions cannot keep the turn. A turn overshoots
+  // by at most one MTU plus the refunds still in flight, and a class with
+  // quantum >= MTU is served in every round.
   // When the turn moves, it goes in the same cycle to the next listed class
   // whose deficit plus quantum is positive. Listed classes passed over on
   // the way get their quantum too.

@@ -153,7 +153,9 @@ module rcc_tx_elig
     make_d.slot = elig_q.slot;
     make_d.now = elig_q.now;
     make_d.pass = pass;
-    make_d.refund = (pass == PassData) ? elig_q.slot.debit - elig_q.len : elig_q.slot.debit;
+    // Only a data decision gets back the unused part of its MTU. A pass
+    // without one keeps the whole charge, so that such passes end the turn.
+    make_d.refund = (pass == PassData) ? elig_q.slot.debit - elig_q.len : '0;
     make_d.another = elig_q.more && next_credited;
     make_d.policy = elig_q.policy;
     make_d.gap = elig_q.gap;

@@ -280,8 +280,8 @@ module rcc_tx_emit
   end
 
   // STEP 6: PATH ANSWER
-  // With no path up, the pass ends like a pass without a decision and the
-  // flow is listed again after the retry time.
+  // With no path up, the pass ends like a pass without a decision, keeps
+  // its whole charge and lists the flow again after the retry time.
   logic path_asked;
 
   assign path_asked = live_path_i && (path_q.pass == PassData) && path_q.ask;
@@ -293,7 +293,7 @@ module rcc_tx_emit
       write_d.tx.path  = choose_path_i;
       if (choose_none_i) begin
         write_d.pass   = PassUnreach;
-        write_d.refund = path_q.slot.debit;
+        write_d.refund = '0;
       end
     end
   end

@@ -262,6 +262,8 @@ class Model:
         self.unsupported_fb = {FbType.RTS, FbType.RX_PROG, FbType.PROBE_ACK}
         self.time = TimeBase()
         self.valid_count = [0] * 8
+        # Smallest len of a data decision of each class since reset, m[k] of the service bound
+        self.len_min = [None] * 8
         self.forget_service()
         self.events = 0
         self.discarded = 0
@@ -552,7 +554,7 @@ class Model:
         state.last_dec_lo, state.last_dec_hi = now - self.early(), now + self.slack()
         state.last_dec = now
         state.decreases += 1
-        self.silent_pass_times.append(now)
+        self.note_silent_pass(state.cls, now)
         self._new_rate(state, rate, now)
 
     def _increase(self, state, now):
@@ -611,7 +613,7 @@ class Model:
         """Track when the flow is due: sendable, seen by a pass and past its eligible time."""
         if not self.sendable(state):
             if state.valid:
-                self.silent_pass_times.append(now)
+                self.note_silent_pass(state.cls, now)
             state.sendable_since = None
             return
         _, eligible = self.next_elig_bounds(state)
@@ -622,10 +624,16 @@ class Model:
             state.sendable_since = max(state.sendable_since, eligible)
 
     # SERVICE BOUND INPUTS
+    def note_silent_pass(self, cls, now):
+        self.silent_pass_times.append(now)
+        self.class_silent_times[cls].append(now)
+
     def forget_service(self):
         """Drop the time-stamped inputs of the service bound (reset or a new time base)."""
         self.silent_pass_times = []  # events that can cost a pass with no decision
+        self.class_silent_times = [[] for _ in range(8)]  # the same, by class of the flow
         self.rts_times = []
+        self.class_rts_times = [[] for _ in range(8)]
         self.decision_times = []
         self.stall_times = []  # cycles with m_axis_tx offered and not taken
         self.blind_until = None  # the monitor slept until this time
@@ -692,7 +700,7 @@ class Model:
             fresh.record = [] if record is not None else None
             self.flows[flow] = fresh
             self.valid_count[cls] += 1
-            self.silent_pass_times.append(now)
+            self.note_silent_pass(cls, now)
             return False, gen
         if op == CmdOp.TEARDOWN:
             if not state.valid:
@@ -702,7 +710,7 @@ class Model:
             state.teardown_time = None
             state.sendable_since = None
             self.valid_count[state.cls] -= 1
-            self.silent_pass_times.append(now)
+            self.note_silent_pass(state.cls, now)
             self.timer.after(state, now)
             return False, state.gen
         if op == CmdOp.MODIFY:

@@ -69,7 +69,6 @@ class Scoreboard:
         self.old_generation = 0
         self.service_checks = 0
         self.service_worst = None  # (wait, bound, flow)
-        self.len_min = [None] * 8
         self.flooded_banks = {}  # bank -> time from which its events are recorded
         self.bank_transfers = [[] for _ in range(16)]
         self.transfers = []
@@ -179,6 +178,7 @@ class Scoreboard:
             state.snd_nxt = seq
             state.last_ts = ts
             model.rts_times.append(ts)
+            model.class_rts_times[state.cls].append(ts)
             # The pass found no credit. A grant that came after its read wakes it again.
             state.sendable_since = now if now is not None and model.sendable(state) else None
             self.class_decisions[state.cls] += 1
@@ -248,8 +248,8 @@ class Scoreboard:
         self.last_ts = ts
 
         self._drr(state.cls, length)
-        if self.len_min[state.cls] is None or length < self.len_min[state.cls]:
-            self.len_min[state.cls] = length
+        if model.len_min[state.cls] is None or length < model.len_min[state.cls]:
+            model.len_min[state.cls] = length
         if model.sendable(state):
             _, hi = model.next_elig_bounds(state)
             now_value = now if now is not None else 0
@@ -374,10 +374,11 @@ class Scoreboard:
         ahead of it over four FIFO stripes, the turns its class needs for
         them, and in every round each other class with flows its quantum
         (with refunds in flight) and a turn hold, which is never more than the
-        cycles of the wait without a decision. Passes with no decision,
-        RTS decisions and stalled output cycles add one cycle each. Cycles in
-        which the flow's bank is held are not visible at the ports and count 0,
-        unless the test floods that bank (held_bound).
+        cycles of the wait without a decision. Pops without a data decision
+        keep their charge, so they count among the pops of a turn. Stalled
+        output cycles add one cycle each. Cycles in which the flow's bank is
+        held are not visible at the ports and count 0, unless the test floods
+        that bank (held_bound).
         """
         model = self.model
         mtu = max(model.mtus_between(start, end))
@@ -395,20 +396,18 @@ class Scoreboard:
         for other in range(8):
             if other == cls or counts[other] <= 0:
                 continue
-            shortest = self.len_min[other] or mtu
+            shortest = model.len_min[other] or mtu
             round_pops += ceil_div(max(model.quanta_between(other, start, end)) +
                                    REFUND_DELAY * (mtu - shortest), shortest)
             holders += 1
         # A turn held with no poppable head is a cycle with no pass, so no decision
         quiet = (end - start + 1) - count_between(model.decision_times, start, end)
         holds = min(turns * holders * TURN_PATIENCE, max(0, quiet))
-        silent = count_between(model.silent_pass_times, start - SILENT_PASS_LEAD, end)
-        silent += count_between(model.rts_times, start, end)
         stalls = count_between(model.stall_times, start, end)
         if stalls:
             stalls += DECISION_QUEUE
         bound = SINGLE_CLASS_LATENCY + ahead
-        bound += turns * round_pops + holds + silent + stalls
+        bound += turns * round_pops + holds + stalls
         # The ports do not show when the flow was listed. Its listing for this
         # wait follows its last pass, so the lead is taken from that pass.
         _, listed_for = model.next_elig_bounds(state)
@@ -514,14 +513,22 @@ class Scoreboard:
         model = self.model
         # A write in the span may reach the turns of the other class or not
         end = self.last_ts
-        start = self.drr_last.get(cls, end) - 4 * TX_PIPE_DEPTH
+        last = self.drr_last.get(cls, end)
+        start = last - 4 * TX_PIPE_DEPTH
         self.drr_last[cls] = end
         mtu = max(model.mtus_between(start, end))
+        # Passes of this class between its two data decisions that make none
+        # (z), each of which can take a turn of it. The ports show the RTS
+        # decisions, and the events that can cost a pass with none stand for
+        # the rest.
+        passes = count_between(model.class_rts_times[cls], last + 1, end - 1) + \
+            count_between(model.class_silent_times[cls], last - SILENT_PASS_LEAD, end)
         for other, counts in self.drr_since.items():
             if other != cls:
                 counts[cls] += length
         for other, sent in self.drr_since[cls].items():
-            bound = max(model.quanta_between(other, start, end)) + mtu * (TX_PIPE_DEPTH + 1)
+            bound = (passes + 1) * max(model.quanta_between(other, start, end)) + \
+                mtu * (TX_PIPE_DEPTH + 1)
             self.drr_worst[cls][other] = max(self.drr_worst[cls][other], sent)
             if sent > bound:
                 self.error(f"class {cls} waited while class {other} sent {sent} bytes, "

@@ -1,9 +1,14 @@
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from tb.bench import bank_flows, bench, rate_raw
-from tb.desc import DecKind, Mode
-from tb.env import figure
+from tb.counters import FAIL_THRESHOLD, PROBE_INTERVAL, UNREACH_RETRY
+from tb.desc import DecKind, FbType, Mode, Policy, pack_fb
+from tb.env import Env, figure
 from tb.model import TX_PIPE_DEPTH
+from tb.path_bench import PathFlows
+from tb.path_model import NUM_PATHS, PathChecker
+from tb.regs import Regs
 from tb.scoreboard import REFUND_DELAY
 from test_pull import end_checks, wait_for
 
@@ -120,3 +125,200 @@ async def test_turn_back_to_impatient_holder(dut):
                                  f"{SLOW_QUANTUM} per cycle")
     await end_checks(env, holders + slow, drain_limit=20000)
     env.finish()
+
+
+# PASSES WITHOUT A DECISION
+# Classes kept busy at line rate, with every flow in an unscheduled window
+# far beyond what it sends, so that no ACK is needed
+BUSY_CLASSES = (1, 2, 3)
+BUSY_FLOWS = 8  # per class
+BUSY_WINDOW = 1 << 30
+BUSY_RATE = rate_raw(128)
+# With QUANTUM = MTU in four classes, a round gives each one pop, so the
+# busy classes keep three of every four pops. Turn holds and the pacer's
+# lateness take a little more, which SHARE_MARGIN allows.
+SHARE_MARGIN = 0.9
+FAR = 1 << 62
+
+
+async def busy_flows(env, host, classes, base, post):
+    flows = []
+    for cls in classes:
+        for index in range(BUSY_FLOWS):
+            flow = base + 0x40 * cls + index
+            await env.regs.setup(flow, mode=Mode.PULL, cls=cls, dest=flow & 0xFF,
+                                 path=flow & 0xF, rate=BUSY_RATE)
+            flows.append(flow)
+    for flow in flows:
+        post(flow)
+    return flows
+
+
+def class_rate(times, start, end):
+    return sum(start <= ts < end for ts in times) / (end - start)
+
+
+def check_share(env, name, times, before, during):
+    """The busy classes keep three quarters of the rate that they had alone."""
+    alone = class_rate(times, *before)
+    shared = class_rate(times, *during)
+    least = 0.75 * alone * SHARE_MARGIN
+    figure(name, f"{shared:.3f}", f">={least:.3f} (alone {alone:.3f})")
+    if shared < least:
+        env.scoreboard.error(f"busy classes made {shared:.3f} decisions per cycle while class 0 "
+                             f"made passes without decisions, expected at least {least:.3f}")
+
+
+async def teardown_all(env, flows, dest=None, failed=()):
+    """Tear the flows down and bring failed paths up, which ends their probes."""
+    for flow in flows:
+        if env.model.flow(flow).valid:
+            await env.regs.teardown(flow)
+    for path in failed:
+        env.send_fb(pack_fb(FbType.PROBE_ACK, 0, dest=dest, path=path))
+    if not await env.drain(limit=4000, quiet_cycles=400):
+        env.scoreboard.error("decisions did not stop after the teardowns")
+
+
+@cocotb.test()
+async def test_wakes_without_backlog(dut):
+    """ACKs of class 0 flows with nothing left to send, one per cycle, each give a pass with no
+    decision. The three busy classes keep their share by QUANTUM."""
+    env, datapath, rx, host = await bench(dut, seed=913, budget=60000, tx_stall=0.0,
+                                          receiver=False, ack=False)
+    mtu = 256
+    await env.regs.set_mtu(mtu)
+    for cls in (0,) + BUSY_CLASSES:
+        await env.regs.set_class(cls, quantum=mtu, bdp=BUSY_WINDOW)
+
+    # Class 0 flows send all they have and keep it in flight
+    packets = 80
+    idle = [0x0300 + index for index in range(64)]
+    for flow in idle:
+        await env.regs.setup(flow, mode=Mode.PULL, cls=0, dest=flow & 0xFF, path=flow & 0xF,
+                             rate=BUSY_RATE)
+    sent = {flow: [] for flow in idle}
+
+    def listen(dec, ts, state):
+        if dec.kind == DecKind.DATA and dec.flow in sent:
+            sent[dec.flow].append(ts)
+
+    env.scoreboard.listeners.append(listen)
+    for flow in idle:
+        host.post(flow, packets * mtu)
+    total = len(idle) * packets
+    if not await wait_for(env, lambda: sum(map(len, sent.values())) >= total, 3 * total):
+        env.scoreboard.error(f"class 0 sent {sum(map(len, sent.values()))} of {total} packets")
+
+    busy_times = []
+    env.scoreboard.listeners.append(
+        lambda dec, ts, state: busy_times.append(ts) if dec.cls in BUSY_CLASSES else None)
+    busy = await busy_flows(env, host, BUSY_CLASSES, 0x0800,
+                            lambda flow: host.post(flow, 1 << 24))
+    await ClockCycles(dut.clk, 200)
+    before = (env.now(), env.now() + 1000)
+    await ClockCycles(dut.clk, 1000)
+
+    # One ACK per cycle, each for one more packet of a class 0 flow
+    acks = 4000
+    start = env.now()
+    for index in range(acks):
+        flow = idle[index % len(idle)]
+        count = index // len(idle) + 1
+        state = env.model.flow(flow)
+        env.send_fb(pack_fb(FbType.ACK, flow, gen=state.gen, offset=count * mtu,
+                            ts_echo=sent[flow][count - 1], dest=state.dest, path=state.path))
+    await ClockCycles(dut.clk, acks)
+    check_share(env, "busy_class_rate_with_empty_wakes", busy_times, before,
+                (start + 100, start + acks))
+    await teardown_all(env, idle + busy)
+    env.finish()
+
+
+async def fail_paths(env, checker, bench, cls, dest, paths, rto_min=2000, rto_max=4000):
+    """Take paths of one destination down through RTO checks of fixed flows in class cls,
+    whose ACKs never come. Returns the flows, or None when a path was not probed in time."""
+    await env.regs.wr(Regs.cls_reg(cls, Regs.CLS_SENDER["rto_min"]), rto_min)
+    await env.regs.wr(Regs.cls_reg(cls, Regs.CLS_SENDER["rto_max"]), rto_max)
+    env.model.classes[cls].rto_min = rto_min
+    env.model.classes[cls].rto_max = rto_max
+    await env.regs.wr(FAIL_THRESHOLD, 1)
+    checker.threshold = 1
+    fixed = []
+    for path in paths:
+        flow = 0x0200 + path
+        await bench.setup(flow, Policy.FIXED, cls, dest, path)
+        fixed.append(flow)
+    for flow in fixed:
+        bench.post(flow, 4096)
+    await ClockCycles(env.dut.clk, 50)
+    for path in paths:
+        checker.mark_down(dest, path, env.now() + rto_min, FAR)
+    # A check is taken within 8,192 cycles of its deadline, plus room for checks ahead
+    limit = env.cycle + 2 * (rto_max + 8192 + 1024)
+    while {p[2] for p in checker.probes if p[1] == dest} != set(paths) and env.cycle < limit:
+        await ClockCycles(env.dut.clk, 100)
+    probed = {p[2] for p in checker.probes if p[1] == dest}
+    if probed != set(paths):
+        env.scoreboard.error(f"paths {sorted(set(paths) - probed)} of destination {dest} "
+                             f"were not probed after their RTOs")
+        return None
+    return fixed
+
+
+@cocotb.test()
+async def test_unreachable_passes(dut):
+    """Every path of a destination is down and 16 spray flows of class 0 retry it every cycle.
+    Their passes make no decision, and the three busy classes keep their share by QUANTUM."""
+    env = Env(dut, seed=914, tx_stall=0.0, grant_stall=0.0, cycle_budget=80000)
+    await env.start()
+    checker = PathChecker(env)
+    checker.allow_unseen_steps()
+    paths = PathFlows(env, checker)
+    dest = 40
+    mtu = 256
+    await env.regs.set_mtu(mtu)
+    for cls in (0,) + BUSY_CLASSES:
+        await env.regs.set_class(cls, quantum=mtu, bdp=BUSY_WINDOW)
+    await env.regs.wr(PROBE_INTERVAL, 1000)
+    fixed = await fail_paths(env, checker, paths, 7, dest, range(NUM_PATHS))
+    if fixed is None:
+        env.finish()
+        return
+
+    busy_times = []
+    env.scoreboard.listeners.append(
+        lambda dec, ts, state: busy_times.append(ts) if dec.cls in BUSY_CLASSES else None)
+    busy = []
+    for cls in BUSY_CLASSES:
+        for index in range(BUSY_FLOWS):
+            flow = 0x0800 + 0x40 * cls + index
+            await paths.setup(flow, Policy.FIXED, cls, flow & 0xFF, flow & 0xF, rate=BUSY_RATE)
+            busy.append(flow)
+    for flow in busy:
+        paths.post(flow, 1 << 24)
+    await ClockCycles(dut.clk, 200)
+    before = (env.now(), env.now() + 1000)
+    await ClockCycles(dut.clk, 1000)
+
+    # The spray flows find no path up in every pass. They are never served, so the
+    # service bound is not checked for them.
+    await env.regs.wr(UNREACH_RETRY, 1)
+    spray = [0x0600 + index for index in range(16)]
+    for flow in spray:
+        await paths.setup(flow, Policy.SPRAY, 0, dest, flow & 0xF)
+
+    def unserved(cycle):
+        for flow in spray:
+            env.model.flow(flow).sendable_since = None
+
+    env.cycle_hooks.append(unserved)
+    for flow in spray:
+        paths.post(flow, 1 << 20)
+    start = env.now()
+    await ClockCycles(dut.clk, 3000)
+    check_share(env, "busy_class_rate_with_unreachable_passes", busy_times, before,
+                (start + 200, start + 3000))
+    await teardown_all(env, spray + busy + fixed, dest, range(NUM_PATHS))
+    env.finish()
+
