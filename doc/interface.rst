@@ -1390,9 +1390,19 @@ Decisions wait in a 32-entry queue for m_axis_tx. The arbiter starts a pass
 only when the queue can hold the decisions of every pass in flight, so no
 decision is ever dropped. The queue is deeper than the plan's 16 entries
 because path choice made the pass 14 cycles long, and 16 entries could not
-cover the passes in flight while m_axis_tx stalls on 5% of cycles. A probe decision enters the queue only in a cycle
-in which no pass pushes a decision and the queue has room to spare. tvalid is
+cover the passes in flight while m_axis_tx stalls on 5% of cycles. tvalid is
 high while the queue holds a decision.
+
+A probe decision enters the queue in a cycle in which no pass pushes a
+decision, if the queue then still has room for every pass in flight and one
+more. While a probe waits and the passes in flight, with the one started in
+that cycle, leave no such cycle, the arbiter starts no pass in the next
+cycle, and the probe enters TxPipeDepth cycles later. With m_axis_tx ready,
+a probe thus enters at most TxPipeDepth + 1 cycles after its offer and holds
+back at most one pass, and passes are held back at most once in TxPipeDepth
++ 1 cycles. The queue cannot overflow, because a pass starts only while the
+queue has room for every pass in flight and a probe enters only while it
+leaves room for one more.
 
 Timing bounds
 -------------
@@ -1434,7 +1444,7 @@ cycles after the transfer of the event (or the CMD_OP write) that made it
 valid, backlogged and credited. With m_axis_tx ready, its next decision has
 a ts no later than T0 + W, where::
 
-    W = L + K + R x (sum over listed classes k other than c of (X[k] + 8)) + H
+    W = L + K + R x (sum over listed classes k other than c of (X[k] + 8)) + P + H
 
     L    = 64, plus 16 when f was listed more than 960 cycles before its time
     K    = 4 x n[c] - 1
@@ -1460,6 +1470,9 @@ The terms are as follows:
   no bound.
 - The 8 per turn is the longest a turn holder with listed flows but no
   poppable head keeps the turn while other classes could pop.
+- P counts the probe decisions with a ts of T0 or later that leave
+  m_axis_tx ahead of f's decision. Each can have held back one pass (see
+  Output queue).
 - H counts the cycles in which f's context bank is not ok or the pacer
   holds pops. A bank is not ok while ingress holds an event of it, while
   four of its FB writes wait in the write buffer, or while the passes in

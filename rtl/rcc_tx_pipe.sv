@@ -229,10 +229,26 @@ module rcc_tx_pipe
     end
   end
 
-  assign room_o               = (queue_used < (QueueCountW + 1)'(QueueDepth)) && arm_room_q;
+  // PROBE SLOT
+  // A probe decision enters only in a cycle whose write stage pushes none of
+  // its own. While one waits and the pop of this cycle and every stage before
+  // the write stage hold a pass, the next pop is skipped, so a free write
+  // slot reaches the probe StageWrite cycles later.
+  logic probe_skip_q;
 
-  assign timer_req_valid_o    = !arm_empty;
-  assign timer_req_flow_o     = arm_out.flow;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_skip_q <= 1'b0;
+    end else begin
+      probe_skip_q <= probe_dec_valid_i && !probe_dec_ready_o && !probe_skip_q && pop_valid_i
+          && (&live_q[StageWrite-1:StageRead]);
+    end
+  end
+
+  assign room_o = (queue_used < (QueueCountW + 1)'(QueueDepth)) && arm_room_q && !probe_skip_q;
+
+  assign timer_req_valid_o = !arm_empty;
+  assign timer_req_flow_o = arm_out.flow;
   assign timer_req_deadline_o = arm_out.deadline;
 
   // STEPS 1 AND 2: CONTEXT AND CREDIT
@@ -369,6 +385,29 @@ module rcc_tx_pipe
   a_arm_room :
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !arm_full)
   else $error("rcc_tx_pipe: timer arm queue overflow");
+
+  // A waiting probe finds a free push slot within StageWrite + 1 cycles
+  // while the queue has room for it and one more pass
+  localparam int unsigned ProbeWaitW = $clog2(StageWrite + 3);
+
+  logic                  probe_room;
+  logic [ProbeWaitW-1:0] probe_wait_q;
+
+  assign probe_room = queue_used + (QueueCountW + 1)'(2) <= (QueueCountW + 1)'(QueueDepth);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_wait_q <= '0;
+    end else if (probe_dec_valid_i && !probe_dec_ready_o && probe_room) begin
+      probe_wait_q <= probe_wait_q + ProbeWaitW'(1);
+    end else begin
+      probe_wait_q <= '0;
+    end
+  end
+
+  a_probe_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_wait_q <= ProbeWaitW'(StageWrite + 1))
+  else $error("rcc_tx_pipe: probe decision kept from the queue");
 
   // Decision queue room covers every decision still in the pipeline
   a_queue_room :

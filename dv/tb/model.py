@@ -635,6 +635,7 @@ class Model:
         self.rts_times = []
         self.class_rts_times = [[] for _ in range(8)]
         self.decision_times = []
+        self.probe_times = []  # in the order they left, which is the order of their stamps
         self.stall_times = []  # cycles with m_axis_tx offered and not taken
         self.blind_until = None  # the monitor slept until this time
 

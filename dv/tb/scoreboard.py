@@ -90,6 +90,8 @@ class Scoreboard:
         self.decisions += 1
         if dec.kind == DecKind.PROBE:
             self.probes += 1
+            if model.time.known():
+                model.probe_times.append(model.time.unwrap(dec.ts, cycle))
         if dec.kind == DecKind.PROBE and self.path_checker is not None:
             ts = model.time.unwrap(dec.ts, cycle) if model.time.known() else dec.ts
             self.path_checker.on_probe(dec, ts)
@@ -376,9 +378,9 @@ class Scoreboard:
         (with refunds in flight) and a turn hold, which is never more than the
         cycles of the wait without a decision. Pops without a data decision
         keep their charge, so they count among the pops of a turn. Stalled
-        output cycles add one cycle each. Cycles in which the flow's bank is
-        held are not visible at the ports and count 0, unless the test floods
-        that bank (held_bound).
+        output cycles and probe decisions add one cycle each. Cycles in which
+        the flow's bank is held are not visible at the ports and count 0,
+        unless the test floods that bank (held_bound).
         """
         model = self.model
         mtu = max(model.mtus_between(start, end))
@@ -406,8 +408,10 @@ class Scoreboard:
         stalls = count_between(model.stall_times, start, end)
         if stalls:
             stalls += DECISION_QUEUE
+        # A probe that left ahead of the decision may have taken a pop cycle
+        probes = len(model.probe_times) - bisect_left(model.probe_times, start)
         bound = SINGLE_CLASS_LATENCY + ahead
-        bound += turns * round_pops + holds + stalls
+        bound += turns * round_pops + holds + probes + stalls
         # The ports do not show when the flow was listed. Its listing for this
         # wait follows its last pass, so the lead is taken from that pass.
         _, listed_for = model.next_elig_bounds(state)

@@ -322,3 +322,55 @@ async def test_unreachable_passes(dut):
     await teardown_all(env, spray + busy + fixed, dest, range(NUM_PATHS))
     env.finish()
 
+
+@cocotb.test()
+async def test_probe_at_line_rate(dut):
+    """Four failed paths of a destination are probed at PROBE_INTERVAL while 64 line-rate
+    flows in classes 0 to 6 keep a decision leaving in every cycle."""
+    env = Env(dut, seed=915, tx_stall=0.0, grant_stall=0.0, cycle_budget=80000)
+    await env.start()
+    checker = PathChecker(env)
+    paths = PathFlows(env, checker)
+    dest = 41
+    interval = 200
+    await env.regs.wr(PROBE_INTERVAL, interval)
+    failed = [3, 7, 8, 12]
+    fixed = await fail_paths(env, checker, paths, 7, dest, failed)
+    if fixed is None:
+        env.finish()
+        return
+
+    classes = range(7)
+    for cls in classes:
+        await env.regs.set_class(cls, bdp=BUSY_WINDOW)
+    busy = []
+    for index in range(64):
+        flow = 0x0800 + index
+        await paths.setup(flow, Policy.FIXED, index % len(classes), flow & 0xFF, flow & 0xF,
+                          rate=BUSY_RATE)
+        busy.append(flow)
+    decisions = []
+    env.scoreboard.listeners.append(lambda dec, ts, state: decisions.append(ts))
+    for flow in busy:
+        paths.post(flow, 1 << 29)
+    await ClockCycles(dut.clk, 300)
+    start = env.now()
+    await ClockCycles(dut.clk, 6000)
+    end = env.now()
+
+    # A probe waits at most TxPipeDepth + 1 cycles for its slot
+    rate = class_rate(decisions, start, end)
+    figure("line_rate_decisions_per_cycle", f"{rate:.3f}", ">=0.98")
+    if rate < 0.98:
+        env.scoreboard.error(f"line-rate flows made {rate:.3f} decisions per cycle")
+    probes = [p for p in checker.probes if start <= p[0] <= end]
+    least = (end - start) // (interval + TX_PIPE_DEPTH + 1) - 1
+    figure("probes_at_line_rate", len(probes), f">={least} over {end - start} cycles")
+    if len(probes) < least:
+        env.scoreboard.error(f"{len(probes)} probes in {end - start} cycles of line-rate load, "
+                             f"PROBE_INTERVAL {interval}")
+    for (ts, _, _), (next_ts, _, _) in zip(probes, probes[1:]):
+        if next_ts - ts > interval + TX_PIPE_DEPTH + 1:
+            env.scoreboard.error(f"probes at {ts} and {next_ts}, PROBE_INTERVAL {interval}")
+    await teardown_all(env, busy + fixed, dest, failed)
+    env.finish()
