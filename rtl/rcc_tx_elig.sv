@@ -58,7 +58,12 @@ module rcc_tx_elig
     elig_d.since_frac = {2'b00, space_i.since_elig, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.lag_frac = {space_i.lag_edge, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.elig_wide = {space_i.elig, space_i.elig_frac};
-    elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
+    // Rounding up steps the whole part when a fraction is left. The step is
+    // selected by the fraction's zero test, which keeps the fraction out of
+    // the carry chain of the whole part.
+    elig_d.elig_round = {
+      space_i.elig + StampW'(space_i.elig_frac != '0), space_i.elig_frac - EligFracW'(1)
+    };
     elig_d.ahead_base = {space_i.elig, space_i.elig_frac}
         - {space_i.now[StampW-1:0], {EligFracW{1'b0}}};
     elig_d.next_products = eighths(space_i.len, space_i.interval);
