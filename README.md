@@ -84,12 +84,12 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 | Figure | Measured | Target | Run |
 |---|---|---|---|
-| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9983 | 0.98 | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9981 | 0.98 | `make test`, test_throughput.test_throughput |
 | Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput |
-| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9970 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
-| Feedback events per cycle, same run | 0.9968 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9969 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Feedback events per cycle, same run | 0.9964 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
 | Worst feedback latency, transfer to FB write (FB_LAT_MAX), 8-class run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
-| Worst wait of a due flow against its service bound, same run | 51,577 against 81,364 cycles | within the bound | `make test`, test_throughput.test_throughput |
+| Worst wait of a due flow against its service bound, same run | 51,745 against 80,984 cycles | within the bound | `make test`, test_throughput.test_throughput |
 | Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
 | Worst feedback latency, runs of 48 distinct flows of one bank | 12 cycles | 16 cycles | `make test`, test_bank_runs.test_bank_run_long |
 | Worst feedback latency, RTS and RX_PROG on every cycle for 20,000 cycles with the grant scheduler's promotions, releases and relists and feedback beats between them | 14 cycles | 16 cycles | `make test`, test_receive_load.test_receive_load_latency |
