@@ -58,7 +58,12 @@ module rcc_tx_elig
     elig_d.since_frac = {2'b00, space_i.since_elig, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.lag_frac = {space_i.lag_edge, {EligFracW{1'b0}}} - GapW'(space_i.elig_frac);
     elig_d.elig_wide = {space_i.elig, space_i.elig_frac};
-    elig_d.elig_round = {space_i.elig, space_i.elig_frac} + WideW'(FracOnes);
+    // Rounding up steps the whole part when a fraction is left. The step is
+    // selected by the fraction's zero test, which keeps the fraction out of
+    // the carry chain of the whole part.
+    elig_d.elig_round = {
+      space_i.elig + StampW'(space_i.elig_frac != '0), space_i.elig_frac - EligFracW'(1)
+    };
     elig_d.ahead_base = {space_i.elig, space_i.elig_frac}
         - {space_i.now[StampW-1:0], {EligFracW{1'b0}}};
     elig_d.next_products = eighths(space_i.len, space_i.interval);
@@ -154,7 +159,9 @@ module rcc_tx_elig
     make_d.slot = elig_q.slot;
     make_d.now = elig_q.now;
     make_d.pass = pass;
-    make_d.refund = (pass == PassData) ? elig_q.slot.debit - elig_q.len : elig_q.slot.debit;
+    // Only a data decision gets back the unused part of its MTU. A pass
+    // without one keeps the whole charge, so that such passes end the turn.
+    make_d.refund = (pass == PassData) ? elig_q.slot.debit - elig_q.len : '0;
     make_d.another = elig_q.more && next_credited;
     make_d.policy = elig_q.policy;
     make_d.gap = elig_q.gap;
@@ -171,7 +178,9 @@ module rcc_tx_elig
     make_d.post_end = elig_q.post_end;
     make_d.rewind_cnt = elig_q.rewind_cnt;
     make_d.rts_cnt = elig_q.rts_cnt;
-    make_d.lag = !lag_gap[GapW-1];
+    // The first packet since TX was initialised restarts the chain from the
+    // pass time, whatever the lag
+    make_d.lag = !lag_gap[GapW-1] || (elig_q.last_len == '0);
     make_d.last_prod = elig_q.prod;
     make_d.elig_wide = elig_q.elig_wide;
     make_d.elig_round = elig_q.elig_round;
