@@ -60,35 +60,71 @@ module rcc_grant_pacer
   logic [StampW-1:0] now_stamp;
   assign now_stamp = now_i[StampW-1:0] & StampMask;
 
+  // CHOICE AND COMMIT STAGES
+  logic p3_valid_q;
+  logic [SlotW-1:0] p3_slot_q;
+  logic [LenW-1:0] p3_len_q;
+  logic [LenW-1:0] p3_need_q;
+  logic [OffsetW-1:0] p3_granted_q;
+  logic [FlowIdW-1:0] p3_flow_q;
+  logic [GenW-1:0] p3_gen_q;
+  logic p4_valid_q;
+  logic [SlotW-1:0] p4_slot_q;
+
   // SENDER SPACING STATE
   logic [NumSlots-1:0] ready_q;  // spacing since the last grant has passed
   logic [NumSlots-1:0] hold_q;  // a grant of the slot is in the pipeline
   logic [NumSlots-1:0][StampW-1:0] due_q;  // last cycle before the slot is ready
+  logic [NumSlots-1:0] testing;  // the choice in the token test
+  logic [NumSlots-1:0] committed;  // the grant of the last token test
   logic [NumSlots-1:0] eligible;
 
+  // A choice holds nothing until it passes the token test, so a refused
+  // choice stays the smallest of its class and is made again in the next
+  // cycle, and no longer sender is chosen behind it.
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      eligible[s] = slot_grantable_i[s] && ready_q[s] && !hold_q[s] && !slot_kill_i[s];
+      testing[s] = p3_valid_q && (p3_slot_q == SlotW'(s));
+      committed[s] = p4_valid_q && (p4_slot_q == SlotW'(s));
+      eligible[s] = slot_grantable_i[s] && ready_q[s] && !hold_q[s] && !committed[s] &&
+          !slot_kill_i[s];
     end
   end
 
   // P1: SMALLEST REMAINING PER CLASS
-  logic [NumSlots-1:0] wins;
-  logic [NumClassesMax-1:0][PerClass-1:0] p2_win_q;
-  logic [NumClassesMax-1:0] p2_has_q;
+  // Each class finds its winner twice, with the tested choice and without
+  // it. The next cycle takes the second where that choice became a grant.
+  logic [NumSlots-1:0][PerClass-1:0] beats;  // i before j in the order
+  logic [NumSlots-1:0] wins_kept;
+  logic [NumSlots-1:0] wins_out;
+  logic [NumClassesMax-1:0][PerClass-1:0] p2_win_kept_q;
+  logic [NumClassesMax-1:0][PerClass-1:0] p2_win_out_q;
+  logic [NumClassesMax-1:0] p2_has_kept_q;
+  logic [NumClassesMax-1:0] p2_has_out_q;
 
   always_comb begin
     for (int c = 0; c < NumClassesMax; c++) begin
       for (int i = 0; i < PerClass; i++) begin
-        wins[c*PerClass+i] = eligible[c*PerClass+i];
         for (int j = 0; j < PerClass; j++) begin
-          if (j < i && eligible[c*PerClass+j] &&
-              !(slot_remaining_i[c*PerClass+i] < slot_remaining_i[c*PerClass+j])) begin
-            wins[c*PerClass+i] = 1'b0;
+          if (j < i) begin
+            beats[c*PerClass+i][j] =
+                slot_remaining_i[c*PerClass+i] < slot_remaining_i[c*PerClass+j];
+          end else begin
+            beats[c*PerClass+i][j] =
+                slot_remaining_i[c*PerClass+i] <= slot_remaining_i[c*PerClass+j];
           end
-          if (j > i && eligible[c*PerClass+j] &&
-              slot_remaining_i[c*PerClass+i] > slot_remaining_i[c*PerClass+j]) begin
-            wins[c*PerClass+i] = 1'b0;
+        end
+      end
+    end
+
+    for (int c = 0; c < NumClassesMax; c++) begin
+      for (int i = 0; i < PerClass; i++) begin
+        wins_kept[c*PerClass+i] = eligible[c*PerClass+i];
+        wins_out[c*PerClass+i]  = eligible[c*PerClass+i] && !testing[c*PerClass+i];
+        for (int j = 0; j < PerClass; j++) begin
+          if (j != i && eligible[c*PerClass+j] && !beats[c*PerClass+i][j]) begin
+            wins_kept[c*PerClass+i] = 1'b0;
+            if (!testing[c*PerClass+j]) wins_out[c*PerClass+i] = 1'b0;
           end
         end
       end
@@ -97,12 +133,31 @@ module rcc_grant_pacer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_win_q <= '0;
-      p2_has_q <= '0;
+      p2_win_kept_q <= '0;
+      p2_win_out_q  <= '0;
+      p2_has_kept_q <= '0;
+      p2_has_out_q  <= '0;
     end else begin
       for (int c = 0; c < NumClassesMax; c++) begin
-        p2_win_q[c] <= wins[c*PerClass+:PerClass];
-        p2_has_q[c] <= (wins[c*PerClass+:PerClass] != '0);
+        p2_win_kept_q[c] <= wins_kept[c*PerClass+:PerClass];
+        p2_win_out_q[c]  <= wins_out[c*PerClass+:PerClass];
+        p2_has_kept_q[c] <= (wins_kept[c*PerClass+:PerClass] != '0);
+        p2_has_out_q[c]  <= (wins_out[c*PerClass+:PerClass] != '0);
+      end
+    end
+  end
+
+  logic [NumClassesMax-1:0][PerClass-1:0] p2_win;
+  logic [NumClassesMax-1:0] p2_has;
+
+  always_comb begin
+    for (int c = 0; c < NumClassesMax; c++) begin
+      if (p4_valid_q && p4_slot_q[SlotW-1:SlotIdxW] == ClassW'(c)) begin
+        p2_win[c] = p2_win_out_q[c];
+        p2_has[c] = p2_has_out_q[c];
+      end else begin
+        p2_win[c] = p2_win_kept_q[c];
+        p2_has[c] = p2_has_kept_q[c];
       end
     end
   end
@@ -138,12 +193,12 @@ module rcc_grant_pacer
   logic [ClassW-1:0] turn_next;
   logic turn_found;
 
-  assign turn_serve = p2_has_q[turn_q] && ($signed(deficit_q[turn_q]) > 0);
+  assign turn_serve = p2_has[turn_q] && ($signed(deficit_q[turn_q]) > 0);
 
   always_comb begin
     pick_index = '0;
     for (int i = 0; i < PerClass; i++) begin
-      if (p2_win_q[turn_q][i]) pick_index = SlotIdxW'(i);
+      if (p2_win[turn_q][i]) pick_index = SlotIdxW'(i);
     end
     pick_slot = SlotW'({turn_q, pick_index});
     pick_remaining = slot_remaining_i[pick_slot];
@@ -166,29 +221,20 @@ module rcc_grant_pacer
     end else begin
       pick_need = pick_remaining[LenW-1:0];
     end
-    pick = turn_serve && !hold_q[pick_slot] && !slot_kill_i[pick_slot] &&
-        slot_grantable_i[pick_slot] && (pick_len != '0);
+    pick = turn_serve && !slot_kill_i[pick_slot] && slot_grantable_i[pick_slot] && (pick_len != '0);
 
     turn_move = !turn_serve;
     turn_found = 1'b0;
     turn_next = turn_q;
     for (int k = NumClassesMax; k >= 1; k--) begin
-      if (p2_has_q[ClassW'(turn_q+ClassW'(k))]) begin
+      if (p2_has[ClassW'(turn_q+ClassW'(k))]) begin
         turn_found = 1'b1;
         turn_next  = ClassW'(turn_q + ClassW'(k));
       end
     end
   end
 
-  // P3 registers
-  logic p3_valid_q;
-  logic [SlotW-1:0] p3_slot_q;
-  logic [LenW-1:0] p3_len_q;
-  logic [LenW-1:0] p3_need_q;
-  logic [OffsetW-1:0] p3_granted_q;
-  logic [FlowIdW-1:0] p3_flow_q;
-  logic [GenW-1:0] p3_gen_q;
-
+  // P3 REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p3_valid_q <= 1'b0;
@@ -214,7 +260,6 @@ module rcc_grant_pacer
   logic token_carry_q;
   logic tokens_ok;
   logic [QueueCountW-1:0] queue_count_q;
-  logic p4_valid_q;
   logic queue_room;
   logic emit;
   logic [ClassW-1:0] p3_cls;
@@ -222,8 +267,10 @@ module rcc_grant_pacer
   assign p3_cls = ClassW'(p3_slot_q >> SlotIdxW);
   assign tokens_ok = tokens_q >= $signed(BalanceW'(p3_need_q));
   assign queue_room = (32'(queue_count_q) + (p4_valid_q ? 32'd1 : 32'd0)) < QueueDepth;
+  // A slot is chosen again while its last choice is tested. The second
+  // choice is dropped where the first became the grant.
   assign emit = p3_valid_q && tokens_ok && queue_room && slot_live_i[p3_slot_q] &&
-      !slot_kill_i[p3_slot_q];
+      !slot_kill_i[p3_slot_q] && !(p4_valid_q && p4_slot_q == p3_slot_q);
 
   // Token bucket. The fraction carry reaches the whole bytes a cycle late.
   logic [TokenFracW:0] frac_sum;
@@ -331,7 +378,7 @@ module rcc_grant_pacer
     assign charge = refill_turn ? charge_sum : charged;
 
     assign commit = emit && p3_cls == ClassW'(c);
-    assign forfeit = turn_move && turn_q == ClassW'(c) && !p2_has_q[c] &&
+    assign forfeit = turn_move && turn_q == ClassW'(c) && !p2_has[c] &&
         (commit ? charge_positive : keep_positive);
     assign deficit_next[c] = forfeit ? top : (commit ? charge : keep);
   end
@@ -347,7 +394,6 @@ module rcc_grant_pacer
   end
 
   // P4: COMMIT TO THE SLOT AND QUEUE
-  logic [SlotW-1:0] p4_slot_q;
   logic [LenW-1:0] p4_len_q;
   grant_desc_t p4_desc_q;
   logic [StampW-1:0] p4_time_q;
@@ -479,9 +525,10 @@ module rcc_grant_pacer
       for (int s = 0; s < NumSlots; s++) begin
         if (due_q[s] == now_stamp) ready_q[s] <= 1'b1;
       end
-      if (pick) hold_q[pick_slot] <= 1'b1;
-      if (p3_valid_q && !emit) hold_q[p3_slot_q] <= 1'b0;
-      if (p4_valid_q) ready_q[p4_slot_q] <= 1'b0;
+      if (p4_valid_q) begin
+        ready_q[p4_slot_q] <= 1'b0;
+        hold_q[p4_slot_q]  <= 1'b1;
+      end
       if (p6_valid_q) begin
         hold_q[p6_slot_q]  <= 1'b0;
         ready_q[p6_slot_q] <= p7_now_ready;
@@ -630,6 +677,10 @@ module rcc_grant_pacer
   a_pick_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> !hold_q[pick_slot])
   else $error("rcc_grant_pacer: slot picked twice");
+
+  a_grant_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !hold_q[p3_slot_q])
+  else $error("rcc_grant_pacer: second grant of a slot in the pipeline");
 
   // A grant takes its length in tokens, or a bucket full to the depth of its
   // choice. The bucket never falls a whole grant below zero.
