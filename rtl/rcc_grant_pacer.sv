@@ -24,6 +24,7 @@ module rcc_grant_pacer
     output logic                                          grant_valid_o,
     output logic         [        SlotW-1:0]              grant_slot_o,
     output logic         [      OffsetW-1:0]              grant_end_o,
+    output logic         [     NumSlots-1:0]              slot_busy_o,
     input  logic                                          writeoff_valid_i,
     input  logic         [      OffsetW-1:0]              writeoff_bytes_i,
     input  logic                                          drop_valid_i,
@@ -451,6 +452,7 @@ module rcc_grant_pacer
   assign grant_valid_o = p4_valid_q;
   assign grant_slot_o = p4_slot_q;
   assign grant_end_o = p4_desc_q.grant_end;
+  assign slot_busy_o = hold_q | committed;
 
   // P5 TO P7: SPACING
   // S = ceil(len x GRANT_INTERVAL / 2^24), as two 14 x 16 products summed

@@ -44,6 +44,7 @@ module rcc_grant_slots
     output logic            [     NumSlots-1:0][ FlowIdW-1:0] slot_flow_o,
     output logic            [     NumSlots-1:0][    GenW-1:0] slot_gen_o,
     output logic            [     NumSlots-1:0]               slot_kill_o,
+    input  logic            [     NumSlots-1:0]               slot_busy_i,
     input  logic                                              grant_valid_i,
     input  logic            [        SlotW-1:0]               grant_slot_i,
     input  logic            [      OffsetW-1:0]               grant_end_i,
@@ -523,7 +524,7 @@ module rcc_grant_slots
     for (int c = 0; c < NumClassesMax; c++) unused_timeouts[c] = rx_cls_cfg_i[c].grant_timeout;
   end
 
-  assign unused_slots = ^{unused_timeouts, entry_i.valid, entry_i.gen_known, entry_i.waiting,
+  assign unused_slots = ^{unused_timeouts, slot_busy_i, entry_i.valid, entry_i.gen_known, entry_i.waiting,
                           entry_i.linked, entry_i.active};
 
   // ASSERTIONS

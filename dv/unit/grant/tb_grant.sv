@@ -31,6 +31,7 @@ module tb_grant
   logic [   GrantSlots-1:0][FlowIdW-1:0] slot_flow;
   logic [   GrantSlots-1:0][   GenW-1:0] slot_gen;
   logic [   GrantSlots-1:0]              slot_kill;
+  logic [   GrantSlots-1:0]              slot_busy;
   logic                                  slot_grant_valid;
   logic [   GrantSlotW-1:0]              slot_grant_slot;
   logic [      OffsetW-1:0]              slot_grant_end;
@@ -68,6 +69,7 @@ module tb_grant
       .slot_flow_o         (slot_flow),
       .slot_gen_o          (slot_gen),
       .slot_kill_o         (slot_kill),
+      .slot_busy_i         (slot_busy),
       .grant_valid_i       (slot_grant_valid),
       .grant_slot_i        (slot_grant_slot),
       .grant_end_i         (slot_grant_end),
@@ -116,6 +118,7 @@ module tb_grant
       .grant_valid_o      (slot_grant_valid),
       .grant_slot_o       (slot_grant_slot),
       .grant_end_o        (slot_grant_end),
+      .slot_busy_o        (slot_busy),
       .writeoff_valid_i   (sched_writeoff_valid),
       .writeoff_bytes_i   (sched_writeoff_bytes),
       .drop_valid_i       (sched_drop_valid),
