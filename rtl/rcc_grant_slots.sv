@@ -404,6 +404,8 @@ module rcc_grant_slots
     end
   end
 
+  // A slot stays with its sender while the pacer reports it busy, because a
+  // grant counts as outstanding here only once its commit is registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_rem_nz_q   <= '0;
@@ -415,7 +417,7 @@ module rcc_grant_slots
         slot_rem_nz_q[s] <= (slot_demand_q[s] != slot_granted_q[s]) && !slot_ahead[s][OffsetW-1];
         slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]) || commit_pending[s];
         slot_limit_ok_q[s] <= (slot_room[s] != '0) && !slot_room[s][OffsetW-1];
-        slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) &&
+        slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) && !slot_busy_i[s] &&
             (slot_expire_q[s] || (!slot_out_nz_q[s] && (slot_demoted_q[s] || !slot_rem_nz_q[s])));
       end
     end
@@ -524,7 +526,7 @@ module rcc_grant_slots
     for (int c = 0; c < NumClassesMax; c++) unused_timeouts[c] = rx_cls_cfg_i[c].grant_timeout;
   end
 
-  assign unused_slots = ^{unused_timeouts, slot_busy_i, entry_i.valid, entry_i.gen_known, entry_i.waiting,
+  assign unused_slots = ^{unused_timeouts, entry_i.valid, entry_i.gen_known, entry_i.waiting,
                           entry_i.linked, entry_i.active};
 
   // ASSERTIONS

@@ -1,6 +1,8 @@
+import random
+
 import cocotb
 
-from test_grant_unit import MASK32, MTU, RX_RTS, Bench, setup_flows
+from test_grant_unit import MASK32, MTU, RX_PROG, RX_RTS, SLOTS_PER_CLASS, Bench, setup_flows
 
 
 async def set_up(bench, flows, cls):
@@ -10,6 +12,44 @@ async def set_up(bench, flows, cls):
 
 
 # TESTS
+@cocotb.test()
+async def test_demotion_beside_choice(dut):
+    """A short sender demotes the worst long one around the cycle of its choice: at most 8 hold
+    unreceived grants."""
+    bench = Bench(dut)
+    # One grant outstanding per sender keeps every long sender in turn.
+    await bench.start(grant_limit=MTU)
+    cls = 2
+    big = list(range(300, 300 + SLOTS_PER_CLASS))
+    worst = big[-1]  # last promoted, highest slot index
+    small = list(range(400, 420))
+    await set_up(bench, big + small, cls)
+    rng = random.Random(17)
+    for flow in big + small:
+        bench.sender_delay[flow] = rng.randint(200, 300)
+    bench.withhold.add(worst)
+    for flow in big:
+        bench.send(RX_RTS, flow, gen=1, offset=4 << 20)
+        await bench.run(10)
+
+    # The worst sender's RX_PROG frees its limit a few cycles before the demotion.
+    for offset, flow in enumerate(small):
+        await bench.run_until(lambda: bench.model.flows[worst].outstanding, 2000,
+                              "a grant to the worst sender")
+        await bench.run(50)
+        bench.send(RX_PROG, worst, gen=1, offset=bench.model.flows[worst].granted)
+        await bench.run(offset)
+        bench.send(RX_RTS, flow, gen=3, offset=1000)
+        for _ in range(4):
+            await bench.run(100)
+            bench.send(RX_PROG, worst, gen=1, offset=bench.model.flows[worst].granted)
+        await bench.run_until(lambda: bench.model.flows[flow].granted == 1000, 3000,
+                              "the short sender's grant")
+    peak = bench.model.peak_unreceived[cls]
+    bench.log.info("FIGURE demotion_beside_choice_peak_unreceived %d", peak)
+    assert peak <= SLOTS_PER_CLASS, f"{peak} senders held unreceived grants"
+
+
 async def shortest_first(dut, rate, senders):
     """One class, no spacing, a bucket of one MTU: each grant goes to the least remaining."""
     bench = Bench(dut)
