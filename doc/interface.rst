@@ -1618,22 +1618,32 @@ or written off, and only then does the slot go to the best waiting sender.
 
 A slot is freed when remaining and outstanding are both 0, on RX_TEARDOWN,
 or on a grant timeout: no grant and no RX_PROG advance for GRANT_TIMEOUT
-cycles while outstanding is non-zero. The grant-slot timers of the timer
-unit find a timeout, and the scheduler takes it, within 69 cycles after it
-expires. A timeout writes off the grant (granted_end = received_end) and
-counts the bytes written off. The sender then waits,
-unlisted, for a repeated RTS, which lists it again. After a demoted sender
-drains, or after a free on completion, the sender is listed again if demand
-remains. The sender's RTO timer resends its RTS (Timer unit and RTO).
+cycles while outstanding is non-zero. Except on RX_TEARDOWN, the slot is
+freed only once the last grant of its sender has left on m_axis_grant and the
+spacing after it (Grants) allows a choice, so a sender that loses its slot
+and is promoted again keeps its spacing. An entry set up again after
+RX_TEARDOWN starts with none. The grant-slot timers of the timer unit find a
+timeout, and the scheduler takes it, within 69 cycles after it expires. A
+timeout writes off the grant (granted_end = received_end) and counts the
+bytes written off. The sender then waits, unlisted, for a repeated RTS,
+which lists it again. After a demoted sender drains, or after a free on
+completion, the sender is listed again if demand remains. The sender's RTO
+timer resends its RTS (Timer unit and RTO).
 
 Grants
 ------
 
 An active, not demoted sender is eligible for a grant when remaining > 0,
-outstanding < GRANT_LIMIT and its spacing has passed. The spacing after a
-grant of len bytes is S = ceil(len x GRANT_INTERVAL / 2^24) cycles, clamped
-to 2^(stamp_w - 2). Once the spacing has passed the sender stays eligible
-on this count, so the aliasing of stored times never blocks it.
+outstanding < GRANT_LIMIT and the spacing after its last grant allows. The
+spacing after a grant of len bytes is S = ceil(len x GRANT_INTERVAL / 2^24)
+cycles, clamped to 2^(stamp_w - 2), and counts from the cycle in which the
+grant transfers on m_axis_grant. It allows the next choice from the later of
+2 cycles after that transfer and 4 cycles before S ends, the first choice
+whose grant cannot be offered before S ends. So a sender has at most one
+grant inside the engine, and two grants of one sender transfer at least S
+cycles apart however long m_axis_grant_tready is held low. Once the spacing
+allows a choice the sender stays eligible on this count, so the aliasing of
+stored times never blocks it.
 
 At most one grant is chosen per cycle, by DRR across classes (with their
 QUANTUM) and, within a class, the sender with the smallest remaining (lowest
@@ -1685,10 +1695,9 @@ and it would otherwise be held until a grant timeout.
 A grant still inside the engine (not yet offered on m_axis_grant) is
 cancelled when its entry is torn down or its slot is freed by completion or
 write-off, and the cancellation is counted as a receive-side drop. A beat
-offered on the port always leaves. Two grants of one sender transfer at
-least S cycles apart. The latency from a choice to the port is given under
-Writes under traffic for the tests of register writes, and other tests must
-not rely on it.
+offered on the port always leaves. The latency from a choice to the port is
+given under Writes under traffic for the tests of register writes, and other
+tests must not rely on it.
 
 
 Requests that meet

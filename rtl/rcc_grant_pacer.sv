@@ -46,8 +46,9 @@ module rcc_grant_pacer
   localparam int unsigned TokenFracW = RateFracW;
   localparam int unsigned ProductW = LenW + 32;
   localparam int unsigned DropCountW = 4;
-  // The spacing of a grant is known this many cycles after its commit.
-  localparam int unsigned SpacingDelay = 3;
+  // A slot ready at the end of cycle t sends its next grant in cycle
+  // t + ReadyLead or later, so the spacing sets ready this many cycles early.
+  localparam int unsigned ReadyLead = 6;
   localparam logic [StampW-1:0] StampMask =
       (Cfg.stamp_w >= StampW) ? '1 : StampW'((64'd1 << Cfg.stamp_w) - 64'd1);
   localparam logic [StampW-1:0] SpacingClamp = StampW'(64'd1 << (Cfg.stamp_w - 2));
@@ -73,9 +74,10 @@ module rcc_grant_pacer
   logic [SlotW-1:0] p4_slot_q;
 
   // SENDER SPACING STATE
-  logic [NumSlots-1:0] ready_q;  // spacing since the last grant has passed
-  logic [NumSlots-1:0] hold_q;  // a grant of the slot is in the pipeline
-  logic [NumSlots-1:0][StampW-1:0] due_q;  // last cycle before the slot is ready
+  logic [NumSlots-1:0] ready_q;  // the last grant has left and its spacing passed
+  logic [NumSlots-1:0] armed_q;  // due_q holds the end of a running spacing
+  logic [NumSlots-1:0] short_q;  // the grant not yet sent needs no wait after it
+  logic [NumSlots-1:0][StampW-1:0] due_q;  // S until the grant leaves, then the cycle of ready
   logic [NumSlots-1:0] testing;  // the choice in the token test
   logic [NumSlots-1:0] committed;  // the grant of the last token test
   logic [NumSlots-1:0] eligible;
@@ -85,10 +87,9 @@ module rcc_grant_pacer
   // cycle, and no longer sender is chosen behind it.
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      testing[s] = p3_valid_q && (p3_slot_q == SlotW'(s));
+      testing[s]   = p3_valid_q && (p3_slot_q == SlotW'(s));
       committed[s] = p4_valid_q && (p4_slot_q == SlotW'(s));
-      eligible[s] = slot_grantable_i[s] && ready_q[s] && !hold_q[s] && !committed[s] &&
-          !slot_kill_i[s];
+      eligible[s]  = slot_grantable_i[s] && ready_q[s] && !committed[s] && !slot_kill_i[s];
     end
   end
 
@@ -397,7 +398,6 @@ module rcc_grant_pacer
   // P4: COMMIT TO THE SLOT AND QUEUE
   logic [LenW-1:0] p4_len_q;
   grant_desc_t p4_desc_q;
-  logic [StampW-1:0] p4_time_q;
   logic p4_push;
   logic p4_cancel;
 
@@ -444,7 +444,6 @@ module rcc_grant_pacer
     p4_desc_q.flow <= p3_flow_q;
     p4_desc_q.gen <= p3_gen_q;
     p4_desc_q.cls <= p3_cls;
-    p4_time_q <= now_stamp;
   end
 
   assign p4_push = p4_valid_q && !slot_kill_i[p4_slot_q];
@@ -452,20 +451,19 @@ module rcc_grant_pacer
   assign grant_valid_o = p4_valid_q;
   assign grant_slot_o = p4_slot_q;
   assign grant_end_o = p4_desc_q.grant_end;
-  assign slot_busy_o = hold_q | committed;
+  assign slot_busy_o = committed | ~ready_q;
 
-  // P5 TO P7: SPACING
+  // P5 AND P6: SPACING
   // S = ceil(len x GRANT_INTERVAL / 2^24), as two 14 x 16 products summed
   // from their eighths.
   logic p5_valid_q;
   logic [SlotW-1:0] p5_slot_q;
-  logic [StampW-1:0] p5_time_q;
   logic [HalfProductW-1:0] p5_low_q;  // len x interval[15:0]
   logic [HalfProductW-1:0] p5_high_q;  // len x interval[31:16]
   logic p6_valid_q;
   logic [SlotW-1:0] p6_slot_q;
-  logic [StampW-1:0] p6_time_q;  // commit time less one
   logic [StampW-1:0] p6_spacing_q;
+  logic p6_short_q;
   logic [ProductW:0] p5_sum;
   logic [ProductW-RateFracW:0] p5_cycles;
 
@@ -496,7 +494,6 @@ module rcc_grant_pacer
 
   always_ff @(posedge clk) begin
     p5_slot_q <= p4_slot_q;
-    p5_time_q <= p4_time_q;
     p5_low_q <= half_product(
         p4_eighth_q[0][0], p4_eighth_q[0][1], p4_eighth_q[1][0], p4_eighth_q[1][1]
     );
@@ -504,54 +501,14 @@ module rcc_grant_pacer
         p4_eighth_q[0][2], p4_eighth_q[0][3], p4_eighth_q[1][2], p4_eighth_q[1][3]
     );
     p6_slot_q <= p5_slot_q;
-    p6_time_q <= p5_time_q - StampW'(1);
     p6_spacing_q <= (StampW'(p5_cycles) > SpacingClamp) ? SpacingClamp : StampW'(p5_cycles);
-  end
-
-  // P7: the slot becomes ready at commit time + S. A spacing already over by
-  // now sets ready at once, since the equality test would miss it.
-  logic p7_now_ready;
-  logic [StampW-1:0] p7_due;
-
-  assign p7_now_ready = p6_spacing_q <= StampW'(SpacingDelay + 1);
-  assign p7_due = (p6_time_q + p6_spacing_q) & StampMask;
-
-  // The grant stages write ready and hold without their kill test, because
-  // the kill of the same slot below overrides them. This keeps the 64-way
-  // kill select out of the decode of every slot.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= '1;
-      hold_q  <= '0;
-    end else begin
-      for (int s = 0; s < NumSlots; s++) begin
-        if (due_q[s] == now_stamp) ready_q[s] <= 1'b1;
-      end
-      if (p4_valid_q) begin
-        ready_q[p4_slot_q] <= 1'b0;
-        hold_q[p4_slot_q]  <= 1'b1;
-      end
-      if (p6_valid_q) begin
-        hold_q[p6_slot_q]  <= 1'b0;
-        ready_q[p6_slot_q] <= p7_now_ready;
-      end
-      // A freed slot starts over for its next sender.
-      for (int s = 0; s < NumSlots; s++) begin
-        if (slot_kill_i[s]) begin
-          ready_q[s] <= 1'b1;
-          hold_q[s]  <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p6_valid_q) due_q[p6_slot_q] <= p7_due;
+    p6_short_q <= StampW'(p5_cycles) <= StampW'(ReadyLead);
   end
 
   // OUTPUT QUEUE
   // Grants wait here for m_axis_grant. A queued grant of a freed slot is
-  // dropped at the head; the one offered on the port is no longer ours.
+  // dropped at the head; the one offered on the port is no longer ours, and
+  // its transfer no longer counts for the slot.
   queue_entry_t [QueueDepth-1:0] queue_q;
   logic [QueueDepth-1:0] queue_cancel_q;
   logic [QueueIdxW-1:0] queue_rd_q;
@@ -562,6 +519,7 @@ module rcc_grant_pacer
   logic head_load;
   logic queue_pop;
   logic out_valid_q;
+  logic out_stale_q;  // offered grant of a freed slot
   queue_entry_t out_q;
   queue_entry_t head;
 
@@ -579,6 +537,7 @@ module rcc_grant_pacer
       queue_count_q <= '0;
       queue_cancel_q <= '0;
       out_valid_q <= 1'b0;
+      out_stale_q <= 1'b0;
     end else begin
       for (int e = 0; e < QueueDepth; e++) begin
         if (slot_kill_i[queue_q[e].slot]) queue_cancel_q[e] <= 1'b1;
@@ -592,6 +551,8 @@ module rcc_grant_pacer
       else if (!p4_push && queue_pop) queue_count_q <= queue_count_q - 1'b1;
       if (head_load) out_valid_q <= 1'b1;
       else if (m_axis_grant_tready) out_valid_q <= 1'b0;
+      if (head_load) out_stale_q <= 1'b0;
+      else if (slot_kill_i[out_q.slot]) out_stale_q <= 1'b1;
     end
   end
 
@@ -606,6 +567,81 @@ module rcc_grant_pacer
 
   assign m_axis_grant_tvalid = out_valid_q;
   assign m_axis_grant_tdata  = 64'(out_q.desc);
+
+  // SPACING FROM THE TRANSFER
+  // A grant's spacing starts in the cycle it leaves on m_axis_grant. A short
+  // spacing sets ready there. A longer one takes a cycle to add the transfer
+  // time and sets ready ReadyLead cycles before it ends.
+  logic sent;
+  logic sent_bypass;
+  logic sent_short;
+  logic sent_valid_q;
+  logic [SlotW-1:0] sent_slot_q;
+  logic [StampW-1:0] sent_time_q;
+  logic [StampW-1:0] sent_spacing_q;
+  logic sent_now;
+  logic [StampW-1:0] sent_due;
+
+  assign sent = out_valid_q && m_axis_grant_tready && !out_stale_q && !slot_kill_i[out_q.slot];
+  assign sent_bypass = p6_valid_q && (p6_slot_q == out_q.slot);
+  assign sent_short = sent_bypass ? p6_short_q : short_q[out_q.slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid_q <= 1'b0;
+    end else begin
+      sent_valid_q <= sent && !sent_short;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_slot_q <= out_q.slot;
+    sent_time_q <= now_stamp;
+    sent_spacing_q <= sent_bypass ? p6_spacing_q : due_q[out_q.slot];
+  end
+
+  assign sent_now = sent_spacing_q <= StampW'(ReadyLead + 1);
+  assign sent_due = (sent_time_q + sent_spacing_q - StampW'(ReadyLead)) & StampMask;
+
+  // The grant stages write ready without their kill test, because the kill
+  // of the same slot below overrides them. This keeps the 64-way kill select
+  // out of the decode of every slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '1;
+      armed_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (armed_q[s] && due_q[s] == now_stamp) begin
+          ready_q[s] <= 1'b1;
+          armed_q[s] <= 1'b0;
+        end
+      end
+      if (p4_valid_q) ready_q[p4_slot_q] <= 1'b0;
+      if (sent && sent_short) ready_q[out_q.slot] <= 1'b1;
+      if (sent_valid_q) begin
+        ready_q[sent_slot_q] <= sent_now;
+        armed_q[sent_slot_q] <= !sent_now;
+      end
+      // A slot freed by RX_TEARDOWN starts over for its next sender. Any
+      // other free waits for ready.
+      for (int s = 0; s < NumSlots; s++) begin
+        if (slot_kill_i[s]) begin
+          ready_q[s] <= 1'b1;
+          armed_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The spacing waits beside the slot until its grant leaves.
+  always_ff @(posedge clk) begin
+    if (p6_valid_q) begin
+      due_q[p6_slot_q]   <= p6_spacing_q;
+      short_q[p6_slot_q] <= p6_short_q;
+    end
+    if (sent_valid_q) due_q[sent_slot_q] <= sent_due;
+  end
 
   // STATISTICS
   // Up to three drops can meet in a cycle. They are counted one per cycle.
@@ -632,8 +668,7 @@ module rcc_grant_pacer
   end
 
   logic unused_pacer;
-  assign unused_pacer = ^{now_i[TimeW-1:StampW], glb_cfg_i, cls_cfg_i, p5_sum[RateFracW-1:0],
-                          out_q.slot};
+  assign unused_pacer = ^{now_i[TimeW-1:StampW], glb_cfg_i, cls_cfg_i, p5_sum[RateFracW-1:0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -675,14 +710,20 @@ module rcc_grant_pacer
         check_remaining_q
     );
 
-  // One grant per cycle, never two of one slot in the pipeline
-  a_pick_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pick |-> !hold_q[pick_slot])
-  else $error("rcc_grant_pacer: slot picked twice");
+  // A slot is chosen and granted only while ready, so one grant of a slot at
+  // most is inside the pacer.
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> ready_q[pick_slot])
+  else $error("rcc_grant_pacer: slot chosen before its spacing passed");
 
-  a_grant_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !hold_q[p3_slot_q])
-  else $error("rcc_grant_pacer: second grant of a slot in the pipeline");
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> ready_q[p3_slot_q])
+  else $error("rcc_grant_pacer: second grant of a slot inside the pacer");
+
+  a_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sent |-> !ready_q[out_q.slot] &&
+                   !armed_q[out_q.slot])
+  else $error("rcc_grant_pacer: grant left for a slot with no grant inside");
 
   // A grant takes its length in tokens, or a bucket full to the depth of its
   // choice. The bucket never falls a whole grant below zero.

@@ -551,7 +551,8 @@ async def test_teardown_in_flight(dut):
     await bench.start()
     cls = 5
     flow = 77
-    await setup_flows(bench, [flow], cls=cls, gen=0)
+    queued = 76
+    await setup_flows(bench, [queued, flow], cls=cls, gen=0)
 
     # Command errors and a drop for an unknown flow
     bench.send(RX_SETUP, flow, cls=cls)
@@ -567,6 +568,10 @@ async def test_teardown_in_flight(dut):
     assert flag(dut.m_axis_grant_tvalid) == 1
     offered = GRANT.resolve(dut.m_axis_grant_tdata.value, "m_axis_grant_tdata")
     assert offered["flow"] == flow
+    # A sender has one grant inside at most, so another sender's grant waits behind the beat.
+    bench.send(RX_RTS, queued, gen=5, offset=MTU)
+    await bench.run(100)
+    bench.send(RX_TEARDOWN, queued)
     bench.send(RX_TEARDOWN, flow)
     await bench.run_until(lambda: not bench.cmd_results and not bench.events, 200, "teardown")
     await bench.run(20)
@@ -579,6 +584,7 @@ async def test_teardown_in_flight(dut):
     await bench.run(300)
     after = bench.grants_of(flow)
     assert len(after) == 1 and after[0][2] == offered["grant_end"], f"grants after teardown {after}"
+    assert not bench.grants_of(queued), "queued grant left after its teardown"
     bench.model.flows[flow].valid = False
     assert bench.stat_drops == drops_before
 
