@@ -74,7 +74,7 @@ module rcc_grant_pacer
   logic [SlotW-1:0] p4_slot_q;
 
   // SENDER SPACING STATE
-  logic [NumSlots-1:0] ready_q;  // the last grant has left and its spacing passed
+  logic [NumSlots-1:0] ready_q;  // the last grant has left and its spacing allows a choice
   logic [NumSlots-1:0] armed_q;  // due_q holds the end of a running spacing
   logic [NumSlots-1:0] short_q;  // the grant not yet sent needs no wait after it
   logic [NumSlots-1:0][StampW-1:0] due_q;  // S until the grant leaves, then the cycle of ready
@@ -578,7 +578,7 @@ module rcc_grant_pacer
   logic sent_valid_q;
   logic [SlotW-1:0] sent_slot_q;
   logic [StampW-1:0] sent_time_q;
-  logic [StampW-1:0] sent_spacing_q;
+  logic [StampW-1:0] sent_lead_q;  // S - ReadyLead
   logic sent_now;
   logic [StampW-1:0] sent_due;
 
@@ -597,11 +597,11 @@ module rcc_grant_pacer
   always_ff @(posedge clk) begin
     sent_slot_q <= out_q.slot;
     sent_time_q <= now_stamp;
-    sent_spacing_q <= sent_bypass ? p6_spacing_q : due_q[out_q.slot];
+    sent_lead_q <= (sent_bypass ? p6_spacing_q : due_q[out_q.slot]) - StampW'(ReadyLead);
   end
 
-  assign sent_now = sent_spacing_q <= StampW'(ReadyLead + 1);
-  assign sent_due = (sent_time_q + sent_spacing_q - StampW'(ReadyLead)) & StampMask;
+  assign sent_now = sent_lead_q <= StampW'(1);
+  assign sent_due = (sent_time_q + sent_lead_q) & StampMask;
 
   // The grant stages write ready without their kill test, because the kill
   // of the same slot below overrides them. This keeps the 64-way kill select
