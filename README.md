@@ -110,15 +110,15 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Same 512 flows with a feedback beat on every cycle | 252,617 cycles | 270,080 (8,192 + 256 x 1,023) | `make test`, test_timeout.test_incast_timeouts_loaded |
 | RTO backoff, RTO_MIN 2,000 and RTO_MAX 16,000 | 4,000, 8,000, 16,000, 16,000, 16,000 | doubling up to RTO_MAX | `make test`, test_timeout.test_rto_backoff |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
-| Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 216.55 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
-| Grant rate with grants looped back to the senders of the same engine | 135.84 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
+| Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 217.15 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
+| Grant rate with grants looped back to the senders of the same engine | 132.57 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
 | Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -153.4 ps, 115 failing end points, total -5.0 ns; the layout estimate meets the clock by 41.5 ps | 0 | `make synth` |
 | Full build size | 1,019,102 cells, 208,599 registers, 386 macros, 1,204,615 um2 | | `make synth` |
 | Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -251.8 ps, 257 failing end points, total -11.4 ns; the layout estimate misses the clock by 60.2 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
 | Layout build size | 1,026,553 cells, 224,454 registers, 110 macros, 292,121 um2 | | same run |
 | Layout of each unit of the layout build at 450 MHz, setup and hold at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | eight of nine units pass. The transmit pacer misses setup at WC by 13.2 ps (total -32.5 ps) from the input bank_ok_i through the pop choice to the output pop_flow_o, and passes every other check. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
-| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s), in three runs of the target that each named some of the units with `EQ_UNITS` | every unit proved | `make eqcheck` |
+| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s), in four runs of the target that each named some of the units with `EQ_UNITS` | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_grant_cut alone passed with every control output known in every cycle after reset (8,958 ns of simulated time), on the tree before the path selector, arbiter and grant changes of the timing table below (5,164 s). The default run of both cases was not made on this tree | pass | `make gatesim GATE_CASES=test_grant_cut` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
@@ -178,9 +178,10 @@ The layout build's timer is larger because its tables fall below the size that t
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists one on this tree.
 
 - test_pacing_bank.test_crowded_slot_one_bank fails its service-bound check since the scoreboard takes the bound's L as the specification gives it (64 cycles, plus 16 only through level 1) and no longer adds 19 cycles and 2 cycles per listed flow of the class. Two decisions of class 0 in the crowded slot of one bank come 8 and 1 cycles past the bound (flow 688, due from cycle stamp 1,116,740, decided at 1,117,067: 327 cycles against 319). Whether the design is late or the bound lacks a term for the release of a crowded slot was not traced. The test stays in the suite (`make test`, test_pacing_bank).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +57.5 ps, the grant scheduler +66.6 ps, the transmit pacer -57.1 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +53.5 ps, the grant scheduler -162.2 ps (on the address of the SRPT buckets' link RAM, whose last two gates the synthesis left at the smallest drive, while its layout estimate meets the clock by 80.5 ps), the transmit pacer -57.1 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
 - The transmit pacer misses setup after layout by 13.2 ps at the slow corner (total -32.5 ps, `make pnr PNR_UNITS=rcc_tx_pacer`), on a path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes, and the other eight units pass. This was the second layout of the pacer at this clock (the first, on older RTL, missed by 322.8 ps). Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round. `make pnr` was run unit by unit with `PNR_UNITS`, each unit on the RTL of this tree, not as one run over all nine.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
+- The layout figures of the grant pacer and the grant scheduler (Layout by unit), their rows under Synthesis by unit and the gate-level run are from the RTL before the changes to grant spacing, slot release and the shortest-remaining choice. `make pnr`, `make synth` of the full builds and `make gatesim` were not run since. Their netlists at the layout configuration and the top's own logic were proved again (`make eqcheck EQ_UNITS="rcc_grant_pacer rcc_grant_sched"`).
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
@@ -193,7 +194,8 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - A flow that is not waiting but still has unsent, credited backlog is re-armed and checked once per RTO (design review TM9), which is what loads the check share in the throughput run.
 - While commands or checks wait without end, the ports keep 7 of 8 issue slots, below the 0.98 events per cycle target for that time.
 - A feedback event issued shortly before a write to a class register can use the old BDP, RTO_MIN or RTO_MAX in one step of the pipeline and the new value in a later one (design review RL48 and RG8 give the cycles). Reading the class word once per event and carrying it would remove this.
-- With DOWNLINK_BURST below the MTU, grants go on (design review RG9) but leave below DOWNLINK_RATE: in the unit case with a 512-byte bucket and 1,024-byte grants, 55.1 bytes per cycle against 64 (`make test`, test_grant_unit.test_bucket_below_mtu). The specification's minimum rate for that case rests on a wait of at most 4 cycles for the next choice, which is read from the pipeline, not proved.
+- With DOWNLINK_BURST below the MTU, grants go on (design review RG9) but leave below DOWNLINK_RATE: in the unit case with a 512-byte bucket and 1,024-byte grants, 55.0 bytes per cycle against 64 (`make test`, test_grant_unit.test_bucket_below_mtu). The specification's minimum rate for that case rests on a wait of at most 4 cycles for the next choice, which is read from the pipeline, not proved.
+- The top-level receive models check the grant spacing more loosely than the specification states it: RxModel only in runs whose grant sink never stalls, and LoopbackRxModel with the stall cycles before a grant added to its gap. The spacing under stalls is checked by test_grant_pacing.test_spacing_after_stall in the grant unit bench.
 - The register-under-load tests (test_register_load) leave some outcomes unjudged. In the rate-rule case 43 events fell in the window where either value may apply, and 10 of 16 flows' rate and window were not compared at the end. The grant-side checks (MTU, bucket, spacing) accept either value for 64 cycles plus stalls after the write, because the pick and commit cycles cannot be seen at the ports. MODE, RTO_MIN, RTO_MAX, GRANT_LIMIT, GRANT_TIMEOUT and MTU's use in the rate rule are not written under load.
 - test_receive_load bounds a run of low tready on s_axis_fb by 128 cycles, which counts one cycle for each of the grant scheduler's promotions and relists. The specification gives no cycle count for those.
 - test_ctx_store.test_rto_checks sees only 4 to 7 RTS resends on seeds 1 to 4 (`make test TESTS=test_ctx_store SEED=n`), so another seed could fail its cover check on stimulus alone.
