@@ -44,6 +44,7 @@ module rcc_grant_slots
     output logic            [     NumSlots-1:0][ FlowIdW-1:0] slot_flow_o,
     output logic            [     NumSlots-1:0][    GenW-1:0] slot_gen_o,
     output logic            [     NumSlots-1:0]               slot_kill_o,
+    input  logic            [     NumSlots-1:0]               slot_busy_i,
     input  logic                                              grant_valid_i,
     input  logic            [        SlotW-1:0]               grant_slot_i,
     input  logic            [      OffsetW-1:0]               grant_end_i,
@@ -403,6 +404,8 @@ module rcc_grant_slots
     end
   end
 
+  // A slot stays with its sender while the pacer reports it busy, because a
+  // grant counts as outstanding here only once its commit is registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_rem_nz_q   <= '0;
@@ -414,7 +417,7 @@ module rcc_grant_slots
         slot_rem_nz_q[s] <= (slot_demand_q[s] != slot_granted_q[s]) && !slot_ahead[s][OffsetW-1];
         slot_out_nz_q[s] <= (slot_granted_q[s] != slot_received_q[s]) || commit_pending[s];
         slot_limit_ok_q[s] <= (slot_room[s] != '0) && !slot_room[s][OffsetW-1];
-        slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) &&
+        slot_free_req_q[s] <= slot_valid_q[s] && (slot_fresh_q[s] == '0) && !slot_busy_i[s] &&
             (slot_expire_q[s] || (!slot_out_nz_q[s] && (slot_demoted_q[s] || !slot_rem_nz_q[s])));
       end
     end
