@@ -1564,7 +1564,12 @@ The table is updated as follows.
   0). The order is exact while the set of failed paths does not change, and
   a path that fails behind the current position of the walk waits for the
   next round. An interval below about 8 cycles is not met where the walk
-  changes destination. Probes are counted in the probe counter and not in
+  changes destination. The walk offers each probe PROBE_INTERVAL cycles
+  after it offered the one before, and a probe's ts is the cycle in which it
+  enters the output queue, so its wait there (Output queue) moves the ts.
+  The ts of two consecutive probes are therefore at least PROBE_INTERVAL - w
+  cycles apart, where w is the earlier probe's wait, which is at most
+  TxPipeDepth + 1 = 15 cycles while m_axis_tx is ready. Probes are counted in the probe counter and not in
   the class counters.
 - PROBE_ACK. A PROBE_ACK for (dest, path) brings the path up and clears its
   count.
