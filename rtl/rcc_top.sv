@@ -385,6 +385,7 @@ module rcc_top
       .init_done_o (pacer_init_done),
       .wake_valid_i(wake_valid),
       .wake_i      (wake),
+      .wake_cmd_i  (cmd_rsp_valid),
       .bank_ok_i   (bank_ok),
       .cls_ready_o (cls_ready),
       .cls_listed_o(cls_listed),

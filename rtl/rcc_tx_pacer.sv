@@ -12,6 +12,7 @@ module rcc_tx_pacer
     output logic                      init_done_o,
     input  logic                      wake_valid_i,
     input  wake_t                     wake_i,
+    input  logic                      wake_cmd_i,
     input  logic  [     CtxBanks-1:0] bank_ok_i,
     output logic  [NumClassesMax-1:0] cls_ready_o,
     output logic  [NumClassesMax-1:0] cls_listed_o,
@@ -640,6 +641,10 @@ module rcc_tx_pacer
   // The stored times keep the low bits of the cycle counter.
   logic unused_now;
   assign unused_now = ^now_i[TimeW-1:StampW];
+
+  // Whether a wake comes from a flow command is not used yet.
+  logic unused_cmd;
+  assign unused_cmd = wake_cmd_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -186,7 +186,8 @@ class Bench:
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 1, unit="ns").start())
-        for name in ("wake_valid_i", "wake_flow_i", "wake_cls_i", "wake_restart_i", "pop_valid_i",
+        for name in ("wake_valid_i", "wake_flow_i", "wake_cls_i", "wake_restart_i", "wake_cmd_i",
+                     "pop_valid_i",
                      "pop_cls_i", "done_valid_i", "done_action_i", "done_flow_i", "done_cls_i",
                      "done_time_i", "now_free_i"):
             getattr(dut, name).value = 0
@@ -220,6 +221,7 @@ class Bench:
             dut.wake_flow_i.value = wake[0]
             dut.wake_cls_i.value = wake[1]
             dut.wake_restart_i.value = int(wake[2])
+            dut.wake_cmd_i.value = int(len(wake) > 3 and wake[3])
         dut.done_valid_i.value = int(done is not None)
         if done is not None:
             dut.done_flow_i.value = done[0]
