@@ -748,12 +748,14 @@ the README's known issues.
        lost or listed twice, and the first pass stays within the 2^21
        cycles of Timing bounds.
      - low
-     - The pacer marks the store of a restart on a listed flow. A time RAM
+     - The pacer marks the op of a restart on a listed flow. A time RAM
        bank counts as crowded for the walkers from the second cycle after
-       such a store is queued until it issues, and a walker read in either
-       of the two cycles after the push takes the restart's time and class
-       from the store. The restart so takes effect at the first read of the
-       entry after the pacer takes the wake, as Pacer levels now states.
+       such an op is queued until it has passed the RAM's read latency, and
+       a walker read in either of the two cycles after the push takes the
+       restart's time and class from the op. A walk that reads the entry
+       after the pacer takes the wake so finds the restart, and where no
+       walk has, the pacer lists the flow in level 0 at once (Pacer
+       levels).
        Stores of direct restarts are not marked, because a setup burst
        brings them at one per cycle and no walker can meet them.
      - test_tx_pacer_hazard.test_restart_in_walk (12 restarts from 2 to 24

@@ -1264,7 +1264,8 @@ The pass
 9. After a data decision, if another packet is possible (the new backlog is
    non-zero and the packet that step 5 would give is credited), the flow is
    listed at its next eligible time. Otherwise it sleeps, and a wake lists it
-   no earlier than that time.
+   no earlier than that time, except the wake of a SETUP or MODIFY, which
+   lists it at once.
 
 A pass writes TX only when it emits a data or RTS decision. A pass without
 a decision writes nothing, and the next pass redoes the initialisation,
@@ -1404,10 +1405,14 @@ Timing bounds
   a stored time that lies ahead.
 - A class's level-0 wheel takes times up to 960 cycles ahead of its own
   position. Later times go to level 1 or the overflow list (see Pacer
-  levels). A listed entry is never moved, so the flow's first pass after a
-  SETUP comes within one level-0 span of the CMD_OP write of the SETUP if
-  its old entry was in level 0, and within 2^21 cycles if it was in level 1
-  or the overflow list.
+  levels). A SETUP or MODIFY lists a flow whose entry waits in level 1 or
+  the overflow list again, due at once, so its next pass comes within the
+  service bound from 16 cycles after the CMD_OP write. An entry in level 0
+  stays, so the next pass then comes at that entry's time, within one
+  level-0 span of the CMD_OP write, and a raised rate reaches the flow no
+  earlier. Where a cascade took the entry before the wake, or level 0 of
+  the class has no room (see Pacer levels), the next pass comes within
+  2^21 cycles.
 - A flow listed in level 0 for a time at least 4 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 7 cycles
@@ -1733,18 +1738,22 @@ Two commands
 An event and a transmit pass of one flow
    The pass uses FB as of its read. An event whose write lands after the read
    reaches the next pass. The event's wake is never lost: if the flow is in a
-   pass when the wake arrives, the pass ends by listing the flow again (at its
-   next eligible time, or at once if the pass dropped it for an invalid FB)
-   instead of sleeping.
+   pass when the wake arrives, the pass ends by listing the flow again
+   instead of sleeping. It is listed at once after the wake of a SETUP or
+   MODIFY or when the pass dropped it for an invalid FB, and at its next
+   eligible time otherwise.
 A wake and the end of a pass in one cycle
    Resolved in one place. The flow is listed exactly once, and never twice.
 Wake of a flow already listed
-   Nothing changes, except that the restart wake of a SETUP makes the entry
-   due at once when it is next handled.
+   The wake of an event changes nothing. The wake of a SETUP or MODIFY lists
+   the flow again in its class, due at once, when its entry waits in level
+   1 or the overflow list, and that entry is dropped when a walk reaches it.
+   An entry in level 0 stays (see Timing bounds).
 SETUP of a flow whose old entry is still listed
-   The new generation takes over the old entry. If the class changed, the
-   first pass moves the entry to the new class with no decision. The first
-   data decision is charged to the new class.
+   The new generation takes over the old entry, or the new listing above.
+   If the old entry stays in another class, the first pass moves the flow
+   to the new class with no decision. The first data decision is charged to
+   the new class.
 TEARDOWN with decisions in flight
    Passes that read FB before the TEARDOWN write still make their decisions
    with the old generation, and those decisions leave the queue normally. The
@@ -2661,12 +2670,31 @@ stripes are held.
 Level 1 has 2,048 slots of 512
 cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
 goes to an overflow list that is walked once per level-1 revolution. No flow
-is released before its time. A restart wake of a flow whose old entry sits in
-level 1 or the overflow list makes it due at the first read of that entry
-by a cascade or an overflow walk after the cycle in which the pacer takes
-the wake, which is no later than the completion of the SETUP. A walk
-that read the entry before that passes it on at its old time. Either way
-the first pass after such a SETUP comes within 2^21 cycles.
+is released before the time it is listed at.
+
+The wake of a SETUP or MODIFY restarts its flow, so that its next pass
+reads the new interval. A restart of a listed flow stores the time now.
+Once every older op of the flow has left the time RAM, the pacer looks up
+the flow's level-1 entry. If the flow is listed in level 1 or the overflow
+list, or is on its way there, the pacer lists it in level 0, due now, and
+marks that entry stale. A walk drops a stale entry when it reaches it, at
+the latest at the entry's time, or within a level-1 revolution in the
+overflow list. A restart of a flow listed in level 0 leaves that entry in
+place, and so does a restart of a flow that a cascade has taken from level
+1 (a walk that read the flow's time before the restart's store passes it
+on at its old time).
+
+The link of an entry is kept per flow, so a flow with a stale entry takes
+no other entry in level 1 or the overflow list. The store of a later time
+of such a flow beyond level 0 issues as an insert, and the flow is listed
+in level 0 as far ahead as the room of its class allows. The pass made
+there finds the flow not yet eligible and lists it again. The room of a
+class is 1,020 slots less the lag of its level-0 cursor behind now. While
+the room is below 64 the flow takes its stale entry back instead, so that
+such passes come at most once per 62 cycles, and a walk then reads that
+entry at the flow's new time, so the flow can leave as late as the old
+entry's time. While the room is below 2 a restart leaves the level-1 entry
+as it is.
 
 Level-1 slot k+1 is cascaded into level 0 while slot k is served, from 64
 cycles into slot k. Each slot holds eight lists, and the cascade follows them
@@ -2698,19 +2726,21 @@ ops. The bank of a flow is the XOR of the 2-bit groups of its number. A done
 adds at most one op (the store of a sleep or a far reinsert), and so does a
 wake (the read of a plain wake on an idle flow, or the store of a restart). A
 restart on an idle flow is inserted into level 0 directly, in a cycle in
-which no reinsert takes the port and its class has room. Otherwise the
-restart queues an op that stores its time and then inserts it. Each bank
+which no reinsert takes the port and its class has room. Otherwise, and
+on a listed flow, the restart queues an op that stores its time and then
+inserts it (on a listed flow only as given above). Each bank
 issues its ops in order, one per cycle. Over all banks, one op that inserts
 issues per cycle, and beside it either one far store or the put-back of a
 cascaded flow. Each queue keeps its oldest op in a register in front of the
 others. An op queued in the cycle in which the only op of its bank issues
 reaches that register a cycle later than it would in an empty queue. The
 level-1 walkers read the same banks. They skip a bank while its queue holds 4
-or more ops, and also while it holds the store of a restart on a listed flow,
-from the second cycle after that store is queued. Walkers choose their reads
-a cycle ahead, so a read in either of the two cycles after the store is
-queued takes the time and class of the restart from the store instead of the
-RAM.
+or more ops, and also from the second cycle after the op of a restart on a
+listed flow is queued until that op has passed the read latency of the RAM,
+so no walk reaches the flow's entry while the pacer decides whether it goes
+stale. Walkers choose their reads a cycle ahead, so a read in either of the
+two cycles after the op is queued takes the time and class of the restart
+from the op instead of the RAM.
 
 A stored time that is not ahead of now when it is written is marked due,
 and a wake that reads it lists the flow at once. Such a time is stored by

@@ -49,6 +49,12 @@ module rcc_tx_pacer
   // never goes to level 1, whose walkers could read its time before its
   // queued store lands.
   localparam int unsigned DirectRoom = 4;
+  // A flow whose old level-1 entry still waits for a walk (see the wake
+  // inserts) takes no other entry there. Its far times leave the time RAM as
+  // inserts and are parked in level 0 instead, as far ahead as the room less
+  // one allows, because the room may shrink by one before the insert. Below
+  // ParkRoom the flow would pass too often, so it takes its old entry back.
+  localparam int unsigned ParkRoom = 64;
 
 
   // Delay of a stored or next time that lies diff cycles after now, at least
@@ -91,20 +97,28 @@ module rcc_tx_pacer
   localparam int unsigned NumClassesCfg = Cfg.num_classes;
 
   // INPUT REGISTERS
+  // The wake of a flow command (SETUP or MODIFY) restarts the flow, so that
+  // its next pass reads the new interval at once.
   logic  wake_valid_q;
   wake_t wake_q;
+  logic  wake_cmd_q;
+  logic  wake_restart;
   logic  done_valid_q;
   done_t done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_valid_q <= 1'b0;
+      wake_cmd_q   <= 1'b0;
       done_valid_q <= 1'b0;
     end else begin
       wake_valid_q <= wake_valid_i;
+      wake_cmd_q   <= wake_cmd_i;
       done_valid_q <= done_valid_i;
     end
   end
+
+  assign wake_restart = wake_q.restart || wake_cmd_q;
 
   // The done's time is taken relative to now on the way in, in two halves,
   // so that no full-width carry chain follows the port. The borrow of the
@@ -173,7 +187,7 @@ module rcc_tx_pacer
 
   // A wake that meets the done of its own flow counts as a wake during the pass.
   assign done_woken = entry_woken || same_flow;
-  assign done_restart = entry_restart || (same_flow && wake_q.restart);
+  assign done_restart = entry_restart || (same_flow && wake_restart);
   assign done_woken_cls = same_flow ? wake_q.cls : entry_cls;
   // A wake in the cycle of its flow's pop was a wake on a listed flow: the
   // pass reads the context after that cycle and sees what the wake reports.
@@ -200,6 +214,9 @@ module rcc_tx_pacer
   logic [1:0][ClassW-1:0] op_cls;
   logic done_near;
   logic direct_valid;
+  logic done_stale_q;  // the done's flow has a stale level-1 entry
+  logic [NumClassesCfg-1:0] park_room_ok;
+  logic [NumClassesCfg-1:0][DelayW-1:0] park_delay;
 
   always_comb begin
     done_insert = 1'b0;
@@ -226,6 +243,9 @@ module rcc_tx_pacer
     for (int c = 0; c < NumClassesCfg; c++) begin
       done_room_ok[c] = near_of(done_diff) && (delay_of(done_diff) < level0_room[c]);
       restart_room_ok[c] = (DelayW'(1) < level0_room[c]);
+      park_room_ok[c] = (level0_room[c] >= DelayW'(ParkRoom));
+      park_delay[c] = (level0_room[c] > DelayW'(Reach + 1)) ? DelayW'(Reach - 1)
+                                                           : level0_room[c] - DelayW'(2);
     end
     done_far = done_insert && !(done_restart ? restart_room_ok[done_insert_cls]
                                              : done_room_ok[done_insert_cls]);
@@ -239,19 +259,20 @@ module rcc_tx_pacer
     op_stamp[0] = done_far ? done_insert_stamp : done_q.time_next;
     op_cls[0] = done_far ? done_insert_cls : done_q.cls;
 
-    // A restart on a listed flow stores its time only. The entry keeps its
-    // place, and a later cascade reads the new time. A restart on an idle
-    // flow takes level-0 port 0 when no reinsert does and its class has
-    // room, and only its store is queued. Restarts at one per cycle would
-    // otherwise need every insert grant of the time RAM.
+    // A restart on a listed flow stores its time and then, if the flow is
+    // listed in level 1 or the overflow list, lists it again in level 0 (see
+    // the wake inserts). A restart on an idle flow takes level-0 port 0
+    // when no reinsert does and its class has room, and only its store is
+    // queued. Restarts at one per cycle would otherwise need every insert
+    // grant of the time RAM.
     wake_event = wake_valid_q && !same_flow;
     done_near = done_insert && !done_far;
-    direct_valid = wake_event && wake_idle && wake_q.restart && !done_near
+    direct_valid = wake_event && wake_idle && wake_restart && !done_near
         && (level0_room[wake_q.cls] >= DelayW'(DirectRoom));
-    op_valid[1] = wake_event && (wake_idle || (wake_listed && wake_q.restart));
-    op_read[1] = wake_idle && !wake_q.restart;
+    op_valid[1] = wake_event && (wake_idle || (wake_listed && wake_restart));
+    op_read[1] = wake_idle && !wake_restart;
     op_far[1] = 1'b0;
-    op_insert[1] = wake_idle && wake_q.restart && !direct_valid;
+    op_insert[1] = wake_restart && !direct_valid;
     op_flow[1] = wake_flow;
     op_stamp[1] = now_stamp;
     op_cls[1] = wake_q.cls;
@@ -291,7 +312,7 @@ module rcc_tx_pacer
         for (int i = 0; i < PipeSlots; i++) begin
           if (wake_match[i]) begin
             pipe_woken_q[i]   <= 1'b1;
-            pipe_restart_q[i] <= pipe_restart_q[i] || wake_q.restart;
+            pipe_restart_q[i] <= pipe_restart_q[i] || wake_restart;
           end
         end
       end
@@ -339,6 +360,7 @@ module rcc_tx_pacer
   logic [1:0] l1_reserved;
   logic [TimeBanks-1:0] walk_req;
   logic [TimeBanks-1:0][TimeRowW-1:0] walk_row;
+  logic [TimeBanks-1:0] walk_stale;
   logic [TimeBanks-1:0] time_crowded;
   logic [TimeBanks-1:0][StampW-1:0] time_rstamp;
   logic [TimeBanks-1:0][ClassW-1:0] time_rcls;
@@ -346,6 +368,7 @@ module rcc_tx_pacer
   logic [FlowW-1:0] far_flow;
   logic [StampW-1:0] far_stamp;
   logic wake_ins_valid;
+  logic wake_ins_listed;
   logic [FlowW-1:0] wake_ins_flow;
   logic [StampW-1:0] wake_ins_stamp;
   logic [ClassW-1:0] wake_ins_cls;
@@ -372,6 +395,7 @@ module rcc_tx_pacer
       .op_stamp_i         (op_stamp),
       .op_cls_i           (op_cls),
       .op_listed_i        (wake_listed),
+      .op_park_i          (done_stale_q),
       .room_i             (level0_room),
       .l1_credit_i        (l1_credit),
       .l1_reappend_want_i (l1_reappend_want),
@@ -379,6 +403,7 @@ module rcc_tx_pacer
       .l1_reserved_o      (l1_reserved),
       .walk_req_i         (walk_req),
       .walk_row_i         (walk_row),
+      .walk_stale_i       (walk_stale),
       .crowded_o          (time_crowded),
       .rd_stamp_o         (time_rstamp),
       .rd_cls_o           (time_rcls),
@@ -386,6 +411,7 @@ module rcc_tx_pacer
       .far_flow_o         (far_flow),
       .far_stamp_o        (far_stamp),
       .ins_valid_o        (wake_ins_valid),
+      .ins_listed_o       (wake_ins_listed),
       .ins_flow_o         (wake_ins_flow),
       .ins_stamp_o        (wake_ins_stamp),
       .ins_cls_o          (wake_ins_cls)
@@ -438,32 +464,62 @@ module rcc_tx_pacer
   // A near wake insert is registered and takes port 1 in the next cycle,
   // with its delay formed for that cycle. As for a near reinsert, its delay
   // must be below the room, because room may shrink by one meanwhile.
+  // The restart of a listed flow inserts only when the flow's entry is live
+  // in level 1 or the overflow list. The flow is then listed in level 0, due
+  // now, and that entry goes stale until a walk reaches and drops it. A
+  // parked flow's pass before its time lists it again.
   logic [StampW-1:0] wake_ins_diff;
+  logic wake_ins_time_near;
+  logic [1:0] look_node;
+  logic [1:0] look_stale;
+  logic wake_ins_live;
+  logic wake_ins_go;
+  logic express_valid;
   logic wake_near_q;
   logic [FlowW-1:0] wake_near_flow_q;
   logic [ClassW-1:0] wake_near_cls_q;
   logic [DelayW-1:0] wake_near_delay_q;
+  logic wake_park_q;
+  logic [DelayW-1:0] wake_park_delay_q;
 
   assign wake_ins_diff = (wake_ins_stamp - now_stamp) & StampMask;
-  assign wake_ins_near = near_of(
+  assign wake_ins_time_near = near_of(
       wake_ins_diff
   ) && (delay_of(
       wake_ins_diff
   ) < level0_room[wake_ins_cls]);
-  assign far_valid = wake_ins_valid && !wake_ins_near;
+  assign wake_ins_live = look_node[1] && !look_stale[1];
+  assign wake_ins_go = wake_ins_valid
+      && (!wake_ins_listed || (wake_ins_live && wake_ins_time_near));
+  assign wake_ins_near = wake_ins_time_near || (look_stale[1] && park_room_ok[wake_ins_cls]);
+  assign far_valid = wake_ins_go && !wake_ins_near;
+  assign express_valid = wake_ins_go && wake_ins_listed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_near_q <= 1'b0;
     end else begin
-      wake_near_q <= wake_ins_valid && wake_ins_near;
+      wake_near_q <= wake_ins_go && wake_ins_near;
+    end
+  end
+
+  // The stale mark of a done's flow is read as the done is registered, as
+  // the scheduled bit of a wake is. A done's flow has no live level-1 entry,
+  // so its mark can only clear meanwhile, and a stale read then costs a pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_stale_q <= 1'b0;
+    end else begin
+      done_stale_q <= look_stale[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    wake_near_flow_q  <= wake_ins_flow;
-    wake_near_cls_q   <= wake_ins_cls;
+    wake_near_flow_q <= wake_ins_flow;
+    wake_near_cls_q <= wake_ins_cls;
     wake_near_delay_q <= delay_of((wake_ins_stamp - now_next) & StampMask);
+    wake_park_q <= look_stale[1];
+    wake_park_delay_q <= park_delay[wake_ins_cls];
   end
 
   assign port_free[0] = !near_insert_q && !ins_busy;
@@ -514,9 +570,10 @@ module rcc_tx_pacer
       ins_delay[0] = casc_delay[port_group[0]];
     end
     ins_valid[1] = wake_near_q;
-    ins_flow[1]  = wake_near_flow_q;
-    ins_cls[1]   = wake_near_cls_q;
-    ins_delay[1] = wake_near_delay_q;
+    ins_flow[1] = wake_near_flow_q;
+    ins_cls[1] = wake_near_cls_q;
+    ins_delay[1] = (wake_park_q && (wake_park_delay_q < wake_near_delay_q)) ? wake_park_delay_q
+                                                                            : wake_near_delay_q;
     if (!wake_near_q) begin
       ins_valid[1] = port_casc[1];
       ins_flow[1]  = casc_flow[port_group[1]];
@@ -543,6 +600,11 @@ module rcc_tx_pacer
       .ins_valid_i     ({time_far_valid, far_valid}),
       .ins_flow_i      ({far_flow, wake_ins_flow}),
       .ins_stamp_i     ({far_stamp, wake_ins_stamp}),
+      .look_flow_i     ({wake_ins_flow, done_i.flow[FlowW-1:0]}),
+      .look_node_o     (look_node),
+      .look_stale_o    (look_stale),
+      .express_valid_i (express_valid),
+      .express_flow_i  (wake_ins_flow),
       .room_i          (level0_room),
       .reserved_i      (l1_reserved),
       .reappend_grant_i(l1_reappend_grant),
@@ -550,6 +612,7 @@ module rcc_tx_pacer
       .reappend_want_o (l1_reappend_want),
       .time_req_o      (walk_req),
       .time_row_o      (walk_row),
+      .time_stale_o    (walk_stale),
       .time_crowded_i  (time_crowded),
       .time_stamp_i    (time_rstamp),
       .time_cls_i      (time_rcls),
@@ -642,9 +705,9 @@ module rcc_tx_pacer
   logic unused_now;
   assign unused_now = ^now_i[TimeW-1:StampW];
 
-  // Whether a wake comes from a flow command is not used yet.
-  logic unused_cmd;
-  assign unused_cmd = wake_cmd_i;
+  // A done needs only the stale mark of its flow.
+  logic unused_look;
+  assign unused_look = look_node[0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

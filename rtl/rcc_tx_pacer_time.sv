@@ -25,6 +25,7 @@ module rcc_tx_pacer_time
     input logic [1:0][StampW-1:0] op_stamp_i,
     input logic [1:0][ClassW-1:0] op_cls_i,
     input logic                   op_listed_i,  // the wake's op restarts a listed flow
+    input logic                   op_park_i,    // the done's flow keeps a stale level-1 entry
 
     input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
 
@@ -38,6 +39,7 @@ module rcc_tx_pacer_time
     // Reads of the level-1 walkers, ahead of the ops
     input  logic [TimeBanks-1:0]               walk_req_i,
     input  logic [TimeBanks-1:0][TimeRowW-1:0] walk_row_i,
+    input  logic [TimeBanks-1:0]               walk_stale_i,  // of a stale entry, for the checks
     output logic [TimeBanks-1:0]               crowded_o,
     output logic [TimeBanks-1:0][  StampW-1:0] rd_stamp_o,
     output logic [TimeBanks-1:0][  ClassW-1:0] rd_cls_o,
@@ -49,6 +51,7 @@ module rcc_tx_pacer_time
 
     // Insert-making ops, RamLatency cycles after they issue
     output logic              ins_valid_o,
+    output logic              ins_listed_o,  // the restart of a listed flow
     output logic [ FlowW-1:0] ins_flow_o,
     output logic [StampW-1:0] ins_stamp_o,
     output logic [ClassW-1:0] ins_cls_o
@@ -91,6 +94,7 @@ module rcc_tx_pacer_time
   typedef struct packed {
     time_op_e               op;
     logic                   listed;
+    logic                   park;    // a far store that issues as an insert
     logic [FlowW-1:0] flow;
     logic [StampW-1:0]      stamp;
     logic [ClassW-1:0]      cls;
@@ -168,6 +172,7 @@ module rcc_tx_pacer_time
       op_in[i].op = op_far_i[i] ? OpStoreFar : op_read_i[i] ? OpRead
                   : op_insert_i[i] ? OpStoreInsert : OpStore;
       op_in[i].listed = (i == 1) && op_listed_i;
+      op_in[i].park = (i == 0) && op_park_i;
       op_in[i].flow = op_flow_i[i];
       op_in[i].stamp = op_stamp_i[i];
       op_in[i].cls = op_cls_i[i];
@@ -286,17 +291,19 @@ module rcc_tx_pacer_time
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
       // A far store that waited until its time came near goes to level 0
-      // when that has room for it.
+      // when that has room for it. The far store of a flow that keeps a
+      // stale level-1 entry goes to the pacer's wake inserts, which list it
+      // in level 0.
       head_near[j] = is_near(tq_head[j].stamp, now_stamp_i) &&
           (delay_to(tq_head[j].stamp, now_stamp_i) < room_i[tq_head[j].cls]);
       want_insert[j] = init_done_q && !tq_empty[j] && !walk_req_i[j] && (l1_credit_i != '0)
           && ((tq_head[j].op == OpRead) || (tq_head[j].op == OpStoreInsert)
-              || ((tq_head[j].op == OpStoreFar) && head_near[j]));
+              || ((tq_head[j].op == OpStoreFar) && (head_near[j] || tq_head[j].park)));
     end
     any_insert = (want_insert != '0);
     for (int j = 0; j < TimeBanks; j++) begin
       want_far[j] = init_done_q && !tq_empty[j] && !walk_req_i[j]
-          && (tq_head[j].op == OpStoreFar) && !head_near[j];
+          && (tq_head[j].op == OpStoreFar) && !head_near[j] && !tq_head[j].park;
     end
     any_far = (want_far != '0);
     second_room = (3'(l1_credit_i) >= (3'd1 + 3'(any_insert)));
@@ -355,13 +362,17 @@ module rcc_tx_pacer_time
   assign hold_o = hold_q;
 
   // RESTARTS OF LISTED FLOWS
-  // The store of a restart on a listed flow keeps the walkers off its bank
-  // until it issues. The mark is taken from a register, so the bank counts as
-  // crowded from the second cycle after the push, and the walkers chose their
-  // reads a cycle ahead. A walker read in either of the two cycles after the
-  // push therefore takes the restart's time and class from here instead of
-  // the RAM.
+  // The op of a restart on a listed flow keeps the walkers off its bank until
+  // it leaves the insert pipeline, where the pacer decides whether the flow's
+  // level-1 entry goes stale. The mark is taken from a register, so the bank
+  // counts as crowded from the second cycle after the push, and the walkers
+  // chose their reads a cycle ahead. A walker read in either of the two
+  // cycles after the push therefore takes the restart's time and class from
+  // here instead of the RAM.
   localparam int unsigned RestartStages = 2;
+  logic [ReadDelay-1:0] wake_pipe_valid_q;
+  logic [ReadDelay-1:0] wake_pipe_listed_q;
+  logic [ReadDelay-1:0][TimeBankW-1:0] wake_pipe_bank_q;
   logic [TimeBanks-1:0][TimeCountW-1:0] listed_count_q;
   logic [RestartStages-1:0] restart_valid_q;
   logic [RestartStages-1:0][FlowW-1:0] restart_flow_q;
@@ -401,7 +412,8 @@ module rcc_tx_pacer_time
       for (int j = 0; j < TimeBanks; j++) begin
         listed_count_q[j] <= listed_count_q[j] +
             TimeCountW'(restart_valid_q[0] && (time_bank(restart_flow_q[0]) == TimeBankW'(j))) -
-            TimeCountW'(tq_pop[j] && tq_head[j].listed);
+            TimeCountW'(wake_pipe_valid_q[ReadDelay-1] && wake_pipe_listed_q[ReadDelay-1] &&
+                        (wake_pipe_bank_q[ReadDelay-1] == TimeBankW'(j)));
       end
       restart_valid_q <= {restart_valid_q[0], op_valid_i[1] && op_listed_i};
       forward_valid_q[0] <= walk_req_i & restart_hit;
@@ -466,9 +478,7 @@ module rcc_tx_pacer_time
   // INSERT PIPELINE
   // Insert-making ops wait out the RAM read latency, stores included, so
   // both kinds leave in issue order.
-  logic [ReadDelay-1:0] wake_pipe_valid_q;
   logic [ReadDelay-1:0] wake_pipe_read_q;
-  logic [ReadDelay-1:0][TimeBankW-1:0] wake_pipe_bank_q;
   logic [ReadDelay-1:0][FlowW-1:0] wake_pipe_flow_q;
   time_word_t [ReadDelay-1:0] wake_pipe_word_q;
   time_op_t granted_op;
@@ -497,22 +507,24 @@ module rcc_tx_pacer_time
 
   always_ff @(posedge clk) begin
     wake_pipe_read_q[0] <= (granted_op.op == OpRead);
+    wake_pipe_listed_q[0] <= granted_op.listed;
     wake_pipe_bank_q[0] <= granted_bank;
     wake_pipe_flow_q[0] <= granted_op.flow;
     wake_pipe_word_q[0].due <= 1'b0;
     wake_pipe_word_q[0].stamp <= granted_op.stamp;
     wake_pipe_word_q[0].cls <= granted_op.cls;
     for (int j = 1; j < ReadDelay; j++) begin
-      wake_pipe_read_q[j] <= wake_pipe_read_q[j-1];
-      wake_pipe_bank_q[j] <= wake_pipe_bank_q[j-1];
-      wake_pipe_flow_q[j] <= wake_pipe_flow_q[j-1];
-      wake_pipe_word_q[j] <= wake_pipe_word_q[j-1];
+      wake_pipe_read_q[j]   <= wake_pipe_read_q[j-1];
+      wake_pipe_listed_q[j] <= wake_pipe_listed_q[j-1];
+      wake_pipe_bank_q[j]   <= wake_pipe_bank_q[j-1];
+      wake_pipe_flow_q[j]   <= wake_pipe_flow_q[j-1];
+      wake_pipe_word_q[j]   <= wake_pipe_word_q[j-1];
     end
   end
 
-  // Insert-making ops are never restarts of listed flows.
-  logic unused_granted_listed;
-  assign unused_granted_listed = granted_op.listed;
+  // A far store that issues as an insert needs no mark past its grant.
+  logic unused_granted_park;
+  assign unused_granted_park = granted_op.park;
 
   assign wake_word = wake_pipe_read_q[ReadDelay-1] ? time_rdata[wake_pipe_bank_q[ReadDelay-1]]
                                                    : wake_pipe_word_q[ReadDelay-1];
@@ -522,9 +534,10 @@ module rcc_tx_pacer_time
   end
 
   assign ins_valid_o = wake_pipe_valid_q[ReadDelay-1];
-  assign ins_flow_o  = wake_pipe_flow_q[ReadDelay-1];
+  assign ins_listed_o = wake_pipe_listed_q[ReadDelay-1];
+  assign ins_flow_o = wake_pipe_flow_q[ReadDelay-1];
   assign ins_stamp_o = wake_word.due ? now_stamp_i : wake_word.stamp;
-  assign ins_cls_o   = wake_word.cls;
+  assign ins_cls_o = wake_word.cls;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -667,10 +680,11 @@ module rcc_tx_pacer_time
 
   // A walker never reads the time of a flow whose listing op is still
   // queued, unless the read takes the time of a restart queued in one of the
-  // two cycles before.
+  // two cycles before, or the entry it reads is stale and dropped.
   for (genvar j = 0; j < TimeBanks; j++) begin : g_walk_checks
     property walk_after_ops_p;
-      @(posedge clk) disable iff (!rst_n) walk_req_i[j] |-> !walk_guarded[j] || restart_hit[j];
+      @(posedge clk) disable iff (!rst_n)
+        walk_req_i[j] |-> !walk_guarded[j] || restart_hit[j] || walk_stale_i[j];
     endproperty
     assert property (walk_after_ops_p)
     else

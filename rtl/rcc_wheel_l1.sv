@@ -23,6 +23,14 @@ module rcc_wheel_l1
     input logic [                1:0][StampW-1:0] ins_stamp_i,
     input logic [Cfg.num_classes-1:0][DelayW-1:0] room_i,
 
+    // Entries of flows: whether a flow has one, and whether it is stale, and
+    // the flow of a restart whose live entry goes stale
+    input  logic [      1:0][FlowW-1:0] look_flow_i,
+    output logic [      1:0]            look_node_o,
+    output logic [      1:0]            look_stale_o,
+    input  logic                        express_valid_i,
+    input  logic [FlowW-1:0]            express_flow_i,
+
     // Queue room: entries held by time RAM inserts in flight, the entries
     // free for this cycle's grants, and the put-back of a walker head
     input  logic [1:0] reserved_i,
@@ -33,6 +41,7 @@ module rcc_wheel_l1
     // Time RAM reads of the walkers, ahead of the pacer's own ops
     output logic [TimeBanks-1:0]               time_req_o,
     output logic [TimeBanks-1:0][TimeRowW-1:0] time_row_o,
+    output logic [TimeBanks-1:0]               time_stale_o,    // of a stale entry
     input  logic [TimeBanks-1:0]               time_crowded_i,
     input  logic [TimeBanks-1:0][  StampW-1:0] time_stamp_i,
     input  logic [TimeBanks-1:0][  ClassW-1:0] time_cls_i,
@@ -303,6 +312,7 @@ module rcc_wheel_l1
   logic [1:0] issue_valid;
   logic [1:0][FlowW-1:0] issue_flow;
   logic [1:0][BankW-1:0] issue_bank;
+  logic [1:0] issue_drop;
   logic reappend_valid;
   logic [FlowW-1:0] reappend_flow;
   logic [StampW-1:0] reappend_stamp;
@@ -337,6 +347,7 @@ module rcc_wheel_l1
       .issue_valid_o     (issue_valid),
       .issue_flow_o      (issue_flow),
       .issue_bank_o      (issue_bank),
+      .issue_drop_i      (issue_drop),
       .link_i            (link_rdata),
       .time_stamp_i      (time_stamp_i),
       .time_cls_i        (time_cls_i),
@@ -352,6 +363,71 @@ module rcc_wheel_l1
       .out_cls_o         (out_cls_o),
       .out_delay_o       (out_delay_o)
   );
+
+  // ENTRY STATE
+  // One bit per flow marks an entry in a list, or on its way into one from
+  // the entry stages, and one more marks it stale. A restart of a listed flow
+  // takes the flow to level 0 and leaves its entry here, stale, until a
+  // walker step reaches it and drops it. The pacer keeps such a flow in
+  // level 0 while its room allows. Otherwise the flow arrives here and takes
+  // its old entry back, which a walk then reads at the flow's new time, so
+  // a flow never has two entries and its link stays its own.
+  logic [Cfg.num_flows-1:0] node_q;
+  logic [Cfg.num_flows-1:0] stale_q;
+  logic express_q;
+  logic [FlowW-1:0] express_flow_q;
+  logic [1:0] stage_in;
+  logic [1:0][FlowW-1:0] stage_in_flow;
+  logic [1:0] revive;
+
+  always_comb begin
+    stage_in = {stage_valid_q, wake_stage_valid_q};
+    stage_in_flow = {stage_flow_q, wake_stage_flow_q};
+    for (int i = 0; i < 2; i++) begin
+      revive[i] = stage_in[i] && node_q[stage_in_flow[i]]
+          && !(issue_valid[0] && (issue_flow[0] == stage_in_flow[i]))
+          && !(issue_valid[1] && (issue_flow[1] == stage_in_flow[i]));
+    end
+    for (int i = 0; i < 2; i++) begin
+      look_node_o[i] = node_q[look_flow_i[i]]
+          || (stage_in[0] && (stage_in_flow[0] == look_flow_i[i]))
+          || (stage_in[1] && (stage_in_flow[1] == look_flow_i[i]));
+      look_stale_o[i] = (stale_q[look_flow_i[i]] || (express_q && (express_flow_q == look_flow_i[i])))
+          && !(revive[0] && (stage_in_flow[0] == look_flow_i[i]))
+          && !(revive[1] && (stage_in_flow[1] == look_flow_i[i]));
+    end
+    for (int l = 0; l < 2; l++) begin
+      issue_drop[l] = stale_q[issue_flow[l]] || (express_q && (express_flow_q == issue_flow[l]));
+    end
+  end
+
+  // A step clears its flow ahead of an entry that arrives in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < Cfg.num_flows; f++) begin
+        node_q[f]  <= 1'b0;
+        stale_q[f] <= 1'b0;
+      end
+      express_q <= 1'b0;
+    end else begin
+      express_q <= express_valid_i;
+      if (express_q) stale_q[express_flow_q] <= 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        if (issue_valid[l]) begin
+          node_q[issue_flow[l]]  <= 1'b0;
+          stale_q[issue_flow[l]] <= 1'b0;
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (stage_in[i]) node_q[stage_in_flow[i]] <= 1'b1;
+        if (revive[i]) stale_q[stage_in_flow[i]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    express_flow_q <= express_flow_i;
+  end
 
   // INSERT QUEUE
   // A wake insert and the staged entry enter per cycle.
@@ -374,7 +450,7 @@ module rcc_wheel_l1
     source[1].flow = stage_flow_q;
     source[1].over = (stage_kind == KindOver);
     source[1].slot = (stage_kind == KindNear) ? near_slot : slot_of(stage_stamp_q);
-    source_valid = {stage_valid_q, wake_stage_valid_q};
+    source_valid = stage_in & ~revive;
     push_first = (source_valid != '0);
     push_second = (source_valid == 2'b11);
     queue_first = source_valid[0] ? source[0] : source[1];
@@ -510,16 +586,18 @@ module rcc_wheel_l1
       link_wdata[b] = w_link;
       time_req_o[b] = 1'b0;
       time_row_o[b] = '0;
+      time_stale_o[b] = 1'b0;
       if (w_valid && (w_bank == BankW'(b))) begin
         link_req[b] = 1'b1;
         link_we[b]  = 1'b1;
       end
       for (int l = 0; l < 2; l++) begin
         if (issue_valid[l] && (issue_bank[l] == BankW'(b))) begin
-          link_req[b]   = 1'b1;
-          link_addr[b]  = issue_flow[l][FlowW-1:BankW];
+          link_req[b] = 1'b1;
+          link_addr[b] = issue_flow[l][FlowW-1:BankW];
           time_req_o[b] = 1'b1;
           time_row_o[b] = issue_flow[l][FlowW-1:BankW];
+          time_stale_o[b] = issue_drop[l];
         end
       end
     end
@@ -668,6 +746,35 @@ module rcc_wheel_l1
   endproperty
   assert property (start_cycle_read_p)
   else $error("rcc_wheel_l1: insert into a started stripe before its old head is read");
+
+  // One entry per flow: a step finds the entry of its flow, a flow arrives
+  // with no entry or a stale one, and only a live entry goes stale.
+  for (genvar l = 0; l < 2; l++) begin : g_step_checks
+    property step_entry_p;
+      @(posedge clk) disable iff (!rst_n) issue_valid[l] |-> node_q[issue_flow[l]];
+    endproperty
+    assert property (step_entry_p)
+    else $error("rcc_wheel_l1: walker step on flow %0d, which has no entry", issue_flow[l]);
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_arrival_checks
+    property arrival_alone_p;
+      @(posedge clk) disable iff (!rst_n)
+        revive[i] |-> stale_q[stage_in_flow[i]] && !(express_q && (express_flow_q == stage_in_flow[i]));
+    endproperty
+    assert property (arrival_alone_p)
+    else $error("rcc_wheel_l1: flow %0d arrived while its entry is live", stage_in_flow[i]);
+  end
+
+  property express_live_p;
+    @(posedge clk) disable iff (!rst_n)
+      express_q |-> node_q[express_flow_q] && !stale_q[express_flow_q]
+          && !(issue_valid[0] && (issue_flow[0] == express_flow_q))
+          && !(issue_valid[1] && (issue_flow[1] == express_flow_q));
+  endproperty
+  assert property (express_live_p)
+  else
+    $error("rcc_wheel_l1: flow %0d restarted with no live entry or under a step", express_flow_q);
 
   // A walker step never reads a link bank that an insert writes.
   property link_port_p;

@@ -28,6 +28,7 @@ module rcc_wheel_l1_walk
     output logic [                  1:0]                        issue_valid_o,
     output logic [                  1:0][            FlowW-1:0] issue_flow_o,
     output logic [                  1:0][$clog2(TimeBanks)-1:0] issue_bank_o,
+    input  logic [                  1:0]                        issue_drop_i,        // stale entry
     input  logic [        TimeBanks-1:0][            FlowW-1:0] link_i,
     input  logic [        TimeBanks-1:0][           StampW-1:0] time_stamp_i,
     input  logic [        TimeBanks-1:0][           ClassW-1:0] time_cls_i,
@@ -93,6 +94,7 @@ module rcc_wheel_l1_walk
   logic [Walkers-1:0][FlowW-1:0] walk_cur_q;
   logic [Walkers-1:0][BankW-1:0] walk_bank_q;
   logic [Lanes-1:0][ReadDelay-1:0] lane_valid_q;
+  logic [Lanes-1:0][ReadDelay-1:0] lane_drop_q;
   logic [Lanes-1:0][ReadDelay-1:0][WalkerW-1:0] lane_walker_q;
   logic [Lanes-1:0][ReadDelay-1:0][FlowW-1:0] lane_flow_q;
   logic [Lanes-1:0][ReadDelay-1:0][BankW-1:0] lane_bank_q;
@@ -416,11 +418,13 @@ module rcc_wheel_l1_walk
     end
   end
 
-  // Returned steps enter the output queue of their group.
+  // Returned steps enter the output queue of their group, but for a stale
+  // entry, whose walk only goes on past it.
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       for (int l = 0; l < Lanes; l++) begin
-        out_push[g][l] = ret_valid[l] && (group_of(ret_walker[l]) == g[0]);
+        out_push[g][l] = ret_valid[l] && !lane_drop_q[l][ReadDelay-1] &&
+            (group_of(ret_walker[l]) == g[0]);
         out_data[g][l].flow = ret_flow[l];
         out_data[g][l].stamp = time_stamp_i[bank_of_flow(ret_flow[l])];
         out_data[g][l].cls = time_cls_i[bank_of_flow(ret_flow[l])];
@@ -479,8 +483,10 @@ module rcc_wheel_l1_walk
       lane_walker_q[l][0] <= req_walker_q[l];
       lane_flow_q[l][0] <= req_flow_q[l];
       lane_bank_q[l][0] <= req_bank_q[l];
+      lane_drop_q[l][0] <= issue_drop_i[l];
       for (int j = 1; j < ReadDelay; j++) begin
         lane_walker_q[l][j] <= lane_walker_q[l][j-1];
+        lane_drop_q[l][j]   <= lane_drop_q[l][j-1];
         lane_flow_q[l][j]   <= lane_flow_q[l][j-1];
         lane_bank_q[l][j]   <= lane_bank_q[l][j-1];
       end

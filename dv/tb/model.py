@@ -734,6 +734,9 @@ class Model:
                 state.grant_end = seq_max(state.grant_end, window_end)
                 state.grant_hist.add(state.grant_end)
                 state.unsched_end = window_end
+            # Its wake lists the flow at once, for a pass that may find it
+            # not yet eligible.
+            self.silent_pass_times.append(now)
             self._touch(state, now)
             self.timer.after(state, now)
             return False, state.gen

@@ -489,7 +489,7 @@ async def test_time_write_listed(dut):
         await env.regs.set_time(written)
 
         # After the write back, the new generations keep sending past the old
-        # entries' times in the new base, where those entries leave level 1.
+        # entries' times in the new base, where a walk drops those entries.
         busy = direction < 0
         new_spacing = 300 if busy else 205
         packets = (2 * shift) // new_spacing if busy else 2
@@ -501,13 +501,15 @@ async def test_time_write_listed(dut):
                 posted[desc.flow] = env.model.time.now(cycle)
 
         env.req_listeners.append(note_post)
+        # The model takes each busy flow's interval before its first packet,
+        # which comes soon after the SETUP where the old entry waits in level 1.
         for flow in spacings:
             result = await env.regs.setup(flow, mode=Mode.PULL, cls=2, dest=2, path=2,
                                           rate=rate_raw(MTU / new_spacing))
             issued[flow] = result.issue_now
+            if busy:
+                await adopt_intervals(env, [flow])
             host.post(flow, packets * MTU)
-        if busy:
-            await adopt_intervals(env, list(spacings))
         limit = max(issued.values()) + LEVEL1_FIRST_PASS
         while any(not env.model.flow(flow).record for flow in spacings) and env.now() < limit:
             await watched_quiet(env, 5000)

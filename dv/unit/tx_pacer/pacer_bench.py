@@ -16,9 +16,18 @@ CONFIGS = {
 REACH = 960
 L1_SPAN = 1 << 20
 
-# A restart wake on a listed flow may take effect only at the next cascade or
-# overflow walk, which the specification bounds at 2^21 cycles.
-RESTART_BOUND = 1 << 21
+# A level-1 slot cascades 448 to 960 cycles before its times. A restart wake
+# on a flow listed more than EXPRESS_AHEAD cycles ahead finds it in level 1 or
+# the overflow list, and one listed more than CASCADED_AHEAD cycles ahead may.
+# Such a flow is listed in level 0 at once and leaves within RESTART_BOUND
+# cycles. Its old entry stays until a walk drops it, and until then a later
+# time of the flow beyond level 0 is listed in level 0 as far ahead as level
+# 0 takes it, so the flow can leave before that time. A restarted flow found
+# in level 0 leaves at its time.
+EXPRESS_AHEAD = 1040
+CASCADED_AHEAD = 400
+RESTART_BOUND = 1024
+L1_SLOT = 512
 
 # After a write of the time base, a flow in level 1 or the overflow list whose
 # time is then past leaves within this many cycles.
@@ -30,6 +39,11 @@ MAX_IN_FLIGHT = 15
 
 def bank_of(flow):
     return (flow ^ (flow >> 4) ^ (flow >> 8) ^ (flow >> 12)) & 0xF
+
+
+def restarts(wake):
+    """A wake restarts its flow when it says so or comes from a flow command."""
+    return bool(wake[2] or (len(wake) > 3 and wake[3]))
 
 
 class PacerModel:
@@ -46,6 +60,7 @@ class PacerModel:
         self.stored_alt = {}
         self.listed = {}
         self.pipe = {}
+        self.stale_until = {}
         self.errors = []
         self.lateness = []
         self.far_lateness = []
@@ -72,7 +87,8 @@ class PacerModel:
         if flow in self.listed or flow in self.pipe:
             self.error(f"cycle {now}: flow {flow} listed while already listed or in the pipeline")
             return
-        entry = {"classes": {cls}, "earliest": earliest, "since": now, "restart": None}
+        entry = {"classes": {cls}, "earliest": earliest, "since": now, "restart": None,
+                 "parked": (earliest - now > REACH and now < self.stale_until.get(flow, now))}
         if alt is not None:
             entry["classes"].add(alt[0])
             entry["earliest"] = min(earliest, alt[1])
@@ -104,7 +120,7 @@ class PacerModel:
                 return
             woken = entry["woken"] or same
             woken_cls = wake[1] if same else entry["wcls"]
-            restart = entry["restart"] or (same and wake[2])
+            restart = entry["restart"] or (same and restarts(wake))
             if action == REINSERT or woken:
                 list_cls = woken_cls if woken else cls
                 list_time = now if restart else self.earliest(stamp, now)
@@ -114,7 +130,7 @@ class PacerModel:
             if action == SLEEP and not woken:
                 self.store(flow, stamp, cls)
         if wake is not None and not same:
-            flow, cls, restart = wake
+            flow, cls, restart = wake[0], wake[1], restarts(wake)
             state = self.state(flow)
             if state == "pipe":
                 entry = self.pipe[flow]
@@ -130,6 +146,13 @@ class PacerModel:
                     entry["classes"].add(cls)
                     if entry["restart"] is None:
                         entry["restart"] = now
+                    ahead = entry["earliest"] - now
+                    if ahead > EXPRESS_AHEAD and not entry["parked"]:
+                        entry["express"] = True
+                    if ahead > CASCADED_AHEAD:
+                        dropped = min(entry["earliest"], now + L1_SPAN + 2 * L1_SLOT)
+                        self.stale_until[flow] = max(self.stale_until.get(flow, 0),
+                                                     dropped + 2 * L1_SLOT)
             elif restart:
                 self.store(flow, now, cls)
                 self.put(flow, cls, now, now)
@@ -150,12 +173,15 @@ class PacerModel:
         if cls not in entry["classes"]:
             self.error(f"cycle {now}: flow {flow} listed in class {entry['classes']} popped from {cls}")
         if entry["restart"] is not None:
+            late = now - (entry["restart"] if entry.get("express") else max(earliest, entry["since"]))
             earliest = min(earliest, entry["restart"])
-            if now - entry["restart"] > RESTART_BOUND:
+            if late > RESTART_BOUND:
                 self.error(f"cycle {now}: flow {flow} restarted at {entry['restart']} left too late")
+        if entry["parked"]:
+            earliest = entry["since"]
         if now < earliest:
             self.error(f"cycle {now}: flow {flow} released before its time {earliest}")
-        if entry["restart"] is None:
+        if entry["restart"] is None and not entry["parked"]:
             self.lateness.append(now - earliest)
             if earliest - entry["since"] > REACH:
                 self.far_lateness.append((now - earliest, flow, earliest - entry["since"]))

@@ -41,7 +41,7 @@ What this build does. Each item has its tests in dv/, which `make test` runs, an
 - Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
 - Reciprocal (seed table with a tabulated Newton base and slope, one product, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
 - Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit (its credit test cuts the packet at grant_end as a pass does), and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP of a flow listed in level 1 or the overflow list takes effect at the first walker read of the flow after the wake. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it, so a raised rate reaches the flow's next packet. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
 - Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
 - Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
 - AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The specification gives the cycle in which a write to each class register, MTU, HYSTERESIS and the grant pacer's registers reaches the pipelines. The C header is sw/rcc_regs.h.
@@ -100,7 +100,8 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Same, 64 flows of one context bank with their ACKs | 0.086% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
 | Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.262% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
 | Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
-| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 398,694 and 758 cycles | 2^21 cycles | `make test`, test_pacer_rules.test_far_times |
+| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 52 and 52 cycles | 2^21 cycles | `make test`, test_pacer_rules.test_far_times |
+| Next packet after a MODIFY to one packet per 100 cycles, 300 cycles after the first packet, from one per 6,000, 12,000 and 20,000 cycles (level 1) and from beyond the level-1 span (overflow list) | 11 cycles after it was due, against service bounds of 67 to 84 cycles | the service bound | `make test`, test_pacer_modify.test_modify_level1, test_modify_other_levels |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
 | Register writes under traffic (MTU, QUANTUM, MAX_LAG, HYSTERESIS, the rate-rule class registers, BDP, GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST), each judged against the cycle that the specification gives | every decision, grant and counter as the model gives | the rules of Writes under traffic | `make test`, test_register_load |
@@ -178,7 +179,7 @@ The layout build's timer is larger because its tables fall below the size that t
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists one on this tree.
 
 - test_pacing_bank.test_crowded_slot_one_bank fails its service-bound check since the scoreboard takes the bound's L as the specification gives it (64 cycles, plus 16 only through level 1) and no longer adds 19 cycles and 2 cycles per listed flow of the class. Two decisions of class 0 in the crowded slot of one bank come 8 and 1 cycles past the bound (flow 688, due from cycle stamp 1,116,740, decided at 1,117,067: 327 cycles against 319). Whether the design is late or the bound lacks a term for the release of a crowded slot was not traced. The test stays in the suite (`make test`, test_pacing_bank).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +57.5 ps, the grant scheduler +66.6 ps, the transmit pacer -57.1 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +57.5 ps, the grant scheduler +66.6 ps, the transmit pacer -42.5 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
 - The transmit pacer misses setup after layout by 13.2 ps at the slow corner (total -32.5 ps, `make pnr PNR_UNITS=rcc_tx_pacer`), on a path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes, and the other eight units pass. This was the second layout of the pacer at this clock (the first, on older RTL, missed by 322.8 ps). Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round. `make pnr` was run unit by unit with `PNR_UNITS`, each unit on the RTL of this tree, not as one run over all nine.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
@@ -186,7 +187,11 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
-- The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23).
+- A SETUP or MODIFY of a flow whose entry is in level 0 (a spacing of up to about 960 cycles) leaves that entry in place, so a raised rate reaches the flow at that entry's time, up to one level-0 span (1,020 cycles) after the CMD_OP write instead of within the service bound. The specification states this under Timing bounds. Listing the flow again would need a second link per flow in the level-0 and ready-list link store, which the pacer does not have.
+- After a SETUP or MODIFY of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. While the level-0 cursor of the class is 957 or more slots behind, the flow takes its stale entry back instead, and can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
+- The pacer keeps two bits per flow for its level-1 entries (32,768 registers in the full build, 2,048 in the layout build). Synthesized alone, the pacer grew from 342,175 to 566,627 cells at the full configuration (`make synth SYNTH_TOP=rcc_tx_pacer`, worst slack -57.1 ps before and -42.5 ps after, the layout estimate from 25 ps to spare to a miss of 42 ps on the path from bank_ok_i to pop_flow_o, whose logic did not change). The full and layout builds, the layout of the pacer and the equivalence runs were not repeated after this change, so their figures above are of the tree before it.
+- A raised rate in sender or hybrid mode, from the additive increase on an ACK, does not move a listed flow, whose next packet leaves at the time it was listed at with the old rate. Only the wake of a flow command restarts a flow, because a restart on every ACK would cost a pass per ACK. This was found by reasoning and not measured.
+- The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23). Both were checked with the fix taken out on the tree before a SETUP or MODIFY took a flow in level 1 to level 0 at once, and not again since.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over about 250,000 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile, which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
 - The check bound grows by 256 cycles for every check taken while any beat waited, and one beat can let a check count, so with sparse beats a test bounds a check's lateness only loosely.
