@@ -342,22 +342,20 @@ Generation
 ----------
 
 Every flow has an 8-bit generation. SETUP sets it to the previous value plus
-one, modulo 256, so the first SETUP after reset gives generation 1. Every
-event, decision and grant carries the generation. An event whose generation
+one, modulo 256, or plus two when plus one equals the TX.gen that the SETUP
+reads with FB. The first SETUP after reset gives generation 1. Every event,
+decision and grant carries the generation. An event whose generation
 differs from the flow's is dropped, so a grant for a torn-down flow never
 credits its successor.
 
-TX.gen names the generation that the TX word was written for. The first
-pass after a SETUP finds it different from FB.gen and writes TX for the new
-generation, with or without a decision (see The pass), and a READ then shows
-TX.gen = FB.gen. Until that pass the transmit and feedback pipelines take
-the older word as initialised, because the generations differ. A flow set
-up 256 times with no pass in between would instead take the word of its own
-generation 256 setups back as current. Software must therefore see a READ
-of the flow that shows TX.gen = FB.gen between every SETUP of a flow and the
-256th SETUP of that flow after it. The first pass after a SETUP comes within
-the bounds given under Timing bounds and Service bound, so that READ never
-has to wait longer than these after the SETUP.
+TX.gen names the generation that the TX word was written for. A pass writes
+TX with the generation it read from FB. A pass still in flight when a SETUP
+applies read a generation that FB held before the SETUP, which is never the
+new one, so TX.gen differs from the new generation until the first pass that
+reads it. That pass writes TX for the new generation, with or without a
+decision (see The pass), and a READ then shows TX.gen = FB.gen. Until then
+the transmit and feedback pipelines take the older word as initialised,
+however many SETUPs come before the first pass.
 
 Context banks
 -------------

@@ -284,6 +284,18 @@ module rcc_fb_rules
   assign timer_o   = timer;
   assign rto_cut_o = rto_act && in_flight && cc_mode;
 
+  // SETUP GENERATION
+  // A SETUP skips the generation that TX holds. A flow set up again and again
+  // before its first pass would otherwise come back to the generation of its
+  // old TX word and take that word as its own.
+  logic [GenW-1:0] gen_plus_one;
+  logic [GenW-1:0] gen_plus_two;
+  logic [GenW-1:0] setup_gen;
+
+  assign gen_plus_one = fb_i.gen + GenW'(1);
+  assign gen_plus_two = fb_i.gen + GenW'(2);
+  assign setup_gen    = (gen_plus_one == tx_i.gen) ? gen_plus_two : gen_plus_one;
+
   // APPLY
   result_t result;
   logic    window_open;
@@ -409,7 +421,7 @@ module rcc_fb_rules
         end else begin
           result.fb           = '0;
           result.fb.valid     = 1'b1;
-          result.fb.gen       = fb_i.gen + GenW'(1);
+          result.fb.gen       = setup_gen;
           result.fb.mode      = args_i.mode;
           result.fb.cls       = args_i.cls;
           result.fb.dest      = args_i.dest;
@@ -421,7 +433,7 @@ module rcc_fb_rules
           result.fb.last_prog = stamp_i;
           result.fb.last_dec  = stamp_i;
           result.una_bdp      = cls_cfg_i[args_i.cls].bdp;
-          result.rsp_gen      = fb_i.gen + GenW'(1);
+          result.rsp_gen      = setup_gen;
           result.cls          = args_i.cls;
           result.write        = 1'b1;
           result.wake         = 1'b1;
@@ -540,6 +552,11 @@ module rcc_fb_rules
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && rto_act |-> fb_i.valid && result.write && (timer.kind == TimerRearm))
   else $error("rcc_fb_rules: RTO acted on a flow that does not wait");
+
+  a_setup_gen_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && (kind_i == EvSetup) && result.write |-> (result.fb.gen != tx_i.gen))
+  else $error("rcc_fb_rules: SETUP took the generation of the TX word");
 
   a_set_window_written :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -72,6 +72,9 @@ async def setup_flows(env, flows_by_class, rate, mode=Mode.PULL, policy=Policy.F
                     env.scoreboard.error(f"SETUP of flow {flow} still busy after "
                                          f"{Regs.POLL_LIMIT} polls")
                     return slowest
+                seen_gen = (status >> 8) & 0xFF
+                if gen is None and not status & 2 and model.setup_seen(flow, seen_gen):
+                    gen = seen_gen
                 if status & 2 or (status >> 8) & 0xFF != gen:
                     env.scoreboard.error(f"SETUP of flow {flow}: status {status:#x}, "
                                          f"expected gen {gen}")

@@ -13,6 +13,13 @@ GRANT_RANGE = 1 << 30
 REWIND_MOD = 16
 GEN_MOD = 256
 
+
+def setup_gens(gen, tx_gens):
+    """Generations a SETUP can give: plus one, or plus two where plus one is TX.gen."""
+    ahead = (gen + 1) % GEN_MOD
+    return {(gen + 2) % GEN_MOD if held == ahead else ahead for held in tx_gens}
+
+
 # Most transmit passes in flight at once
 TX_PIPE_DEPTH = 14
 FRAC = 1 << 24
@@ -210,6 +217,8 @@ class FlowState:
     setup_time: int = None
     teardown_time: int = None
     old_gen: int = None
+    gen_choices: tuple = None  # (generations the SETUP could give, tx_gens before it)
+    tx_gens: set = field(default_factory=lambda: {0})  # values TX.gen can hold
     sendable_since: int = None
     decisions: int = 0
     bytes: int = 0
@@ -669,14 +678,20 @@ class Model:
             if state.valid:
                 self.irq_status |= 2
                 return True, state.gen
-            gen = (state.gen + 1) % GEN_MOD
+            # The SETUP reads TX.gen, which the model knows only as a set once
+            # passes that make no decision may have written it
+            choices = setup_gens(state.gen, state.tx_gens)
+            gen = min(choices)
             record = state.record
             old_gen = state.gen
             teardown_time = state.teardown_time
             fresh = FlowState(flow)
             fresh.valid = True
             fresh.gen = gen
-            fresh.old_gen = old_gen
+            fresh.gen_choices = (choices, state.tx_gens) if len(choices) > 1 else None
+            fresh.tx_gens = state.tx_gens | choices
+            # the old entry of an earlier generation can hold the first pass back
+            fresh.old_gen = old_gen if state.setup_time is not None else None
             fresh.teardown_time = teardown_time
             fresh.mode = mode
             fresh.cls = cls
@@ -697,7 +712,7 @@ class Model:
             self.flows[flow] = fresh
             self.valid_count[cls] += 1
             self.silent_pass_times.append(now)
-            return False, gen
+            return False, (gen if fresh.gen_choices is None else None)
         if op == CmdOp.TEARDOWN:
             if not state.valid:
                 self.irq_status |= 2
@@ -742,6 +757,18 @@ class Model:
             self.timer.after(state, now)
             return False, state.gen
         return False, state.gen
+
+    def setup_seen(self, flow, gen):
+        """The generation in a SETUP's response. False when the model cannot give it."""
+        state = self.flow(flow)
+        if state.gen_choices is None:
+            return gen == state.gen
+        (choices, before), state.gen_choices = state.gen_choices, None
+        if gen not in choices:
+            return False
+        state.tx_gens = before | {gen}
+        state.gen = gen
+        return True
 
     def command_done(self, op, flow, done_now):
         """First CMD_STATUS read that shows a command complete."""

@@ -270,6 +270,10 @@ class Regs:
             if expected_gen is not None and gen != expected_gen:
                 env.scoreboard.error(f"command {op} on flow {flow}: gen {gen}, "
                                      f"expected {expected_gen}")
+        if op == CmdOp.SETUP and not error and expected_gen is None:
+            if not model.setup_seen(flow & 0xFFFF, gen) and check:
+                env.scoreboard.error(f"SETUP of flow {flow}: gen {gen} is neither generation "
+                                     f"that the SETUP can give")
         if op == CmdOp.READ and not error:
             words = [await self.rd(self.CMD_DATA + 4 * k) for k in range(READ_WORDS)]
             result.fb, result.tx = unpack_read(words)

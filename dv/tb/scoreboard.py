@@ -419,7 +419,7 @@ class Scoreboard:
         if state.last_ts is None or end - state.last_ts > period // 2:
             # An aliased eligible time can read as recent and hold the flow one spacing
             bound += LEVEL0_SPAN + ceil_div(model.spacing_bounds(state)[1], FRAC)
-        if not state.tx_written and state.old_gen:
+        if not state.tx_written and state.old_gen is not None:
             bound += LEVEL1_FIRST_PASS
         self.held = 0
         if bank_of(state.flow) in self.flooded_banks:
@@ -479,6 +479,7 @@ class Scoreboard:
         """TX fields that READ can show, written by this decision."""
         first = not state.tx_written
         state.tx_written = True
+        state.tx_gens = {state.gen}
         if first:
             state.tx_path = state.path
         if dec.kind == DecKind.DATA:

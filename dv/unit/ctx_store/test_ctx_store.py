@@ -88,6 +88,12 @@ def seq_gt(a, b):
     return diff != 0 and not diff >> 31
 
 
+def setup_gen(gen, tx_gen):
+    """Generation of a SETUP: plus one, or plus two where plus one is TX.gen."""
+    ahead = (gen + 1) & 0xFF
+    return (gen + 2) & 0xFF if ahead == tx_gen else ahead
+
+
 def seq_max(a, b):
     return a if seq_gt(a, b) else b
 
@@ -115,6 +121,7 @@ class Model:
         self.stats = {"decrease": 0, "held": 0, "increase": 0, "samples": 0, "first": 0,
                       "no_sample": 0, "rate_floor": 0, "rate_ceiling": 0, "window_floor": 0,
                       "window_ceiling": 0}
+        self.setup_skips = 0  # SETUPs that skipped the generation of the TX word
 
     def get_fb(self, flow):
         return dict(self.fb.get(flow, {name: 0 for name in FB.pos}))
@@ -321,7 +328,10 @@ class Model:
                 out["rsp"] = (1, fb["gen"], None, None)
             else:
                 new = {name: 0 for name in FB.pos}
-                new.update(valid=1, gen=(fb["gen"] + 1) & 0xFF, mode=ev["mode"], cls=ev["acls"],
+                if setup_gen(fb["gen"], tx["gen"]) != (fb["gen"] + 1) & 0xFF:
+                    self.setup_skips += 1
+                new.update(valid=1, gen=setup_gen(fb["gen"], tx["gen"]), mode=ev["mode"],
+                           cls=ev["acls"],
                            dest=ev["dest"], policy=ev["policy"], path=ev["apath"],
                            rate=ev["rate"], window=self.cls_cfg[ev["acls"]]["bdp"],
                            last_prog=stamp, last_dec=stamp)
@@ -859,7 +869,7 @@ class Bench:
                 self.tick()
             self.issue(self.run_event(kind, flow, gen, start, index))
             if kind == EV_SETUP and not start["valid"]:
-                gen = (gen + 1) & 0xFF
+                gen = setup_gen(gen, start["gen"])
             self.tick()
         return lost
 
@@ -976,6 +986,35 @@ async def test_pinned_drain_release(dut):
     await bench.drain()
     dut._log.info("counts %s drops %s", bench.counts, bench.drop_reasons)
     assert bench.drop_reasons.get(DROP_DUP, 0) == 1, bench.drop_reasons
+
+
+@cocotb.test()
+async def test_setup_skips_tx_generation(dut):
+    """A SETUP over a TX word that holds the generation after the flow's own takes the one
+    after that, also across the wrap, and a SETUP over any other TX word takes the next."""
+    bench = await start(dut, 19)
+    flow = 0x2C5
+    seen = []
+    for step in range(300):
+        ahead = 1 if step % 4 else 2 * ((step // 4) % 2)
+        await bench.drain()
+        fb = bench.model.get_fb(flow)
+        tx_gen = (fb["gen"] + ahead) & 0xFF
+        await bench.write_tx(flow, TX.pack({"gen": tx_gen}))
+        await bench.drain()
+        for kind in (EV_SETUP, EV_TEARDOWN):
+            await FallingEdge(dut.clk)
+            bench.check_outputs()
+            bench.drive_idle()
+            bench.issue(bench.command(kind, flow))
+            bench.tick()
+            await bench.idle(EFFECT_DELAY)
+        seen.append((fb["gen"], tx_gen, bench.model.get_fb(flow)["gen"]))
+    await bench.drain()
+    wrong = [entry for entry in seen if entry[2] == entry[1]]
+    assert not wrong, f"SETUP took the TX generation (old, TX, new): {wrong[:4]}"
+    assert bench.model.setup_skips >= 200, bench.model.setup_skips
+    assert (0xFF, 0x00, 0x01) in seen, [entry for entry in seen if entry[0] >= 0xFE]
 
 
 @cocotb.test()

@@ -207,4 +207,3 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
 - On a clean clone with 8 cores, CI takes 48 to 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
 - In hybrid mode the RTO check tests the credit of the backlog against the stored window, while the pass raises a window below one MTU to the MTU of its pop. A check can therefore find a hybrid flow whose window is below its packet length waiting for credit although its pass would send, and resend its RTS (counted as an RTS resend, with the RTO doubled) once the flow has made no progress for an effective RTO, for example while it waits for a distant eligible time. The flow still sends. Raising the window in the check as the pass does is a change to the feedback pipeline's rules, which this tree leaves out. Found by reasoning, not seen in a test.
-- The hardware does not stop a flow that is set up 256 times with no transmit pass in between from taking the TX word of its generation 256 setups back as current. The specification makes this a rule on software (Generation): a READ that shows TX.gen = FB.gen between every SETUP of a flow and the 256th after it. The first pass after a SETUP can take up to 2^21 cycles plus the service bound when the flow's old entry is listed far ahead in level 1 or the overflow list, and many SETUPs fit in that time. Closing it in hardware would take a SETUP that skips the generation that TX holds, a change to the feedback pipeline's rules.
