@@ -498,12 +498,12 @@ the README's known issues.
        and resent its RTS, although the pass cuts the packet at grant_end
        and sends it without new credit.
      - low
-     - The check cuts the packet at grant_end as the pass does, so any
-       grant beyond snd_una credits the backlog. In hybrid mode the least
-       of MTU, backlog and grant room must fit the window, which is three
-       compares side by side (``make synth SYNTH_TOP=rcc_fb_rules`` +14.3 ps
-       against +11.5 ps before).
+     - The check cuts the packet at grant_end and, in hybrid mode, holds it
+       to max(window, MTU), both as the pass does. A packet never exceeds
+       the MTU, so any grant beyond snd_una credits the backlog in both
+       modes.
      - test_timer_check.test_check_cut_credit,
+       test_timer_check.test_check_hybrid_window_below_mtu,
        test_timer_check.test_check_random and
        test_timeout.test_check_with_cut_packet.
    * - TM9

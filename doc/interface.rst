@@ -2566,11 +2566,10 @@ post_end is beyond snd_una, else 0, and len = min(MTU, backlog). When
 snd_una + len is beyond grant_end and grant_end is beyond snd_una, the
 packet is cut at grant_end (len = grant_end - snd_una). The backlog is
 credited when snd_una + len is not beyond grant_end and, in hybrid mode, len
-is not above the window. Unlike the pass, the check does not raise the window
-to one MTU, so it finds a hybrid flow whose window is below len waiting for
-credit although its pass would send. Once the time is reached, such a check
-resends the RTS. This needs the flow to stay unsent for an effective RTO,
-for example while it waits for a distant eligible time or finds no path up.
+is not above max(window, MTU), as in the pass. MTU is the register's value
+when the check is applied. Because len never exceeds that MTU, the window
+never withholds this credit, and in both modes the backlog is credited
+when grant_end is beyond snd_una.
 
 A check of a flow that waits, with the time reached, acts:
 

@@ -91,7 +91,6 @@ module rcc_fb_modify
       .clk           (clk),
       .rst_n         (rst_n),
       .cls_cfg_i     (cls_cfg_i),
-      .mtu_i         (mtu_i),
       .valid_i       (valid_i),
       .kind_i        (kind_i),
       .gen_i         (gen_i),

@@ -9,7 +9,6 @@ module rcc_fb_rules
     input logic                             clk,
     input logic                             rst_n,
     input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
-    input logic         [         LenW-1:0] mtu_i,
 
     // Event, and the flow's words as of every older event
     input logic                        valid_i,
@@ -166,26 +165,22 @@ module rcc_fb_rules
   // taken from snd_una. Each elapsed time is compared with all three
   // candidates of the clamp, and the clamp picks the answer. The act feeds
   // the forwarded word, so each test here is one sum of at most three terms.
-  logic [ StampW-1:0] rto_low;
-  logic [ StampW-1:0] rto_high;
-  logic               rto_below;
-  logic               rto_above;
-  logic [ StampW-1:0] prog_elapsed;
-  logic               prog_reached;
-  logic               idle_reached;
-  logic               idle_later;
-  logic [OffsetW-1:0] mtu;
-  logic [OffsetW-1:0] window_over;
-  logic               grant_open;
-  logic [OffsetW-1:0] cut_window_over;
-  logic               credited;
-  logic               in_flight;
-  logic               starved;
-  logic               waiting;
-  logic               reached;
-  logic               rto_check;
-  logic               rto_act;
-  logic               progress;
+  logic [StampW-1:0] rto_low;
+  logic [StampW-1:0] rto_high;
+  logic              rto_below;
+  logic              rto_above;
+  logic [StampW-1:0] prog_elapsed;
+  logic              prog_reached;
+  logic              idle_reached;
+  logic              idle_later;
+  logic              credited;
+  logic              in_flight;
+  logic              starved;
+  logic              waiting;
+  logic              reached;
+  logic              rto_check;
+  logic              rto_act;
+  logic              progress;
 
   function automatic logic covers(logic [StampW-1:0] span, logic below, logic above,
                                   logic [StampW-1:0] low, logic [StampW-1:0] high,
@@ -229,17 +224,10 @@ module rcc_fb_rules
   assign idle_reached = covers(idle_elapsed_i, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
   assign idle_later = !tx_stale && (idle_elapsed_i < prog_elapsed);
 
-  assign mtu = OffsetW'(mtu_i);
-  assign window_over = fb_i.window - fb_i.post_end + fb_i.snd_una;
-
-  // The pass cuts a packet at grant_end, so any grant beyond snd_una credits
-  // the backlog. In hybrid mode the packet is the least of MTU, backlog and
-  // grant room, and it fits the window when any one of the three does, so
-  // the three compares run side by side.
-  assign grant_open = later(fb_i.grant_end, fb_i.snd_una);
-  assign cut_window_over = fb_i.window - fb_i.grant_end + fb_i.snd_una;
-  assign credited = grant_open && ((mode_now != ModeHybrid) || (fb_i.window >= mtu) ||
-                                   !window_over[OffsetW-1] || !cut_window_over[OffsetW-1]);
+  // The pass cuts a packet at grant_end, and in hybrid mode tests it against
+  // max(window, MTU), which a packet of at most one MTU always fits. So any
+  // grant beyond snd_una credits the backlog in both credit modes.
+  assign credited = later(fb_i.grant_end, fb_i.snd_una);
 
   assign in_flight = !tx_stale && later(tx_i.snd_max, fb_i.snd_una);
   assign starved = credit_mode(mode_now) && later(fb_i.post_end, fb_i.snd_una) && !credited;

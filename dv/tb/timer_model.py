@@ -179,9 +179,8 @@ class TimerModel:
         if seq_gt((state.snd_una + length) & 0xFFFFFFFF, state.grant_end) and \
                 seq_gt(state.grant_end, state.snd_una):
             length = (state.grant_end - state.snd_una) & 0xFFFFFFFF
-        if seq_gt((state.snd_una + length) & 0xFFFFFFFF, state.grant_end):
-            return True
-        return mode == Mode.HYBRID and length > state.window
+        # A hybrid packet is held to max(window, MTU), which it never exceeds
+        return seq_gt((state.snd_una + length) & 0xFFFFFFFF, state.grant_end)
 
     def sleeps_uncredited(self, state):
         """A pass would find backlog beyond snd_nxt without credit."""

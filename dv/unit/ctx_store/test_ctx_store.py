@@ -167,11 +167,11 @@ class Model:
         mode = self.effective_mode(fb["mode"], fb["cls"])
         backlog = (fb["post_end"] - una) & MASK32 if seq_gt(fb["post_end"], una) else 0
         length = min(self.mtu, backlog)
-        # A pass cuts the packet at grant_end
+        # A pass cuts the packet at grant_end, and holds a hybrid one to max(window, MTU)
         if seq_gt((una + length) & MASK32, fb["grant_end"]) and seq_gt(fb["grant_end"], una):
             length = (fb["grant_end"] - una) & MASK32
         credited = not seq_gt((una + length) & MASK32, fb["grant_end"]) and \
-            (mode != MODE_HYBRID or length <= fb["window"])
+            (mode != MODE_HYBRID or length <= max(fb["window"], self.mtu))
         starved = mode in (MODE_PULL, MODE_HYBRID) and seq_gt(fb["post_end"], una) and \
             not credited
         waiting = fb["valid"] and (in_flight or starved)

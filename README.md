@@ -206,4 +206,3 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use the service bound. Which figure the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
 - On a clean clone with 8 cores, CI takes 48 to 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
-- In hybrid mode the RTO check tests the credit of the backlog against the stored window, while the pass raises a window below one MTU to the MTU of its pop. A check can therefore find a hybrid flow whose window is below its packet length waiting for credit although its pass would send, and resend its RTS (counted as an RTS resend, with the RTO doubled) once the flow has made no progress for an effective RTO, for example while it waits for a distant eligible time. The flow still sends. Raising the window in the check as the pass does is a change to the feedback pipeline's rules, which this tree leaves out. Found by reasoning, not seen in a test.
