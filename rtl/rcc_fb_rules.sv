@@ -9,7 +9,6 @@ module rcc_fb_rules
     input logic                             clk,
     input logic                             rst_n,
     input rcc_cls_cfg_t [NumClassesMax-1:0] cls_cfg_i,
-    input logic         [         LenW-1:0] mtu_i,
 
     // Event, and the flow's words as of every older event
     input logic                        valid_i,
@@ -166,26 +165,22 @@ module rcc_fb_rules
   // taken from snd_una. Each elapsed time is compared with all three
   // candidates of the clamp, and the clamp picks the answer. The act feeds
   // the forwarded word, so each test here is one sum of at most three terms.
-  logic [ StampW-1:0] rto_low;
-  logic [ StampW-1:0] rto_high;
-  logic               rto_below;
-  logic               rto_above;
-  logic [ StampW-1:0] prog_elapsed;
-  logic               prog_reached;
-  logic               idle_reached;
-  logic               idle_later;
-  logic [OffsetW-1:0] mtu;
-  logic [OffsetW-1:0] window_over;
-  logic               grant_open;
-  logic [OffsetW-1:0] cut_window_over;
-  logic               credited;
-  logic               in_flight;
-  logic               starved;
-  logic               waiting;
-  logic               reached;
-  logic               rto_check;
-  logic               rto_act;
-  logic               progress;
+  logic [StampW-1:0] rto_low;
+  logic [StampW-1:0] rto_high;
+  logic              rto_below;
+  logic              rto_above;
+  logic [StampW-1:0] prog_elapsed;
+  logic              prog_reached;
+  logic              idle_reached;
+  logic              idle_later;
+  logic              credited;
+  logic              in_flight;
+  logic              starved;
+  logic              waiting;
+  logic              reached;
+  logic              rto_check;
+  logic              rto_act;
+  logic              progress;
 
   function automatic logic covers(logic [StampW-1:0] span, logic below, logic above,
                                   logic [StampW-1:0] low, logic [StampW-1:0] high,
@@ -229,17 +224,10 @@ module rcc_fb_rules
   assign idle_reached = covers(idle_elapsed_i, rto_below, rto_above, rto_low, rto_high, fb_i.rto);
   assign idle_later = !tx_stale && (idle_elapsed_i < prog_elapsed);
 
-  assign mtu = OffsetW'(mtu_i);
-  assign window_over = fb_i.window - fb_i.post_end + fb_i.snd_una;
-
-  // The pass cuts a packet at grant_end, so any grant beyond snd_una credits
-  // the backlog. In hybrid mode the packet is the least of MTU, backlog and
-  // grant room, and it fits the window when any one of the three does, so
-  // the three compares run side by side.
-  assign grant_open = later(fb_i.grant_end, fb_i.snd_una);
-  assign cut_window_over = fb_i.window - fb_i.grant_end + fb_i.snd_una;
-  assign credited = grant_open && ((mode_now != ModeHybrid) || (fb_i.window >= mtu) ||
-                                   !window_over[OffsetW-1] || !cut_window_over[OffsetW-1]);
+  // The pass cuts a packet at grant_end, and in hybrid mode tests it against
+  // max(window, MTU), which a packet of at most one MTU always fits. So any
+  // grant beyond snd_una credits the backlog in both credit modes.
+  assign credited = later(fb_i.grant_end, fb_i.snd_una);
 
   assign in_flight = !tx_stale && later(tx_i.snd_max, fb_i.snd_una);
   assign starved = credit_mode(mode_now) && later(fb_i.post_end, fb_i.snd_una) && !credited;
@@ -283,6 +271,18 @@ module rcc_fb_rules
 
   assign timer_o   = timer;
   assign rto_cut_o = rto_act && in_flight && cc_mode;
+
+  // SETUP GENERATION
+  // A SETUP skips the generation that TX holds. A flow set up again and again
+  // before its first pass would otherwise come back to the generation of its
+  // old TX word and take that word as its own.
+  logic [GenW-1:0] gen_plus_one;
+  logic [GenW-1:0] gen_plus_two;
+  logic [GenW-1:0] setup_gen;
+
+  assign gen_plus_one = fb_i.gen + GenW'(1);
+  assign gen_plus_two = fb_i.gen + GenW'(2);
+  assign setup_gen    = (gen_plus_one == tx_i.gen) ? gen_plus_two : gen_plus_one;
 
   // APPLY
   result_t result;
@@ -409,7 +409,7 @@ module rcc_fb_rules
         end else begin
           result.fb           = '0;
           result.fb.valid     = 1'b1;
-          result.fb.gen       = fb_i.gen + GenW'(1);
+          result.fb.gen       = setup_gen;
           result.fb.mode      = args_i.mode;
           result.fb.cls       = args_i.cls;
           result.fb.dest      = args_i.dest;
@@ -421,7 +421,7 @@ module rcc_fb_rules
           result.fb.last_prog = stamp_i;
           result.fb.last_dec  = stamp_i;
           result.una_bdp      = cls_cfg_i[args_i.cls].bdp;
-          result.rsp_gen      = fb_i.gen + GenW'(1);
+          result.rsp_gen      = setup_gen;
           result.cls          = args_i.cls;
           result.write        = 1'b1;
           result.wake         = 1'b1;
@@ -540,6 +540,11 @@ module rcc_fb_rules
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && rto_act |-> fb_i.valid && result.write && (timer.kind == TimerRearm))
   else $error("rcc_fb_rules: RTO acted on a flow that does not wait");
+
+  a_setup_gen_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && (kind_i == EvSetup) && result.write |-> (result.fb.gen != tx_i.gen))
+  else $error("rcc_fb_rules: SETUP took the generation of the TX word");
 
   a_set_window_written :
   assert property (@(posedge clk) disable iff (!rst_n)
