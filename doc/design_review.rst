@@ -1316,3 +1316,147 @@ out on the RTL of this tree. These are the findings. SB1 and SB3 are open.
      - Open. Taking bank_ok_i from a register or registering the pop cuts
        the path, and moves the bank hold or the pop by a cycle.
      - ``make pnr PNR_UNITS=rcc_tx_pacer`` (fails on setup only).
+
+Cases at the ports
+------------------
+
+These cases were run at the block's ports with legal input and judged
+against the specification and the requirements. Each has a top-level test
+that failed on the RTL before its fix and passes after it, and most also
+have a unit test. PT11 is fixed for entries in level 1 and the overflow
+list only, and the rest of it is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT1
+     - A write of 0 to CMD_OP, which starts nothing, completed with error
+       and set IRQ_STATUS bit 1.
+     - low
+     - A command starts only on a non-zero op.
+     - test_port_rules.test_cmd_op_none, test_cmd_op.test_op_none.
+   * - PT2
+     - Duplicate GRANTs and POSTs of one bank's flows on both stream ports
+       in every cycle. Both ports were spaced to one beat in three, but
+       both took their beat on the same spaced cycle, so the bank was held
+       in every cycle and its flows made 2 decisions in 12,000 cycles
+       against about 3,000 with one port.
+     - high
+     - While spacing, each spaced cycle is given one cycle ahead to one
+       source with an event waiting: the ports in turn, and commands and
+       checks by their share. An assertion checks that one event at most
+       joins per cycle while spacing.
+     - test_port_rules.test_bank_fed_from_both_ports,
+       test_ingress_spacing (three cases).
+   * - PT3
+     - A sender or hybrid flow whose window is below one MTU (class BDP
+       1,000, MTU 4,096, or an MTU write above the window) never sent,
+       because a packet had to fit the window and nothing in flight could
+       grow it.
+     - high
+     - The pass and the RTO check test the window as max(window, MTU).
+     - test_send_rules.test_window_below_mtu,
+       test_hybrid_window_below_mtu, test_mtu_write_above_window,
+       test_timer_check.test_check_hybrid_window_below_mtu.
+   * - PT4
+     - A flow set up 256 times whose passes made no decision came back to
+       the generation of its old TX word, read it as current and sent
+       nothing from its new POST.
+     - high
+     - The first pass after a SETUP writes TX for the new generation even
+       without a decision, and a SETUP skips the generation that TX holds,
+       so the new generation never meets an older generation's TX, also
+       when no pass runs between the setups.
+     - test_send_rules.test_setup_generation_wrap,
+       test_generation.test_setup_skips_tx_generation,
+       test_ctx_store.test_setup_skips_tx_generation.
+   * - PT5
+     - Grants of one sender 29 cycles apart against a spacing of 512 when
+       its slot was freed and regained, and 126 to 504 cycles apart right
+       after m_axis_grant stalled.
+     - high
+     - The spacing counts from the grant's transfer, a sender has one grant
+       inside the engine at most, and a slot other than by RX_TEARDOWN is
+       freed only after its spacing.
+     - test_grant_rules.test_grant_spacing_across_slot_loss,
+       test_grant_spacing_after_stall, test_grant_pacing (three cases).
+   * - PT6
+     - A slot released as drained in the cycle in which a grant of it
+       committed was loaded with another sender, so 9 senders of one class
+       held granted bytes.
+     - high
+     - The grant pacer flags every slot that has a grant in its token or
+       commit stage or in its spacing, and the scheduler frees no flagged
+       slot.
+     - test_grant_rules.test_slot_held_until_grant_received,
+       test_grant_pacing.test_demotion_beside_choice.
+   * - PT7
+     - The first data packet after an RTS was paced from the RTS, so two
+       data decisions of a flow paced at 150 cycles left 25 cycles apart.
+     - high
+     - The eligible time restarts when last_len is 0, as the pass states.
+     - test_send_rules.test_first_packet_after_rts.
+   * - PT8
+     - With a decision in every cycle no probe entered the output queue,
+       so failed paths stayed down while the load lasted.
+     - medium
+     - While a probe waits and no cycle is free, the arbiter skips one
+       pop, which holds back at most one pass in TxPipeDepth + 1 cycles.
+     - test_send_rules.test_probe_under_load,
+       test_arbiter_corners.test_probe_at_line_rate.
+   * - PT9
+     - A receive entry set up again in an empty class waited for a slot of
+       its old, full class before it was granted.
+     - medium
+     - The bucket lists are doubly linked, and RX_TEARDOWN takes a waiting
+       entry out of its list, so its next RTS lists it in the new class.
+     - test_grant_rules.test_rx_setup_new_class, test_grant_move (two
+       cases).
+   * - PT10
+     - While the downlink bucket refused, a choice held its slot, so the
+       next smallest sender was chosen and the two alternated. Up to 47 of
+       59 grants went to a sender with more remaining than another.
+     - medium
+     - A choice holds no slot. Each class finds its winner with and without
+       the choice under test, and a refused choice is made again in the
+       next cycle.
+     - test_grant_rules.test_srpt_while_bucket_refuses,
+       test_grant_pacing (two cases).
+   * - PT11
+     - A MODIFY that raised the rate of a flow listed far ahead left its
+       entry at the old time, so its next packet came up to 17,701 cycles
+       after it was due.
+     - high
+     - The wake of a SETUP or MODIFY lists a flow whose entry waits in
+       level 1 or the overflow list again in level 0, due at once, and a
+       walk drops the stale entry. Open for an entry in level 0, which
+       stays, so a raised rate reaches the flow up to one level-0 span
+       late (README known issues).
+     - test_pacer_modify, test_send_rules.test_modify_raises_rate,
+       test_tx_pacer_modify.
+   * - PT12
+     - Passes without a data decision had their MTU charge refunded in
+       full, so a class whose wakes found nothing to send kept its turn and
+       the other classes fell to 0.017 decisions per cycle.
+     - high
+     - Only a data decision is refunded (MTU less its length), so every
+       other pass costs its class a whole MTU. Class scheduling and the
+       service bound state the new terms, and the scoreboard checks them.
+     - test_send_rules.test_class_share_without_decisions,
+       test_class_share_while_unreachable,
+       test_arbiter_corners.test_wakes_without_backlog,
+       test_unreachable_passes.
+   * - PT13
+     - The constraints cut every path from rst_n, so recovery and removal
+       into the registers with an asynchronous reset were never timed.
+     - medium
+     - rst_n takes the port delays of the data inputs, synthesis takes its
+       net as ideal, and the layout sign-off reports recovery and removal
+       at both corners and fails on a negative one or an untimed reset pin.
+     - ``make pnr``, every unit.
