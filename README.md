@@ -38,12 +38,12 @@ What this build does. Each item has its tests in dv/, which `make test` runs, an
 
 - AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load. s_axis_fb takes an RTS, RX_PROG or PROBE_ACK only while a place is free for it behind ingress (17 receive places, 4 probe places), so no event waits behind a receive or probe beat and every event keeps its issue bound and its 16-cycle feedback latency for any traffic.
 - Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank counts 16 FB write reservations. FB writes wait in one buffer of 21 entries shared by the 16 banks, and TX writes in one of 14 (at most 6 of a bank), in which a later write of a flow replaces its buffered one. Both are searched by every read and drained by three lanes into banks that are not read in that cycle. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
-- Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
+- Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase, and a window never taken below one MTU by the credit tests, so a flow with backlog always sends), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
 - Reciprocal (seed table with a tabulated Newton base and slope, one product, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
 - Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit (its credit test cuts the packet at grant_end as a pass does), and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it, so a raised rate reaches the flow's next packet. Transmit arbiter with deficit round robin over 8 classes, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it, so a raised rate reaches the flow's next packet. Transmit arbiter with deficit round robin over 8 classes, in which only a data decision is refunded, so a pass without one costs its class a whole MTU, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
 - Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
-- Receive side: demand table, SRPT buckets, 8 active senders per class, demotion, grant spacing, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
+- Receive side: demand table, SRPT buckets (doubly linked, so RX_TEARDOWN takes a waiting entry out), 8 active senders per class, demotion, grant spacing counted from each grant's transfer and kept while a sender loses and regains its slot, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
 - AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The specification gives the cycle in which a write to each class register, MTU, HYSTERESIS and the grant pacer's registers reaches the pipelines. The C header is sw/rcc_regs.h.
 
 ## Layout
