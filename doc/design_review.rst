@@ -1274,7 +1274,7 @@ Tighter checks and layout
 
 The testbench's bounds were set against the specification's figures, so
 that no check is looser than the figure it measures, and every unit was laid
-out on the RTL of this tree. These are the findings. SB1 and SB3 are open.
+out on the RTL of this tree. These are the findings. SB3 is open.
 
 .. list-table::
    :header-rows: 1
@@ -1293,8 +1293,10 @@ out on the RTL of this tree. These are the findings. SB1 and SB3 are open.
        319). Either the design is late or the bound lacks a term for the
        release of a crowded slot. Not traced.
      - medium
-     - Open. The case is listed in dv/known_issues.txt.
-     - test_pacing_bank.test_crowded_slot_one_bank (fails).
+     - The case passes since ingress gives each spaced cycle to one source
+       (PT2). Which part of that change made the difference was not
+       traced.
+     - test_pacing_bank.test_crowded_slot_one_bank.
    * - SB2
      - The testbench's periodic starvation check compared a flow's last
        decision with the current cycle, so right after a stretch of low
@@ -1315,7 +1317,8 @@ out on the RTL of this tree. These are the findings. SB1 and SB3 are open.
      - medium
      - Open. Taking bank_ok_i from a register or registering the pop cuts
        the path, and moves the bank hold or the pop by a cycle.
-     - ``make pnr PNR_UNITS=rcc_tx_pacer`` (fails on setup only).
+     - ``make pnr PNR_UNITS=rcc_tx_pacer`` (fails on setup only, by
+       149.4 ps since the pacer grew with the fix of PT11).
 
 Cases at the ports
 ------------------
@@ -1374,8 +1377,10 @@ list only, and the rest of it is open.
        so the new generation never meets an older generation's TX, also
        when no pass runs between the setups.
      - test_send_rules.test_setup_generation_wrap,
-       test_generation.test_setup_skips_tx_generation,
-       test_ctx_store.test_setup_skips_tx_generation.
+       test_ctx_store.test_setup_skips_tx_generation, and
+       test_generation.test_setup_skips_tx_generation (fails, because the
+       fix of PT11 now runs passes between the setups, README known
+       issues).
    * - PT5
      - Grants of one sender 29 cycles apart against a spacing of 512 when
        its slot was freed and regained, and 126 to 504 cycles apart right

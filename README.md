@@ -178,7 +178,7 @@ The layout build's timer is larger because its tables fall below the size that t
 
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists one on this tree.
 
-- test_pacing_bank.test_crowded_slot_one_bank fails its service-bound check since the scoreboard takes the bound's L as the specification gives it (64 cycles, plus 16 only through level 1) and no longer adds 19 cycles and 2 cycles per listed flow of the class. Two decisions of class 0 in the crowded slot of one bank come 8 and 1 cycles past the bound (flow 688, due from cycle stamp 1,116,740, decided at 1,117,067: 327 cycles against 319). Whether the design is late or the bound lacks a term for the release of a crowded slot was not traced. The test stays in the suite (`make test`, test_pacing_bank).
+- test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
 - Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +53.5 ps, the grant scheduler -162.2 ps (on the address of the SRPT buckets' link RAM, whose last two gates the synthesis left at the smallest drive, while its layout estimate meets the clock by 80.5 ps), the transmit pacer -42.5 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
 - The transmit pacer misses setup after layout by 13.2 ps at the slow corner (total -32.5 ps, `make pnr PNR_UNITS=rcc_tx_pacer`), on a path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes, and the other eight units pass. This was the second layout of the pacer at this clock (the first, on older RTL, missed by 322.8 ps). Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round. `make pnr` was run unit by unit with `PNR_UNITS`, each unit on the RTL of this tree, not as one run over all nine.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
