@@ -143,11 +143,11 @@ module rcc_grant_merge
           if (op_i.writeoff || !rem_nz) begin
             entry.waiting = 1'b0;
           end else begin
+            // An active entry is never listed (a_active_unlisted), so a
+            // release with demand left always pushes
             entry.waiting = 1'b1;
-            if (!base_i.linked) begin
-              entry.linked = 1'b1;
-              push = 1'b1;
-            end
+            entry.linked  = 1'b1;
+            push          = 1'b1;
           end
         end
       end
@@ -202,6 +202,10 @@ module rcc_grant_merge
   a_known_kind :
   assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> op_i.kind != OpRelist)
   else $error("rcc_grant_merge: operation of an unused kind");
+
+  a_active_unlisted :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i && base_i.active |-> !base_i.linked)
+  else $error("rcc_grant_merge: an active entry is listed");
 
   a_push_linked :
   assert property (@(posedge clk) disable iff (!rst_n) valid_i && push |-> entry.linked)
