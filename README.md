@@ -67,7 +67,7 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores, the whole CI run (.ci/run, its steps sharing the cores in one make, with the mutant rows waiting for the top-level coverage models so that the long coverage runs start first) took 48 minutes on this tree and passed: lint, elab, every test but test_pacing_bank.test_crowded_slot_one_bank, which is a listed known issue (226 passed), every proof, every mutant row and coverage. An earlier run on the same RTL, before that case was listed, took 69 minutes while an equivalence run took two more cores. Both are above the half hour that CI aims at. The two long throughput runs take 33 to 45 minutes each in the simulator.
+On a clean clone with 8 cores and an empty HOME, the whole CI run (.ci/run, its steps sharing the cores in one make, with the mutant rows waiting for the top-level coverage models so that the long coverage runs start first) took 79 minutes on the RTL of this tree while two unit layouts and a synthesis ran beside it. Lint, elab, every proof (26 tasks) and the mutant table passed, and make test gave 266 passed and 1 failed, test_generation.test_setup_skips_tx_generation, which was listed as a known issue after that run. Coverage failed on that case and on the branches of rcc_grant_merge.sv (85.7%), whose waiting sender with nothing left to grant was then covered by the unit case test_grant_stale.test_received_while_waiting. CI was not run again on the tree with those two changes. Earlier runs on a quiet machine took 48 to 69 minutes, above the half hour that CI aims at. The two long throughput runs take 33 to 45 minutes each in the simulator.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
@@ -114,38 +114,38 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 217.15 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
 | Grant rate with grants looped back to the senders of the same engine | 132.57 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -153.4 ps, 115 failing end points, total -5.0 ns; the layout estimate meets the clock by 41.5 ps | 0 | `make synth` |
-| Full build size | 1,019,102 cells, 208,599 registers, 386 macros, 1,204,615 um2 | | `make synth` |
-| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -251.8 ps, 257 failing end points, total -11.4 ns; the layout estimate misses the clock by 60.2 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
-| Layout build size | 1,026,553 cells, 224,454 registers, 110 macros, 292,121 um2 | | same run |
-| Layout of each unit of the layout build at 450 MHz, setup and hold at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | eight of nine units pass. The transmit pacer misses setup at WC by 13.2 ps (total -32.5 ps) from the input bank_ok_i through the pop choice to the output pop_flow_o, and passes every other check. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -361.2 ps, 335 failing end points, total -34.7 ns; the layout estimate misses the clock by 53 ps | 0 | `make synth` |
+| Full build size | 1,240,952 cells, 241,634 registers, 1,266,600 um2 | | `make synth` |
+| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | on the tree before this round's changes, -251.8 ps, 257 failing end points, total -11.4 ns; the layout estimate misses the clock by 60.2 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
+| Layout build size | on the tree before this round's changes, 1,026,553 cells, 224,454 registers, 110 macros, 292,121 um2 | | same run |
+| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | seven of nine units pass. The transmit pacer misses setup at WC by 149.4 ps from the input bank_ok_i through the pop choice to the output pop_flow_o, and the context store by 2.2 ps on the rate stage, and both pass every other check. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s), in four runs of the target that each named some of the units with `EQ_UNITS` | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_grant_cut alone passed with every control output known in every cycle after reset (8,958 ns of simulated time), on the tree before the path selector, arbiter and grant changes of the timing table below (5,164 s). The default run of both cases was not made on this tree | pass | `make gatesim GATE_CASES=test_grant_cut` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
-| Line and branch coverage of rtl/ | 99.4% of lines and 98.3% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 90.3%). test_pacing_bank.test_crowded_slot_one_bank, a listed known issue, failed under coverage as in `make test` | 90%, every cover point | `make coverage` |
+| Line and branch coverage of rtl/ | 99.4% of lines and 98.1% of branches, 19 of 19 cover points, every file at 90% or more but rcc_grant_merge.sv at 85.7% of branches (lowest lines rcc_tx_pkg.sv at 91.7%), in the CI run described under Running, before test_grant_stale was added. The whole coverage run was not repeated with it (see Known issues) | 90%, every cover point | `make coverage` |
 | Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
 
 ### Layout by unit
 
-Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc). Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and its routed netlist was proved equal to its RTL. Only the transmit pacer fails, on setup at WC.
+Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc), and recovery and removal are checked at every register with an asynchronous reset, none of which is left untimed. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults. The transmit pacer fails on setup at WC by 149.4 ps and the context store by 2.2 ps, and every other check of theirs passes (see Known issues).
 
-| Unit | Cells after layout | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Routed netlist |
-|---|---|---|---|---|---|---|---|
-| rcc_ingress | 16,687 | 0 | +106.3 | +24.8 | +399.4 | +11.8 | proved |
-| rcc_grant_pacer | 38,944 | 0 | +263.9 | +45.7 | +810.3 | +7.7 | proved |
-| rcc_path_sel | 40,374 | 10 | +322.6 | +35.9 | +850.4 | +7.7 | proved |
-| rcc_tx_arbiter | 72,043 | 0 | +92.6 | +40.7 | +414.2 | +6.8 | proved |
-| rcc_csr | 85,791 | 0 | +383.6 | +45.5 | +957.6 | +10.5 | proved |
-| rcc_grant_sched | 147,109 | 8 | +230.9 | +44.4 | +479.0 | +9.6 | proved |
-| rcc_timer | 174,520 | 0 | +76.0 | +46.4 | +413.8 | +10.4 | proved |
-| rcc_ctx_store | 330,255 | 48 | +6.1 | +41.9 | +401.9 | +8.6 | proved |
-| rcc_tx_pacer | 385,479 | 44 | -13.2 | +40.9 | +342.3 | +9.5 | proved |
+| Unit | Cells after layout | Macros | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Routed netlist |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| rcc_ingress | 16,836 | 0 | +101.3 | +26.1 | +1186.7 | +83.1 | +403.4 | +12.3 | +1259.3 | +99.2 | proved |
+| rcc_grant_pacer | 42,313 | 0 | +238.3 | +47.2 | +915.8 | +88.9 | +800.0 | +10.3 | +1129.3 | +98.2 | proved |
+| rcc_path_sel | 40,739 | 10 | +273.1 | +34.3 | +685.6 | +201.3 | +812.2 | +8.0 | +1023.4 | +151.5 | proved |
+| rcc_tx_arbiter | 72,624 | 0 | +94.6 | +35.3 | +897.7 | +107.9 | +405.9 | +7.6 | +1125.9 | +94.2 | proved |
+| rcc_csr | 84,559 | 0 | +194.4 | +49.5 | +503.0 | +175.9 | +936.0 | +11.5 | +926.5 | +138.7 | proved |
+| rcc_grant_sched | 153,602 | 12 | +146.9 | +46.5 | +564.7 | +170.2 | +426.2 | +10.4 | +977.4 | +124.2 | proved |
+| rcc_timer | 174,181 | 0 | +116.1 | +44.5 | +635.6 | +179.7 | +437.1 | +8.7 | +995.7 | +134.1 | proved |
+| rcc_ctx_store | 321,976 | 48 | -2.2 | +30.5 | +7.3 | +253.8 | +358.2 | +6.8 | +673.1 | +137.9 | proved |
+| rcc_tx_pacer | 405,527 | 44 | -149.4 | +40.7 | +158.0 | +245.0 | +248.9 | +9.6 | +782.4 | +160.0 | proved |
 
 ### Synthesis by unit
 
-Cells, registers and memory macros of each unit in the two synthesis runs of the results table (`make synth` for the full build, and the layout build as given there), with the worst end points of the full build.
+Cells, registers and memory macros of each unit in the two synthesis runs of the tree before this round's changes (`make synth` for the full build, and the layout build as given in the results table), with the worst end points of that full build. They were not measured again on this tree.
 
 | Unit | Full build cells | Registers | Macros | Layout build cells | Registers | Macros |
 |---|---|---|---|---|---|---|
@@ -179,10 +179,10 @@ The layout build's timer is larger because its tables fall below the size that t
 Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists one on this tree.
 
 - test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 153.4 ps (115 failing end points, total -5.0 ns, `make synth`), worst in the pacer's level-1 head RAM address from the level-1 fence, which holds the fence test and the stripe choice ahead of the head RAM read (the table under Synthesis by unit gives the ten worst). The layout build misses by 251.8 ps (257 failing end points, total -11.4 ns), worst in the grant scheduler's demand bucket, the floor of log2 of the 32-bit remaining demand taken from the demand entry register, then the context store's result (-140.7 ps) and the rate stage's rate (-136.3 ps) from the rate stage's limits, through the multiplicative-decrease shifters and the increase and decrease selects, the delay estimator's RTT difference (-87.3 ps) and the pacer time RAM's head op from the time stamp (-85.6 ps). By the synthesis's layout estimate the full build meets the clock by 41.5 ps and the layout build misses by 60.2 ps. Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) the path selector gives +29.0 ps (+128.5 ps at the layout configuration), the transmit arbiter +81.1 ps, the grant pacer +53.5 ps, the grant scheduler -162.2 ps (on the address of the SRPT buckets' link RAM, whose last two gates the synthesis left at the smallest drive, while its layout estimate meets the clock by 80.5 ps), the transmit pacer -42.5 ps and the context store -238.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths. The pacer's worst path in the full build is in RTL that this tree did not change, and stood at -29.3 ps in the run before.
-- The transmit pacer misses setup after layout by 13.2 ps at the slow corner (total -32.5 ps, `make pnr PNR_UNITS=rcc_tx_pacer`), on a path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes, and the other eight units pass. This was the second layout of the pacer at this clock (the first, on older RTL, missed by 322.8 ps). Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round. `make pnr` was run unit by unit with `PNR_UNITS`, each unit on the RTL of this tree, not as one run over all nine.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 361.2 ps (335 failing end points, total -34.7 ns, `make synth` on this tree), worst on the address of the grant scheduler's bucket link RAM from the demand table's stage-4 valid register, where the synthesis left an x1 inverter driving 24 loads with a slew of 1.3 ns. The link RAM is new on this tree, because the bucket lists became doubly linked (design review PT9). By the synthesis's layout estimate the full build misses by 53 ps, on the demand table's bucket path (the floor of log2 of the 32-bit remaining demand). The layout build was not synthesized whole on this tree, and the table under Synthesis by unit is from the tree before this round's changes (its full build then missed by 153.4 ps and the layout build by 251.8 ps). Synthesized alone at the full configuration (`make synth SYNTH_TOP=<unit>`) on the units' own branches of this round, the grant pacer gave +53.5 ps, the grant scheduler -162.2 ps on the same link RAM address, the transmit arbiter -3.4 ps, the transmit pacer -42.5 ps and the context store -292.9 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths.
+- The transmit pacer misses setup after layout by 149.4 ps at the slow corner (`make pnr PNR_UNITS=rcc_tx_pacer`), on the path from the input bank_ok_i, which the context store drives and whose budget is a third of the cycle, through the pop choice to the output pop_flow_o. Every other check of its layout passes. The miss was 13.2 ps on the tree before, and grew because the pacer grew with its level-1 entry bits (design review PT11), so the path crosses a larger unit through chains of buffers. This is the third layout of the pacer at this clock. Taking bank_ok_i from a register, or registering the pop, would cut the path but moves the bank hold or the pop by a cycle, which the service bound and the throughput figures rest on, so it is left for the next round.
+- The context store misses setup after layout by 2.2 ps at the slow corner (`make pnr PNR_UNITS=rcc_ctx_store`), on the rate stage's rate from its limits (rcc_fb_rate.sv, unchanged this round), the path that the synthesis already reports as its worst. The layout on the RTL before the generation rule of a SETUP (design review PT4) met setup by 1.9 ps with the same constraints, so the miss comes from placement moved by that change, not from its logic. Its recovery slack at WC is +7.3 ps (+350.7 ps before). Every other check of its layout passes.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
-- The layout figures of the grant pacer and the grant scheduler (Layout by unit), their rows under Synthesis by unit and the gate-level run are from the RTL before the changes to grant spacing, slot release and the shortest-remaining choice. `make pnr`, `make synth` of the full builds and `make gatesim` were not run since. Their netlists at the layout configuration and the top's own logic were proved again (`make eqcheck EQ_UNITS="rcc_grant_pacer rcc_grant_sched"`).
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
@@ -212,4 +212,4 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The default `make gatesim` (the reset-value case followed by the pull-mode case, about an hour and 11 GB) was not run on this tree. Only the pull-mode case alone was run, on the tree before the path selector, arbiter and grant changes (see the results table).
 - The 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use the service bound. Which figure the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- On a clean clone with 8 cores, CI takes 48 to 69 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
+- On a clean clone with 8 cores, CI takes 48 to 79 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
