@@ -6,6 +6,9 @@ from tb.desc import DecKind, Mode
 from tb.env import figure
 from tb.model import setup_gens
 
+from test_pull import wait_for
+from test_send_rules import flow_log
+
 RCC_BUILD = "layout"
 
 MTU = 4096
@@ -13,27 +16,6 @@ SETUPS = 256
 # One packet per 40,000 cycles lists the flow in level 1, past the setups
 # (about 10,000 cycles)
 SPACING = 40000
-
-
-async def wait_for(env, predicate, limit, step=5):
-    start = env.cycle
-    while not predicate():
-        if env.cycle - start > limit:
-            return False
-        await ClockCycles(env.dut.clk, step)
-    return True
-
-
-def flow_log(env, flow):
-    """Decisions of one flow as (ts, decision)."""
-    log = []
-
-    def listen(dec, ts, state):
-        if dec.flow == flow:
-            log.append((ts, dec))
-
-    env.scoreboard.listeners.append(listen)
-    return log
 
 
 @cocotb.test()

@@ -11,18 +11,11 @@ from tb.model import FRAC, TX_PIPE_DEPTH
 from tb.path_model import PathChecker
 from tb.regs import Regs
 
+from test_pull import wait_for
+
 RCC_BUILD = "layout"
 
 MTU = 4096
-
-
-async def wait_for(env, predicate, limit, step=5):
-    start = env.cycle
-    while not predicate():
-        if env.cycle - start > limit:
-            return False
-        await ClockCycles(env.dut.clk, step)
-    return True
 
 
 def flow_log(env, flow):
