@@ -372,6 +372,23 @@ module rcc_wheel_l1
   // level 0 while its room allows. Otherwise the flow arrives here and takes
   // its old entry back, which a walk then reads at the flow's new time, so
   // a flow never has two entries and its link stays its own.
+  localparam int unsigned LowW = FlowW / 2;
+  localparam int unsigned HighW = FlowW - LowW;
+  localparam int unsigned Lows = 1 << LowW;
+  localparam int unsigned Highs = 1 << HighW;
+
+  typedef struct packed {
+    logic [Highs-1:0] high;
+    logic [Lows-1:0]  low;
+  } flow_hot_t;
+
+  function automatic flow_hot_t hot_of(logic valid, logic [FlowW-1:0] flow);
+    flow_hot_t hot;
+    hot.high = valid ? (Highs'(1) << flow[FlowW-1:LowW]) : '0;
+    hot.low  = Lows'(1) << flow[LowW-1:0];
+    return hot;
+  endfunction
+
   logic [Cfg.num_flows-1:0] node_q;
   logic [Cfg.num_flows-1:0] stale_q;
   logic express_q;
@@ -401,7 +418,36 @@ module rcc_wheel_l1
     end
   end
 
-  // A step clears its flow ahead of an entry that arrives in the same cycle.
+  // MARK UPDATES
+  // Each flow's bits take their writes from one-hot decodes of the two
+  // halves of the flow numbers. An arrival clears the stale bit of a flow
+  // whose entry bit is set, which is revive without its read of the array,
+  // so no path into the marks reads them. A step clears its flow ahead of an
+  // entry that arrives in the same cycle.
+  flow_hot_t [1:0] arrive_hot;
+  flow_hot_t [1:0] step_hot;
+  flow_hot_t express_hot;
+  logic [Cfg.num_flows-1:0] arrive;
+  logic [Cfg.num_flows-1:0] step;
+  logic [Cfg.num_flows-1:0] mark;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      arrive_hot[i] = hot_of(stage_in[i], stage_in_flow[i]);
+      step_hot[i]   = hot_of(issue_valid[i], issue_flow[i]);
+    end
+    express_hot = hot_of(express_q, express_flow_q);
+    for (int h = 0; h < Highs; h++) begin
+      for (int l = 0; l < Lows; l++) begin
+        arrive[h*Lows+l] = (arrive_hot[0].high[h] && arrive_hot[0].low[l])
+            || (arrive_hot[1].high[h] && arrive_hot[1].low[l]);
+        step[h*Lows+l] = (step_hot[0].high[h] && step_hot[0].low[l])
+            || (step_hot[1].high[h] && step_hot[1].low[l]);
+        mark[h*Lows+l] = express_hot.high[h] && express_hot.low[l];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < Cfg.num_flows; f++) begin
@@ -411,16 +457,9 @@ module rcc_wheel_l1
       express_q <= 1'b0;
     end else begin
       express_q <= express_valid_i;
-      if (express_q) stale_q[express_flow_q] <= 1'b1;
-      for (int l = 0; l < 2; l++) begin
-        if (issue_valid[l]) begin
-          node_q[issue_flow[l]]  <= 1'b0;
-          stale_q[issue_flow[l]] <= 1'b0;
-        end
-      end
-      for (int i = 0; i < 2; i++) begin
-        if (stage_in[i]) node_q[stage_in_flow[i]] <= 1'b1;
-        if (revive[i]) stale_q[stage_in_flow[i]] <= 1'b0;
+      for (int f = 0; f < Cfg.num_flows; f++) begin
+        node_q[f]  <= arrive[f] || (node_q[f] && !step[f]);
+        stale_q[f] <= !step[f] && !(arrive[f] && node_q[f]) && (mark[f] || stale_q[f]);
       end
     end
   end
