@@ -222,6 +222,8 @@ module rcc_ctx_wbuf #(
   // choice, which then only gates them.
   logic     [Banks-1:0]            offered;
   logic     [Lanes-1:0][Banks-1:0] lane_bank;  // one-hot or zero
+  entries_t                        entry_first;  // lowest entry of its bank
+  ahead_t   [Depth-1:0]            entry_ahead;  // ahead count of the entry's bank
   entries_t [Lanes-1:0]            lane_sel;
   logic     [Banks-1:0][FlowW-1:0] head_flow;
   data_t    [Lanes-1:0]            lane_data;
@@ -238,11 +240,24 @@ module rcc_ctx_wbuf #(
     end
   end
 
+  // Each entry takes its lane from the ahead count of its own bank, so the
+  // entry selects do not wait for the bank selects. Each of the two fans out
+  // to every bit of a word.
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      entry_first[entry] = 1'b0;
+      entry_ahead[entry] = '0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        entry_first[entry] = entry_first[entry] || bank_first[bank][entry];
+        entry_ahead[entry] = entry_ahead[entry] | ({Lanes{bank_q[entry][bank]}} & ahead_count[bank]);
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     always_comb begin
-      lane_sel[lane] = '0;
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        lane_sel[lane] = lane_sel[lane] | ({Depth{lane_bank[lane][bank]}} & bank_first[bank]);
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
+        lane_sel[lane][entry] = entry_first[entry] && entry_ahead[entry] == ahead_t'((1 << lane) - 1);
       end
     end
 
@@ -434,6 +449,23 @@ module rcc_ctx_wbuf #(
   a_two_reads :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(read_i) <= Reads)
   else $error("rcc_ctx_wbuf: more than two banks read");
+
+  // The entry selects match the lowest entries of the lane's bank.
+  entries_t [Lanes-1:0] lane_sel_of_banks;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_sel_of_banks[lane] = '0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        lane_sel_of_banks[lane] = lane_sel_of_banks[lane] |
+            ({Depth{lane_bank[lane][bank]}} & bank_first[bank]);
+      end
+    end
+  end
+
+  a_lane_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_sel == lane_sel_of_banks)
+  else $error("rcc_ctx_wbuf: lane entry selects disagree with the lane banks");
 
   a_offers_within_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(offered) <= Lanes)
