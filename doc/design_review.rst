@@ -1487,7 +1487,7 @@ the full build further from it in synthesis. We restructured the failing
 logic so that every register value and output stays the same in every
 cycle, laid each changed unit out again, and synthesized both builds whole.
 Where a unit kept its register set, the netlist of the RTL before was
-proved equal to the RTL after. TC7 is open.
+proved equal to the RTL after. The cross-unit path of TC7 is open.
 
 .. list-table::
    :header-rows: 1
@@ -1572,9 +1572,16 @@ proved equal to the RTL after. TC7 is open.
        delay estimator. The layout build misses by 36.2 ps on the same
        cross-unit path.
      - medium
-     - Open (README known issues).
-     - ``make synth``, ``make synth SYNTH_TOP=rcc_top_layout
-       SYNTH_F=rtl/rcc_layout.f``.
+     - The level-1 marks take their writes from one-hot decodes of the
+       flow numbers, and an arrival clears a stale bit with the flow's own
+       entry bit. Each entry of the write buffer takes its lane from the
+       ahead count of its own bank, so its selects do not wait for the
+       bank selects. The cross-unit path stays open (README known
+       issues).
+     - ``make synth`` (both nets meet), ``make synth
+       SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f``, old pacer
+       netlist proved equal, test_tx_pacer, test_ctx_store, ``make
+       formal`` (ctx_wbuf).
    * - TC8
      - The specification sent every time up to 960 cycles ahead to level
        0, but a time goes there only below its class's room (1,020 slots

@@ -114,10 +114,10 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 217.15 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
 | Grant rate with grants looped back to the senders of the same engine | 132.57 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -174.6 ps, 12,206 failing end points, total -397.5 ns, most of them macro data pins and flag registers behind a net of high fanout (see Known issues); the layout estimate meets the clock with 65.6 ps to spare | 0 | `make synth` |
-| Full build size | 1,244,212 cells, 241,866 registers, 394 macros, 1,267,720 um2 | | `make synth` |
-| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -36.2 ps, 4 failing end points, total -0.1 ns; the layout estimate meets the clock with 62.2 ps to spare | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
-| Layout build size | 1,060,225 cells, 227,019 registers, 114 macros, 297,798 um2 | | same run |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -115.3 ps, 160 failing end points, total -5.1 ns, in the pacer's time RAM queues, level-1 walker and level-0 lag, the grant units, the context store and the registers (see Known issues); the layout estimate meets the clock with 44 ps to spare | 0 | `make synth` |
+| Full build size | 1,299,498 cells, 241,866 registers, 394 macros, 1,269,147 um2 | | `make synth` |
+| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -110.4 ps, 46 failing end points, total -1.5 ns; the layout estimate meets the clock with 18 ps to spare | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
+| Layout build size | 1,059,776 cells, 227,019 registers, 114 macros, 297,580 um2 | | same run |
 | Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 1.7 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed, with every control output known in all 4,470 cycles after reset (11,024 ns of simulated time in 31 minutes of simulation), on the tree before this round's timing changes, which holds every repair of the port rules | pass | `make gatesim` |
@@ -149,30 +149,30 @@ Cells, registers and memory macros of each unit in the two synthesis runs of thi
 
 | Unit | Full build cells | Registers | Macros | Layout build cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| rcc_csr | 74,162 | 19,383 | 0 | 74,773 | 19,383 | 0 |
-| rcc_ingress | 14,777 | 3,938 | 0 | 14,300 | 3,850 | 0 |
-| rcc_ctx_store | 206,457 | 38,914 | 192 | 192,834 | 38,810 | 48 |
-| rcc_tx_pacer | 557,558 | 100,465 | 64 | 359,501 | 71,049 | 44 |
-| rcc_tx_arbiter | 57,456 | 15,549 | 0 | 56,194 | 15,273 | 0 |
-| rcc_grant_sched | 142,644 | 29,482 | 40 | 131,448 | 26,978 | 12 |
-| rcc_grant_pacer | 32,570 | 3,562 | 0 | 32,348 | 3,534 | 0 |
-| rcc_path_sel | 81,167 | 16,929 | 82 | 36,540 | 9,292 | 10 |
-| rcc_timer | 77,135 | 13,644 | 16 | 162,053 | 38,850 | 0 |
+| rcc_csr | 73,967 | 19,383 | 0 | 74,529 | 19,383 | 0 |
+| rcc_ingress | 13,306 | 3,938 | 0 | 14,636 | 3,850 | 0 |
+| rcc_ctx_store | 205,814 | 38,914 | 192 | 193,452 | 38,810 | 48 |
+| rcc_tx_pacer | 616,119 | 100,465 | 64 | 358,222 | 71,049 | 44 |
+| rcc_tx_arbiter | 56,543 | 15,549 | 0 | 56,288 | 15,273 | 0 |
+| rcc_grant_sched | 143,095 | 29,482 | 40 | 131,319 | 26,978 | 12 |
+| rcc_grant_pacer | 32,863 | 3,562 | 0 | 32,290 | 3,534 | 0 |
+| rcc_path_sel | 80,934 | 16,929 | 82 | 36,594 | 9,292 | 10 |
+| rcc_timer | 76,623 | 13,644 | 16 | 162,195 | 38,850 | 0 |
 
 The layout build's timer is larger because its tables fall below the size that the RAM wrapper maps to macros, so they are built in flops.
 
 | Worst end points of the full build (register, failing bits) | Slack | Start |
 |---|---|---|
-| pacer level-1 stale marks (1,697) | -174.6 ps | level-1 entry stage flow |
-| delay estimator sum chunks (10) | -172.0 ps | arbiter pipeline read, through ingress |
-| delay estimator borrows (3) | -123.5 ps | arbiter pipeline read, through ingress |
-| context store FB RAM write data (10,380 pins) | -100.8 ps | FB write buffer backlog |
-| grant pacer stage-3 valid (1) | -76.6 ps | grant pacer turn |
-| grant pacer sent lead (4) | -69.7 ps | grant pacer output register |
-| pacer level-1 head RAM address (88 pins) | -64.9 ps | level-1 stripe turn |
-| grant pacer stage-3 need (14) | -55.3 ps | grant pacer turn |
-| grant pacer deficit (7) | -46.1 ps | grant pacer turn |
-| level-0 lag (1) | -24.4 ps | level-0 cursor |
+| pacer time RAM queue entries (56) | -115.3 ps | pacer done-time difference |
+| pacer level-1 walker head fit (2) | -113.4 ps | pacer next-cycle time |
+| level-0 lag (17) | -106.1 ps | level-0 cursor |
+| grant scheduler bucket tail (9) | -56.1 ps | demand table stage-3 entry |
+| context store FB reservations (12) | -38.9 ps | context store port flow |
+| grant pacer deficit (10) | -35.4 ps | grant pacer stage-4 slot |
+| delay estimator sum chunks (2) | -33.0 ps | arbiter pipeline read, through ingress |
+| register read data (6) | -28.8 ps | AXI4-Lite read address |
+| pacer time RAM head op (5) | -24.3 ps | pacer time |
+| context store result (3) | -22.6 ps | context store result |
 
 ## Known issues
 
@@ -180,7 +180,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 
 - test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The case fails the same way on the layout, full and narrow builds. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
 - Two parts of the port-rule repairs are caught by unit cases alone. With the RTO check's window floor of one MTU taken out of a copy of the RTL, test_timer_check.test_check_hybrid_window_below_mtu fails and every top-level case passes, and with a SETUP's skip of TX's generation taken out, test_ctx_store.test_setup_skips_tx_generation fails and every passing top-level case still passes. Every other repair of the port rules was taken out of a copy of the RTL alone, and its top-level cases failed on the layout, full and narrow builds (the grant scheduler's repairs for shortest-first and for a receive entry set up again could only be taken out together with the later grant repairs that touch the same lines).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 174.6 ps (12,206 failing end points, total -397.5 ns, `make synth`), and the layout build by 36.2 ps (4 failing end points). These figures are taken before any buffering, with wires by fan-out alone, and most failing end points sit behind one net of high fan-out: 10,380 write-data pins of the context store's FB RAMs behind the write buffer's backlog register (-100.8 ps), and 1,697 of the pacer's level-1 stale marks behind the decode of the entry stage's flow (-174.6 ps). The other worst path crosses three units at the top: from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the context store's stage valid, which selects the delay estimator's sum (-172.0 ps, -36.2 ps in the layout build). No unit layout sees it, because each times its ports against a third of the cycle. The grant pacer's turn to its stage-3 registers misses by up to 76.6 ps in the full build and 29.2 ps in the layout build, and meets in the grant pacer's own layout. By the synthesis's estimate of the layout, the full build meets the clock with 65.6 ps to spare and the layout build with 62.2 ps. This round's timing work, the second on the full build's clock, moved the full build's worst slack from -361.2 ps (335 failing end points, total -34.7 ns) and the layout build's from -251.8 ps, and the paths above remain. The full build's total grew, because the two nets of high fan-out now fail with every pin they drive. Synthesized alone at the full configuration on their own branches, the registers meet (+168.7 ps), the transmit arbiter meets (+43.7 ps), the transmit pacer meets (+54.7 ps, from -95.7 ps) and the grant scheduler misses by 187.7 ps on the slots' granted-end compares, whose RTL did not change and which its own layout estimate meets by 66 ps (`make synth SYNTH_TOP=<unit>`). Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 115.3 ps (160 failing end points, total -5.1 ns, `make synth`), and the layout build by 110.4 ps (46 failing end points, total -1.5 ns). These figures are taken before any buffering, with wires by fan-out alone. The worst paths of the full build run from the pacer's done-time difference into its time RAM queues (-115.3 ps), from the next cycle's time through the level-1 walker's subtract into its head fit (-113.4 ps, -97.8 ps in the layout build) and from the level-0 cursor into the lag (-106.1 ps). The grant scheduler's bucket tail misses by 56.1 ps in the full build and holds the layout build's worst end point (-110.4 ps). The grant pacer misses by up to 35.4 ps in the full build and 69.2 ps in the layout build, and meets in its own layout. The pacer's level-1 marks and the context store's FB RAM write data meet in both builds. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum misses by 33.0 ps in the full build. No unit layout sees it, because each times its ports against a third of the cycle. By the synthesis's estimate of the layout, the full build meets the clock with 44 ps to spare and the layout build with 18 ps. Synthesized alone at the full configuration, the transmit pacer meets (+5.0 ps) and the context store misses by 181.6 ps on its result register and by 88.5 ps on the FB RAM write data (`make synth SYNTH_TOP=<unit>`). On earlier trees the registers met alone (+168.7 ps), the transmit arbiter met (+43.7 ps) and the grant scheduler missed by 187.7 ps on the slots' granted-end compares, which its own layout estimate meets by 66 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
@@ -189,7 +189,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - A SETUP or MODIFY of a flow whose entry is in level 0 (a spacing of up to about 960 cycles) leaves that entry in place, so a raised rate reaches the flow at that entry's time, up to one level-0 span (1,020 cycles) after the CMD_OP write instead of within the service bound. The specification states this under Timing bounds. Listing the flow again would need a second link per flow in the level-0 and ready-list link store, which the pacer does not have.
 - After a SETUP or MODIFY of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. While the level-0 cursor of the class is 957 or more slots behind, the flow takes its stale entry back instead, and can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
-- The pacer keeps two bits per flow for its level-1 entries in registers (32,768 in the full build, 2,048 in the layout build), each read and written through decoders of the full flow number. With them the pacer is the largest unit of the full build (557,558 cells and 100,465 registers, `make synth`), and the decode of the entry stage's flow holds the full build's worst end point.
+- The pacer keeps two bits per flow for its level-1 entries in registers (32,768 in the full build, 2,048 in the layout build), each written from one-hot decodes of the two halves of the flow numbers and read through selects of the full flow number. With them the pacer is the largest unit of the full build (616,119 cells and 100,465 registers, `make synth`).
 - A raised rate in sender or hybrid mode, from the additive increase on an ACK, does not move a listed flow, whose next packet leaves at the time it was listed at with the old rate. Only the wake of a flow command restarts a flow, because a restart on every ACK would cost a pass per ACK. This was found by reasoning and not measured.
 - The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23). Both were checked with the fix taken out on the tree before a SETUP or MODIFY took a flow in level 1 to level 0 at once, and not again since.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
