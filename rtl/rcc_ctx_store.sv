@@ -145,6 +145,7 @@ module rcc_ctx_store
     logic                     recip;
     logic                     wake;
     logic                     restart;
+    logic                     raised;       // the rate rose
     logic [ClassW-1:0]        cls;
     logic                     rsp;
     logic                     rsp_error;
@@ -437,6 +438,7 @@ module rcc_ctx_store
       .recip_o           (result.recip),
       .wake_o            (result.wake),
       .restart_o         (result.restart),
+      .raised_o          (result.raised),
       .cls_o             (result.cls),
       .rsp_o             (result.rsp),
       .rsp_error_o       (result.rsp_error),
@@ -592,7 +594,8 @@ module rcc_ctx_store
 
   // SIDE EFFECTS
   // Sent the cycle after the FB write enters its write buffer, where every
-  // transmit read already finds it.
+  // transmit read already finds it. An event that raised the rate restarts
+  // its flow, so that a listed flow's next pass reads the new interval.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_valid_o    <= 1'b0;
@@ -610,7 +613,7 @@ module rcc_ctx_store
   always_ff @(posedge clk) begin
     wake_o.flow     <= write_result.flow;
     wake_o.cls      <= write_result.cls;
-    wake_o.restart  <= write_result.restart;
+    wake_o.restart  <= write_result.restart || write_result.raised;
     cmd_rsp_o.tx    <= cmd_tx_q;
     cmd_rsp_o.fb    <= write_fb;
     cmd_rsp_o.gen   <= write_result.rsp_gen;
@@ -747,6 +750,11 @@ module rcc_ctx_store
   assert property (@(posedge clk) disable iff (!rst_n)
       recip_valid == (write_valid && write_result.recip))
   else $error("rcc_ctx_store: reciprocal out of step with the write stage");
+
+  a_raise_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_result.raised |-> write_result.wake && write_result.write)
+  else $error("rcc_ctx_store: rate of flow %0h raised without a wake", write_result.flow);
 
   // One command at a time
   logic cmd_in_flight;

@@ -52,6 +52,7 @@ module rcc_fb_modify
     output logic                        recip_o,
     output logic                        wake_o,
     output logic                        restart_o,
+    output logic                        raised_o,       // the rate rose
     output logic          [ ClassW-1:0] cls_o,
     output logic                        rsp_o,
     output logic                        rsp_error_o,
@@ -173,6 +174,7 @@ module rcc_fb_modify
       .recip_o           (recip_o),
       .wake_o            (wake_o),
       .restart_o         (restart_o),
+      .raised_o          (raised_o),
       .cls_o             (cls_o),
       .rsp_o             (rsp_o),
       .rsp_error_o       (rsp_error_o),

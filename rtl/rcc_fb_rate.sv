@@ -48,6 +48,7 @@ module rcc_fb_rate
     output logic                        recip_o,
     output logic                        wake_o,
     output logic                        restart_o,
+    output logic                        raised_o,       // the rate rose
     output logic          [ ClassW-1:0] cls_o,
     output logic                        rsp_o,
     output logic                        rsp_error_o,
@@ -297,6 +298,13 @@ module rcc_fb_rate
       ({RateW{rate_pick_sum}} & rate_sum[RateW-1:0]) | ({RateW{rate_pick_min}} & limits_q.rate_min) |
       ({RateW{rate_pick_max}} & limits_q.rate_max);
 
+  // The rate rose. It is taken from the increase terms, beside the selects
+  // and not from their result, so the rate loop does not grow.
+  logic rate_raised;
+
+  assign rate_raised = (rate_pick_sum && (limits_q.ai_rate != '0)) ||
+      (rate_pick_max && (rate_q != limits_q.rate_max));
+
   // The same for W, with MTU and WINDOW_MAX as limits, and MTU as the cut
   always_comb begin
     logic [OffsetW-1:0] mid;
@@ -383,6 +391,7 @@ module rcc_fb_rate
   assign recip_o       = !rate_zero;
   assign wake_o        = base_q.wake;
   assign restart_o     = base_q.restart;
+  assign raised_o      = rate_raised;
   assign cls_o         = base_q.cls;
   assign rsp_o         = base_q.rsp;
   assign rsp_error_o   = base_q.rsp_error;
@@ -416,6 +425,11 @@ module rcc_fb_rate
   a_one_direction :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !(congestion_q && increase_q))
   else $error("rcc_fb_rate: congestion and increase on one event");
+
+  a_raised_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q |-> rate_raised == (increase_q && !rto_cut_q && (rate_new > rate_q)))
+  else $error("rcc_fb_rate: raised flag differs from the rate change");
 
   a_cut_alone :
   assert property (@(posedge clk) disable iff (!rst_n)

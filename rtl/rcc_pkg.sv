@@ -392,7 +392,8 @@ package rcc_pkg;
 
   // PACER INTERFACE
   // A wake asks the pacer to list a flow. Restart lists it at the current
-  // time regardless of its stored next time (SETUP).
+  // time regardless of its stored next time (SETUP, or an event that raised
+  // the rate).
   typedef struct packed {
     logic [FlowIdW-1:0] flow;
     logic [ClassW-1:0]        cls;

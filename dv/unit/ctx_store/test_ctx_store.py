@@ -122,6 +122,7 @@ class Model:
                       "no_sample": 0, "rate_floor": 0, "rate_ceiling": 0, "window_floor": 0,
                       "window_ceiling": 0}
         self.setup_skips = 0  # SETUPs that skipped the generation of the TX word
+        self.restarts = {"raised": 0, "kept": 0}  # wakes of increasing ACKs
 
     def get_fb(self, flow):
         return dict(self.fb.get(flow, {name: 0 for name in FB.pos}))
@@ -249,6 +250,7 @@ class Model:
         out = {"wake": None, "rsp": None, "drop": None, "timer": None, "rto": None}
         new = dict(fb)
         write = False
+        raised = False
 
         if tx["gen"] != fb["gen"]:
             snd_nxt = snd_max = fb["snd_una"]
@@ -281,7 +283,12 @@ class Model:
                 sample = self.rtt_sample(time, ev["ts_echo"])
                 if sender:
                     high = sample is not None and sample > target
-                    self.sender_step(fb, new, bool(ev["ecn"] or ev["cnp"] or high), True, stamp)
+                    congestion = bool(ev["ecn"] or ev["cnp"] or high)
+                    self.sender_step(fb, new, congestion, True, stamp)
+                    # An ACK that raised R restarts its flow in the pacer
+                    raised = new["rate"] > fb["rate"]
+                    if not congestion:
+                        self.restarts["raised" if raised else "kept"] += 1
                 if sample is not None:
                     self.delay_estimate(new, sample)
                 else:
@@ -370,7 +377,7 @@ class Model:
             self.timer_stats["refresh"] += 1
 
         if write and kind in (EV_ACK, EV_NACK, EV_GRANT, EV_POST, EV_MODIFY):
-            out["wake"] = (ev["flow"], fb["cls"], 0)
+            out["wake"] = (ev["flow"], fb["cls"], int(raised))
         # Every write takes a fresh reciprocal of the rate it carries
         if write and new["rate"] != 0:
             new["interval"] = ("recip", new["rate"])
@@ -444,6 +451,7 @@ class Bench:
         self.last_flow = None
         self.drop_reasons = {}
         self.p_rto = 0.01
+        self.wakes = []  # (flow, restart) of every wake seen
 
     def drive_idle(self):
         dut = self.dut
@@ -539,6 +547,7 @@ class Bench:
             assert (wake["flow"], wake["cls"], wake["restart"]) == effects["wake"], \
                 f"wake {wake} model {effects['wake']}"
             self.counts["wakes"] += 1
+            self.wakes.append((wake["flow"], wake["restart"]))
         rsp_valid = int(dut.cmd_rsp_valid_o.value)
         assert rsp_valid == (effects["rsp"] is not None), f"cycle {now_cycle}: response {rsp_valid}"
         if rsp_valid:
@@ -1134,9 +1143,12 @@ async def test_sender_arithmetic(dut):
                     read_flows=flows)
     await bench.drain()
     stats = bench.model.stats
-    dut._log.info("counts %s drops %s model %s", bench.counts, bench.drop_reasons, stats)
+    dut._log.info("counts %s drops %s model %s restarts %s", bench.counts, bench.drop_reasons,
+                  stats, bench.model.restarts)
     for name, value in stats.items():
         assert value > 0, f"{name} never seen: {stats}"
+    for name, value in bench.model.restarts.items():
+        assert value > 0, f"increasing ACK that {name} the rate never seen: {bench.model.restarts}"
 
 
 @cocotb.test()
@@ -1192,6 +1204,84 @@ async def test_rate_change_then_marks(dut):
     stats = bench.model.stats
     dut._log.info("counts %s model %s", bench.counts, stats)
     assert stats["decrease"] > 60 and bench.counts["rsps"] >= 120, (bench.counts, stats)
+
+
+@cocotb.test()
+async def test_raise_restarts(dut):
+    """The wake of an ACK that raised the rate restarts its flow: an additive increase, one
+    clamped to RATE_MAX, in sender and hybrid mode. An ACK at RATE_MAX or with AI_RATE 0, a
+    NACK, an ACK with a mark and an ACK in pull mode wake without a restart."""
+    rate = 0x10624DD  # one 4,096-byte packet per 3,992 cycles, Q8.24
+
+    def tune(bench):
+        for cfg in bench.cls_cfg:
+            cfg.update(mode=MODE_SENDER, target_delay=1 << 12, rate_min=256, rate_max=MASK32,
+                       ai_rate=0x28F5C28F, md_shift=1, bdp=1 << 20)
+        bench.cls_cfg[1].update(ai_rate=0x1000000, rate_max=rate + 0x800000)
+        bench.cls_cfg[2].update(mode=MODE_HYBRID)
+        bench.cls_cfg[3].update(mode=MODE_PULL)
+        bench.cls_cfg[4].update(ai_rate=0)
+
+    bench = await start(dut, 9, tune)
+    dut = bench.dut
+    flows = {cls: 0x40 + 0x21 * cls for cls in range(5)}
+    for cls, flow in flows.items():
+        await bench.drain()
+        ev = bench.command(EV_SETUP, flow)
+        ev.update(mode=MODE_CLASS, acls=cls, rate=rate)
+        await FallingEdge(dut.clk)
+        bench.check_outputs()
+        bench.drive_idle()
+        bench.issue(ev)
+        bench.tick()
+        await bench.idle(EFFECT_DELAY + 2)
+        fb = bench.model.get_fb(flow)
+        snd_max = (fb["snd_una"] + (1 << 20)) & MASK32
+        await bench.write_tx(flow, TX.pack({"snd_max": snd_max, "snd_nxt": snd_max,
+                                            "gen": fb["gen"], "busy": 1}))
+
+    # One event at a time: its wake and restart flag
+    async def restart_of(flow, kind, ecn=0):
+        await bench.drain()
+        fb = bench.model.get_fb(flow)
+        ev = {name: 0 for name in EVT.pos}
+        ev.update(kind=kind, flow=flow, gen=fb["gen"], ecn=ecn,
+                  offset=(fb["snd_una"] + 1000) & MASK32, ts_echo=(bench.now - 20) & MASK64)
+        while True:
+            await FallingEdge(dut.clk)
+            bench.check_outputs()
+            bench.drive_idle()
+            await Timer(1, unit="ns")
+            if not (int(dut.bank_block_o.value) >> bank_of(flow)) & 1:
+                break
+            bench.tick()
+        bench.wakes.clear()
+        bench.issue(ev)
+        bench.tick()
+        await bench.idle(EFFECT_DELAY + 2)
+        assert len(bench.wakes) == 1 and bench.wakes[0][0] == flow, \
+            f"flow {flow:#x}: wakes {bench.wakes}, want one"
+        return bench.wakes[0][1]
+
+    cases = [
+        ("sender ACK, additive increase", flows[0], EV_ACK, 0, 1),
+        ("sender ACK with ECN", flows[0], EV_ACK, 1, 0),
+        ("sender NACK", flows[0], EV_NACK, 0, 0),
+        ("sender ACK after the cut", flows[0], EV_ACK, 0, 1),
+        ("sender ACK clamped to RATE_MAX", flows[1], EV_ACK, 0, 1),
+        ("sender ACK at RATE_MAX", flows[1], EV_ACK, 0, 0),
+        ("hybrid ACK, additive increase", flows[2], EV_ACK, 0, 1),
+        ("pull ACK", flows[3], EV_ACK, 0, 0),
+        ("sender ACK with AI_RATE 0", flows[4], EV_ACK, 0, 0),
+    ]
+    for name, flow, kind, ecn, want in cases:
+        before = bench.model.get_fb(flow)["rate"]
+        got = await restart_of(flow, kind, ecn)
+        after = bench.model.get_fb(flow)["rate"]
+        dut._log.info("%s: rate %#x -> %#x, restart %d", name, before, after, got)
+        assert got == want, f"{name}: restart {got}, want {want} (rate {before:#x} -> {after:#x})"
+    assert bench.model.get_fb(flows[1])["rate"] == rate + 0x800000
+    await bench.drain()
 
 
 @cocotb.test()
