@@ -53,8 +53,11 @@ module rcc_tx_pacer
   // inserts) takes no other entry there. Its far times leave the time RAM as
   // inserts and are parked in level 0 instead, as far ahead as the room less
   // one allows, because the room may shrink by one before the insert. Below
-  // ParkRoom the flow would pass too often, so it takes its old entry back.
-  localparam int unsigned ParkRoom = 64;
+  // ParkRoom no delay fits, so the flow takes its old entry back. A parked
+  // slot lies 1,019 slots past the class's cursor, or 960 cycles ahead while
+  // the room exceeds Reach + 1, and the cursor steps at most 4 slots a
+  // cycle, so a parked flow passes at most once per 255 cycles.
+  localparam int unsigned ParkRoom = 3;
 
 
   // Delay of a stored or next time that lies diff cycles after now, at least
