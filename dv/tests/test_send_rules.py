@@ -1,3 +1,5 @@
+from fractions import Fraction
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -335,6 +337,55 @@ async def test_modify_raises_rate(dut):
                     f"flow {lowered}: rate lowered by a MODIFY at {modified}; the second "
                     f"packet left at {second}, eligible at {least} by the new rate")
     await end_checks(env, [lowered])
+    env.finish()
+
+
+# RATE RAISED BY AN ACK
+@cocotb.test()
+async def test_ack_raises_rate(dut):
+    """A sender flow paced at one packet per 3,992 cycles, whose first packet is acknowledged
+    316 cycles later without congestion: the additive increase (AI_RATE 0x28F5C28F) takes it
+    to about one packet per 98 cycles, and the second packet leaves within W of the later of
+    its new eligible time and 16 cycles after the ACK."""
+    env, datapath, rx, host = await bench(dut, seed=1311, budget=40000, tx_stall=0.0,
+                                          receiver=False, ack_delay=(316, 316))
+    ai_rate = 0x28F5C28F
+    await env.regs.set_class(0, bdp=1 << 30, ai_rate=ai_rate, target_delay=5000,
+                             rto_max=200000, rto_min=100000)
+    flow = 0x0345
+    rate = rate_raw(MTU / 3992)
+    await env.regs.setup(flow, mode=Mode.SENDER, cls=0, dest=7, path=4, rate=rate)
+    await adopt_intervals(env, [flow])
+    acks = []
+
+    def on_fb(desc, reason, cycle):
+        if desc.flow == flow and desc.kind == FbType.ACK:
+            acks.append(env.model.time.now(cycle))
+
+    env.fb_listeners.append(on_fb)
+    log = flow_log(env, flow)
+    posted = host.post(flow, 3 * MTU)
+    await wait_for(env, lambda: len(log) >= 2, 12000)
+    if len(log) < 2 or not acks:
+        env.scoreboard.error(f"flow {flow}: {len(log)} packets and {len(acks)} ACKs")
+    else:
+        first, second, ack = log[0][0], log[1][0], acks[0]
+        raised = min(rate + ai_rate, env.model.classes[0].rate_max)
+        state = env.model.flow(flow)
+        if state.rate != raised:
+            env.scoreboard.error(f"flow {flow}: rate {state.rate:#x} after the ACK, "
+                                 f"expected {raised:#x}")
+        high = Fraction(1 << 48, raised) * (1 + Fraction(1, 1 << 16))
+        due = max(first + -(-MTU * high // FRAC), ack + 16)
+        figure("ack_raise_first_ack_second", f"{first} {ack} {second}")
+        figure("ack_raise_second_packet_after_due", second - due, f"<={LONE_FLOW_BOUND}")
+        if second - due > LONE_FLOW_BOUND:
+            env.scoreboard.error(
+                f"flow {flow}: rate raised by the ACK at {ack}, {ack - first} cycles after the "
+                f"first packet at {first}; the second left at {second}, {second - due} cycles "
+                f"after it was due at {due} (W {LONE_FLOW_BOUND})")
+    await send_all(env, flow, posted, 8000, "ack_raise")
+    await end_checks(env, [flow])
     env.finish()
 
 
