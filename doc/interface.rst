@@ -1283,8 +1283,8 @@ The pass
 9. After a data decision, if another packet is possible (the new backlog is
    non-zero and the packet that step 5 would give is credited), the flow is
    listed at its next eligible time. Otherwise it sleeps, and a wake lists it
-   no earlier than that time, except the wake of a SETUP or MODIFY, which
-   lists it at once.
+   no earlier than that time, except the wake of a SETUP, a MODIFY or an
+   event that raised R, which lists it at once.
 
 A pass that emits a data or RTS decision writes TX with busy = 1. An RTS
 decision keeps TX.path and the eligible time. A pass without a decision
@@ -1333,11 +1333,11 @@ The next eligible time of the flow is then elig + ceil((elig_frac + len x
 interval) / 2^24), with the interval read by the next pass. Because the
 multiplication happens at the next pass, a rate change reaches the very next
 packet. A listed flow is still popped no earlier than the time it is listed
-at, so a raise brings that packet forward only where the wake of a SETUP or
-MODIFY lists the flow again (see Timing bounds). Because the chain runs from
-eligible times and not from send times, a pass made late (crowded slot,
-backpressure) does not lower the rate, and the maximum lag bounds the burst
-that catches up.
+at, so a raise brings that packet forward only where the wake of a SETUP,
+a MODIFY or an event that raised R lists the flow again (see Timing
+bounds). Because the chain runs from eligible times and not from send
+times, a pass made late (crowded slot, backpressure) does not lower the
+rate, and the maximum lag bounds the burst that catches up.
 
 RTS decision
 ------------
@@ -1448,9 +1448,10 @@ Timing bounds
   1,019 cycles ahead of the class's position (see Pacer levels). Other
   times go to level 1 or the overflow list, so while the cursor lags by
   more than 60 slots some times under 960 cycles ahead pass through
-  level 1. A SETUP or MODIFY lists a flow whose entry waits in level 1 or
-  the overflow list again, due at once, so its next pass comes within the
-  service bound from 16 cycles after the CMD_OP write. An entry in level 0
+  level 1. A SETUP, a MODIFY or an event that raised R lists a flow whose
+  entry waits in level 1 or the overflow list again, due at once, so its
+  next pass comes within the service bound from 16 cycles after the CMD_OP
+  write or the event's transfer. An entry in level 0
   stays, so the next pass then comes at that entry's time, within one
   level-0 span of the CMD_OP write, and a raised rate reaches the flow no
   earlier. Where a cascade took the entry before the wake, or level 0 of
@@ -1807,14 +1808,14 @@ An event and a transmit pass of one flow
    The pass uses FB as of its read. An event whose write lands after the read
    reaches the next pass. The event's wake is never lost: if the flow is in a
    pass when the wake arrives, the pass ends by listing the flow again
-   instead of sleeping. It is listed at once after the wake of a SETUP or
-   MODIFY or when the pass dropped it for an invalid FB, and at its next
-   eligible time otherwise.
+   instead of sleeping. It is listed at once after the wake of a SETUP, a
+   MODIFY or an event that raised R, or when the pass dropped it for an
+   invalid FB, and at its next eligible time otherwise.
 A wake and the end of a pass in one cycle
    Resolved in one place. The flow is listed exactly once, and never twice.
 Wake of a flow already listed
-   The wake of an event changes nothing. The wake of a SETUP or MODIFY is
-   given under Timing bounds.
+   The wake of an event changes nothing, unless the event raised R. That
+   wake and the wake of a SETUP or MODIFY are given under Timing bounds.
 SETUP of a flow whose old entry is still listed
    The new generation takes over the old entry, or the new listing in level
    0 that Timing bounds gives.
@@ -2495,6 +2496,11 @@ gives. In hybrid mode it checks both limits, and the unscheduled window and
 RTS rules of pull mode apply. MODIFY sets R to CMD_RATE. GRANT events still raise grant_end in
 sender mode, so a switch to pull or hybrid finds it current.
 
+An increase that leaves R higher than it was restarts the flow in the
+pacer, as the wake of a MODIFY does, so that its next pass reads the new
+interval (see Pacer levels). An increase that leaves R as it was (R at
+RATE_MAX, or AI_RATE = 0) and a decrease do not.
+
 Delay estimator
 ---------------
 
@@ -2748,8 +2754,9 @@ cycles shared by the classes, a span of 2^20 cycles. A time beyond the span
 goes to an overflow list that is walked once per level-1 revolution. No flow
 is released before the time it is listed at.
 
-The wake of a SETUP or MODIFY restarts its flow, so that its next pass
-reads the new interval. A restart of a listed flow stores the time now.
+The wake of a SETUP or MODIFY, or of an event that raised R (see
+sender-mode arithmetic), restarts its flow, so that its next pass reads
+the new interval. A restart of a listed flow stores the time now.
 Once every older op of the flow has left the time RAM, the pacer looks up
 the flow's level-1 entry. If the flow is listed in level 1 or the overflow
 list, or is on its way there, the pacer lists it in level 0, due now, and
@@ -2765,12 +2772,15 @@ no other entry in level 1 or the overflow list. The store of a later time
 of such a flow beyond level 0 issues as an insert, and the flow is listed
 in level 0 as far ahead as the room of its class allows. The pass made
 there finds the flow not yet eligible and lists it again. The room of a
-class is 1,020 slots less the lag of its level-0 cursor behind now. While
-the room is below 64 the flow takes its stale entry back instead, so that
-such passes come at most once per 62 cycles, and a walk then reads that
-entry at the flow's new time, so the flow can leave as late as the old
-entry's time. While the room is below 2 a restart leaves the level-1 entry
-as it is.
+class is 1,020 slots less the lag of its level-0 cursor behind now. A
+parked flow is placed 1,019 slots past the class's cursor as it stood when
+the pass ended, or about 960 cycles after now while the room is above 961,
+and the cursor moves at most 4 slots per cycle. Such passes therefore come
+at most once per 255 cycles, whatever the room. Only while the room is
+below 3, where no delay fits, does the flow take its stale entry back,
+and a walk then reads that entry at the flow's new time, so the flow can
+leave as late as the old entry's time. While the room is below 2 a restart
+leaves the level-1 entry as it is.
 
 Level-1 slot k+1 is cascaded into level 0 while slot k is served, from 64
 cycles into slot k. Each slot holds eight lists, and the cascade follows them
