@@ -25,6 +25,8 @@ rtl/rcc_fb_timer.sv
 rtl/rcc_fb_event.sv
 rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0_insert.sv
+rtl/rcc_wheel_l0_place.sv
+rtl/rcc_wheel_l0_unlink.sv
 rtl/rcc_wheel_l0.sv
 rtl/rcc_wheel_l1_walk.sv
 rtl/rcc_wheel_l1.sv

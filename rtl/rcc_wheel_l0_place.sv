@@ -1,0 +1,203 @@
+// Level-0 place store: the slot and list predecessor of each flow, banked with write buffers.
+module rcc_wheel_l0_place
+  import rcc_pkg::*;
+#(
+    parameter rcc_cfg_t Cfg = RccCfgFull,
+    parameter int unsigned FlowW = $clog2(Cfg.num_flows),
+    parameter int unsigned Width = 32,
+    parameter int unsigned Ports = 4,
+    parameter int unsigned InitW = $clog2(Cfg.num_flows / 8)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Clears one row of every bank per cycle after reset
+    input logic             init_i,
+    input logic [InitW-1:0] init_row_i,
+
+    // Writes, never refused
+    input logic [Ports-1:0]            wr_valid_i,
+    input logic [Ports-1:0][FlowW-1:0] wr_flow_i,
+    input logic [Ports-1:0][Width-1:0] wr_data_i,
+
+    // Holds the writers while a bank has a backlog
+    output logic hold_o,
+
+    // One read at a time from a bank with no buffered write
+    input  logic             rd_valid_i,
+    input  logic [FlowW-1:0] rd_flow_i,
+    output logic             rd_ready_o,
+    output logic [Width-1:0] rd_data_o
+);
+
+  // PARAMETERS
+  localparam int unsigned Banks = 8;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned Rows = Cfg.num_flows / Banks;
+  localparam int unsigned RowW = FlowW - BankW;
+  // Writes reach a buffer two cycles after the writer was held, so a bank
+  // takes up to HoldLevel plus three cycles of writes less their drains.
+  localparam int unsigned HoldLevel = 3;
+  localparam int unsigned WriteDepth = 16;
+  localparam int unsigned WritePtrW = $clog2(WriteDepth);
+  localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
+  localparam int unsigned ReadDelay = RamLatency;
+
+  function automatic logic [BankW-1:0] place_bank(logic [FlowW-1:0] flow);
+    logic [BankW-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < FlowW; i += BankW) fold = fold ^ BankW'(flow >> i);
+    return fold;
+  endfunction
+
+  // STATE
+  logic [Banks-1:0][WriteDepth-1:0][FlowW-1:0] wbuf_flow_q;
+  logic [Banks-1:0][WriteDepth-1:0][Width-1:0] wbuf_data_q;
+  logic [Banks-1:0][WritePtrW-1:0] wbuf_front_q;
+  logic [Banks-1:0][WritePtrW-1:0] wbuf_back_q;
+  logic [Banks-1:0][WriteCountW-1:0] wbuf_count_q;
+  logic [Banks-1:0] clean_q;  // no buffered write
+  logic [ReadDelay-1:0][BankW-1:0] read_bank_q;
+  logic hold_q;
+
+  // RAMS
+  logic [Banks-1:0] ram_req;
+  logic [Banks-1:0] ram_we;
+  logic [Banks-1:0][RowW-1:0] ram_addr;
+  logic [Banks-1:0][Width-1:0] ram_wdata;
+  logic [Banks-1:0][Width-1:0] ram_rdata;
+
+  for (genvar k = 0; k < Banks; k++) begin : g_bank_ram
+    rcc_ram_sp #(
+        .Depth(Rows),
+        .Width(Width)
+    ) u_place_ram (
+        .clk    (clk),
+        .req_i  (ram_req[k]),
+        .we_i   (ram_we[k]),
+        .addr_i (ram_addr[k]),
+        .wdata_i(ram_wdata[k]),
+        .rdata_o(ram_rdata[k])
+    );
+  end
+
+  // PORTS
+  logic [BankW-1:0] read_bank;
+  logic [Banks-1:0] drain;
+  logic [Ports-1:0][BankW-1:0] write_bank;
+  logic [Banks-1:0][WriteCountW-1:0] added;
+  logic [Ports-1:0][Banks-1:0][WritePtrW-1:0] write_entry;
+
+  assign read_bank  = place_bank(rd_flow_i);
+  assign rd_ready_o = clean_q[read_bank];
+
+  // Writes of one cycle to one bank enter in port order.
+  always_comb begin
+    for (int p = 0; p < Ports; p++) write_bank[p] = place_bank(wr_flow_i[p]);
+    for (int k = 0; k < Banks; k++) begin
+      added[k] = '0;
+      for (int p = 0; p < Ports; p++) begin
+        write_entry[p][k] = WritePtrW'(wbuf_back_q[k] + WritePtrW'(added[k]));
+        if (wr_valid_i[p] && (write_bank[p] == BankW'(k))) added[k] = added[k] + 1'b1;
+      end
+    end
+  end
+
+  // A bank drains one buffered write per cycle. A read finds it clean.
+  always_comb begin
+    for (int k = 0; k < Banks; k++) begin
+      logic reading;
+      reading = rd_valid_i && clean_q[k] && (read_bank == BankW'(k));
+      drain[k] = (wbuf_count_q[k] != '0);
+      ram_req[k] = drain[k] || reading || init_i;
+      ram_we[k] = drain[k] || init_i;
+      ram_addr[k] = init_i ? RowW'(init_row_i)
+                  : drain[k] ? wbuf_flow_q[k][wbuf_front_q[k]][FlowW-1:BankW]
+                  : rd_flow_i[FlowW-1:BankW];
+      ram_wdata[k] = init_i ? '0 : wbuf_data_q[k][wbuf_front_q[k]];
+    end
+  end
+
+  assign rd_data_o = ram_rdata[read_bank_q[ReadDelay-1]];
+  assign hold_o = hold_q;
+
+  // SEQUENTIAL STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbuf_front_q <= '0;
+      wbuf_back_q <= '0;
+      wbuf_count_q <= '0;
+      clean_q <= '1;
+      hold_q <= 1'b0;
+    end else begin
+      logic hold;
+      hold = 1'b0;
+      for (int k = 0; k < Banks; k++) begin
+        logic [WriteCountW-1:0] count;
+        count = wbuf_count_q[k] + added[k] - WriteCountW'(drain[k]);
+        if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
+        wbuf_back_q[k] <= wbuf_back_q[k] + WritePtrW'(added[k]);
+        wbuf_count_q[k] <= count;
+        clean_q[k] <= (count == '0);
+        if (count > WriteCountW'(HoldLevel)) hold = 1'b1;
+      end
+      hold_q <= hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_bank_q[0] <= read_bank;
+    for (int j = 1; j < ReadDelay; j++) read_bank_q[j] <= read_bank_q[j-1];
+    for (int p = 0; p < Ports; p++) begin
+      if (wr_valid_i[p]) begin
+        wbuf_flow_q[write_bank[p]][write_entry[p][write_bank[p]]] <= wr_flow_i[p];
+        wbuf_data_q[write_bank[p]][write_entry[p][write_bank[p]]] <= wr_data_i[p];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar k = 0; k < Banks; k++) begin : g_bank_checks
+    property wbuf_room_p;
+      @(posedge clk) disable iff (!rst_n)
+        (32'(wbuf_count_q[k]) + 32'(added[k]) - 32'(drain[k])) <= WriteDepth;
+    endproperty
+    assert property (wbuf_room_p)
+    else $error("rcc_wheel_l0_place: write buffer %0d overflow", k);
+
+    property wbuf_back_p;
+      @(posedge clk) disable iff (!rst_n)
+        wbuf_back_q[k] == WritePtrW'(wbuf_front_q[k] + WritePtrW'(wbuf_count_q[k]));
+    endproperty
+    assert property (wbuf_back_p)
+    else $error("rcc_wheel_l0_place: write buffer %0d back pointer off its count", k);
+  end
+
+  property init_quiet_p;
+    @(posedge clk) disable iff (!rst_n) init_i |-> !rd_valid_i && (wr_valid_i == '0);
+  endproperty
+  assert property (init_quiet_p)
+  else $error("rcc_wheel_l0_place: access while the store is cleared");
+
+  property read_clean_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid_i && rd_ready_o |-> !drain[read_bank];
+  endproperty
+  assert property (read_clean_p)
+  else $error("rcc_wheel_l0_place: read of a bank that drains");
+
+  // Two writes of one flow in a cycle would land in port order, which no
+  // writer relies on.
+  for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+    for (genvar q = p + 1; q < Ports; q++) begin : g_pair
+      property distinct_p;
+        @(posedge clk) disable iff (!rst_n)
+          wr_valid_i[p] && wr_valid_i[q] |-> (wr_flow_i[p] != wr_flow_i[q]);
+      endproperty
+      assert property (distinct_p)
+      else $error("rcc_wheel_l0_place: one flow written twice in a cycle");
+    end
+  end
+`endif
+
+endmodule
