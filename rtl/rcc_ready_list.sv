@@ -21,8 +21,15 @@ module rcc_ready_list
     // Appends from the wheel, never refused
     output logic                  link_hold_o,
     input  logic [1:0]            link_wr_valid_i,
+    input  logic [1:0]            link_wr_relink_i,  // joins two listed flows, for the checks
     input  logic [1:0][FlowW-1:0] link_wr_addr_i,
     input  logic [1:0][FlowW-1:0] link_wr_data_i,
+
+    // Link reads of the level-0 unlink engine, in cycles the chase leaves free
+    input  logic             probe_valid_i,
+    input  logic [FlowW-1:0] probe_flow_i,
+    output logic             probe_grant_o,
+    output logic [FlowW-1:0] probe_data_o,
 
     // Pops
     input  logic                     hold_i,
@@ -391,7 +398,32 @@ module rcc_ready_list
     assign lane_stripe[l] = StripeW'(lane_user[l]);
   end
 
-  // Buffered writes drain, and the chase reads take the other banks.
+  // Buffered writes drain, and the chase reads take the other banks. A
+  // probe takes a bank that neither uses, and finds in the RAM every link
+  // written before it.
+  logic [LinkBankW-1:0] probe_bank;
+  logic [LinkBanks-1:0] lane_reading;
+  logic [ReadDelay-1:0][LinkBankW-1:0] probe_bank_q;
+
+  assign probe_bank = link_bank(probe_flow_i);
+
+  always_comb begin
+    for (int k = 0; k < LinkBanks; k++) begin
+      lane_reading[k] = 1'b0;
+      for (int l = 0; l < ReadLanes; l++) begin
+        if (lane_valid[l] && (lane_bank[l] == LinkBankW'(k))) lane_reading[k] = 1'b1;
+      end
+    end
+    probe_grant_o = probe_valid_i && read_ok_q[probe_bank] && !lane_reading[probe_bank];
+  end
+
+  always_ff @(posedge clk) begin
+    probe_bank_q[0] <= probe_bank;
+    for (int j = 1; j < ReadDelay; j++) probe_bank_q[j] <= probe_bank_q[j-1];
+  end
+
+  assign probe_data_o = link_rdata[probe_bank_q[ReadDelay-1]];
+
   always_comb begin
     for (int k = 0; k < LinkBanks; k++) begin
       logic reading;
@@ -403,6 +435,10 @@ module rcc_ready_list
           reading  = 1'b1;
           read_row = lane_flow[l][FlowW-1:LinkBankW];
         end
+      end
+      if (probe_grant_o && (probe_bank == LinkBankW'(k))) begin
+        reading  = 1'b1;
+        read_row = probe_flow_i[FlowW-1:LinkBankW];
       end
       drain[k] = (wbuf_count_q[k] != '0);
       link_req[k] = drain[k] || reading;
@@ -906,12 +942,13 @@ module rcc_ready_list
   // Simulation-only copy of every list, kept from the splices and the link
   // writes at the ports, and of the state of each link in the RAM. A flow's
   // link is stale from the cycle it is appended or popped until a write of
-  // it reaches the RAM.
+  // it reaches the RAM. A removal in level 0 writes a link again, so the
+  // writes of a link not yet in the RAM are counted.
   localparam int unsigned Flows = Cfg.num_flows;
 
   logic [FlowW-1:0] shadow_next[Flows];  // link as last written at a port
   logic link_landed[Flows];
-  logic link_buffered[Flows];
+  logic [1:0] link_buffered[Flows];
   logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][FlowW-1:0] shadow_first_q;
   logic [NumClasses-1:0][Stripes-1:0][SegDepth-1:0][FlowW-1:0] shadow_last_q;
   logic [NumClasses-1:0][Stripes-1:0][SegPtrW-1:0] shadow_front_q;
@@ -928,6 +965,32 @@ module rcc_ready_list
       upper = {link_addr[k], LinkBankW'(0)};
       landing[k] = link_req[k] && link_we[k];
       landing_flow[k] = {link_addr[k], LinkBankW'(k) ^ link_bank(upper)};
+    end
+  end
+
+  localparam int unsigned LinkEvents = LinkBanks + WritePorts;
+  logic [LinkEvents-1:0] link_event_valid;
+  logic [LinkEvents-1:0][FlowW-1:0] link_event_flow;
+  logic [LinkEvents-1:0][1:0] link_event_count;
+
+  always_comb begin
+    for (int k = 0; k < LinkBanks; k++) begin
+      link_event_valid[k] = landing[k];
+      link_event_flow[k]  = landing_flow[k];
+    end
+    for (int p = 0; p < WritePorts; p++) begin
+      link_event_valid[LinkBanks+p] = write_valid[p];
+      link_event_flow[LinkBanks+p]  = write_addr[p];
+    end
+    for (int e = 0; e < LinkEvents; e++) begin
+      logic [1:0] count;
+      count = link_buffered[link_event_flow[e]];
+      for (int f = 0; f < LinkEvents; f++) begin
+        if (link_event_valid[f] && (link_event_flow[f] == link_event_flow[e])) begin
+          count = (f < LinkBanks) ? count - 1'b1 : count + 1'b1;
+        end
+      end
+      link_event_count[e] = count;
     end
   end
 
@@ -959,23 +1022,20 @@ module rcc_ready_list
     if (!rst_n) begin
       for (int f = 0; f < Flows; f++) begin
         link_landed[f]   <= 1'b0;
-        link_buffered[f] <= 1'b0;
+        link_buffered[f] <= '0;
       end
       shadow_front_q <= '0;
       shadow_count_q <= '0;
     end else begin
       // Link states
       for (int k = 0; k < LinkBanks; k++) begin
-        if (landing[k]) begin
-          link_landed[landing_flow[k]]   <= 1'b1;
-          link_buffered[landing_flow[k]] <= 1'b0;
-        end
+        if (landing[k]) link_landed[landing_flow[k]] <= 1'b1;
       end
-      for (int p = 0; p < WritePorts; p++) begin
-        if (write_valid[p]) link_buffered[write_addr[p]] <= 1'b1;
+      for (int e = 0; e < LinkEvents; e++) begin
+        if (link_event_valid[e]) link_buffered[link_event_flow[e]] <= link_event_count[e];
       end
       for (int p = 0; p < 2; p++) begin
-        if (link_wr_valid_i[p]) link_landed[link_wr_data_i[p]] <= 1'b0;
+        if (link_wr_valid_i[p] && !link_wr_relink_i[p]) link_landed[link_wr_data_i[p]] <= 1'b0;
       end
       if (pop_valid_i) link_landed[pop_flow_o] <= 1'b0;
 
@@ -1026,7 +1086,7 @@ module rcc_ready_list
   for (genvar l = 0; l < ReadLanes; l++) begin : g_shadow_reads
     property read_landed_p;
       @(posedge clk) disable iff (!rst_n)
-        lane_valid[l] |-> link_landed[lane_flow[l]] && !link_buffered[lane_flow[l]];
+        lane_valid[l] |-> link_landed[lane_flow[l]] && (link_buffered[lane_flow[l]] == '0);
     endproperty
     assert property (read_landed_p)
     else
@@ -1048,22 +1108,22 @@ module rcc_ready_list
       );
   end
 
-  // The write buffers keep one write of a link at a time, and a popped flow
+  // The write buffers keep at most two writes of a link, and a popped flow
   // has none left in them.
   for (genvar p = 0; p < WritePorts; p++) begin : g_shadow_writes
-    property write_once_p;
-      @(posedge clk) disable iff (!rst_n) write_valid[p] |-> !link_buffered[write_addr[p]];
+    property write_count_p;
+      @(posedge clk) disable iff (!rst_n) write_valid[p] |-> (link_buffered[write_addr[p]] < 2'd2);
     endproperty
-    assert property (write_once_p)
+    assert property (write_count_p)
     else
       $error(
-          "rcc_ready_list: link of flow %0d written again before the last write landed",
+          "rcc_ready_list: link of flow %0d written a third time before the others landed",
           write_addr[p]
       );
   end
 
   property pop_unbuffered_p;
-    @(posedge clk) disable iff (!rst_n) pop_valid_i |-> !link_buffered[pop_flow_o];
+    @(posedge clk) disable iff (!rst_n) pop_valid_i |-> (link_buffered[pop_flow_o] == '0);
   endproperty
   assert property (pop_unbuffered_p)
   else $error("rcc_ready_list: flow %0d popped with a link write still buffered", pop_flow_o);

@@ -55,6 +55,10 @@ module rcc_tx_pacer
   // one allows, because the room may shrink by one before the insert. Below
   // ParkRoom the flow would pass too often, so it takes its old entry back.
   localparam int unsigned ParkRoom = 64;
+  // A restart leaves a flow listed at most this many cycles ahead where it
+  // is. The flow is then released in time for the service bound, and a pass
+  // made before its time would cost its class a whole MTU.
+  localparam int unsigned RestartMargin = 32;
 
 
   // Delay of a stored or next time that lies diff cycles after now, at least
@@ -202,6 +206,7 @@ module rcc_tx_pacer
   logic [NumClassesCfg-1:0][DelayW-1:0] level0_room;
   logic [ClassW-1:0] done_insert_cls;
   logic [StampW-1:0] done_insert_stamp;
+  logic done_relist;  // a restart met the pass and its next time lies far ahead
   logic [NumClassesCfg-1:0] done_room_ok;
   logic [NumClassesCfg-1:0] restart_room_ok;
   logic wake_event;
@@ -236,8 +241,9 @@ module rcc_tx_pacer
         end
       endcase
     end
-    done_insert_cls   = done_woken ? done_woken_cls : done_q.cls;
-    done_insert_stamp = done_restart ? now_stamp : done_q.time_next;
+    done_insert_cls = done_woken ? done_woken_cls : done_q.cls;
+    done_relist = done_restart && (done_diff > StampW'(RestartMargin)) && (done_diff <= FutureLimit);
+    done_insert_stamp = done_relist ? now_stamp : done_q.time_next;
     // The room test is made for every class, ahead of the class choice.
     // A restart is due now.
     for (int c = 0; c < NumClassesCfg; c++) begin
@@ -247,8 +253,8 @@ module rcc_tx_pacer
       park_delay[c] = (level0_room[c] > DelayW'(Reach + 1)) ? DelayW'(Reach - 1)
                                                            : level0_room[c] - DelayW'(2);
     end
-    done_far = done_insert && !(done_restart ? restart_room_ok[done_insert_cls]
-                                             : done_room_ok[done_insert_cls]);
+    done_far = done_insert && !(done_relist ? restart_room_ok[done_insert_cls]
+                                            : done_room_ok[done_insert_cls]);
 
     // A far insert stores its time first, because the cascade reads it there.
     op_valid[0] = done_valid_q && (done_store || done_far);
@@ -353,6 +359,7 @@ module rcc_tx_pacer
 
   // TIME RAM
   logic init_done;
+  logic level0_init_done;
   logic time_hold;
   logic [1:0] l1_credit;
   logic l1_reappend_want;
@@ -417,7 +424,7 @@ module rcc_tx_pacer
       .ins_cls_o          (wake_ins_cls)
   );
 
-  assign init_done_o = init_done;
+  assign init_done_o = init_done && level0_init_done;
 
   // INSERT REQUESTS
   logic near_insert_q;
@@ -436,7 +443,7 @@ module rcc_tx_pacer
   always_ff @(posedge clk) begin
     near_flow_q  <= done_near ? done_flow : wake_flow;
     near_cls_q   <= done_near ? done_insert_cls : wake_q.cls;
-    near_delay_q <= (done_near && !done_restart) ? delay_next_of(done_diff) : DelayW'(1);
+    near_delay_q <= (done_near && !done_relist) ? delay_next_of(done_diff) : DelayW'(1);
   end
 
   logic [1:0] ins_valid;
@@ -454,6 +461,10 @@ module rcc_tx_pacer
   logic [1:0][ClassW-1:0] casc_cls;
   logic [1:0][DelayW-1:0] casc_delay;
   logic far_valid;
+  logic relist_valid;
+  logic [FlowW-1:0] relist_flow;
+  logic [ClassW-1:0] relist_cls;
+  logic [1:0] relist_take;  // the relist of an unlinked flow takes this port
   logic [1:0] port_free;
   logic [1:0] port_casc;  // a cascaded flow is inserted on this port
   logic [1:0] port_group;  // cascade output group of that flow
@@ -467,7 +478,8 @@ module rcc_tx_pacer
   // The restart of a listed flow inserts only when the flow's entry is live
   // in level 1 or the overflow list. The flow is then listed in level 0, due
   // now, and that entry goes stale until a walk reaches and drops it. A
-  // parked flow's pass before its time lists it again.
+  // parked flow's pass before its time lists it again. Otherwise level 0
+  // takes the flow out of its slot, if it waits there, and lists it again.
   logic [StampW-1:0] wake_ins_diff;
   logic wake_ins_time_near;
   logic [1:0] look_node;
@@ -475,6 +487,9 @@ module rcc_tx_pacer
   logic wake_ins_live;
   logic wake_ins_go;
   logic express_valid;
+  logic unlink_req_valid;
+  logic [10:0] unlink_req_age;
+  logic unlink_drop;
   logic wake_near_q;
   logic [FlowW-1:0] wake_near_flow_q;
   logic [ClassW-1:0] wake_near_cls_q;
@@ -494,6 +509,14 @@ module rcc_tx_pacer
   assign wake_ins_near = wake_ins_time_near || (look_stale[1] && park_room_ok[wake_ins_cls]);
   assign far_valid = wake_ins_go && !wake_ins_near;
   assign express_valid = wake_ins_go && wake_ins_listed;
+  assign unlink_req_valid = wake_ins_valid && wake_ins_listed && !wake_ins_go;
+
+  // Age of the restart that made the request, saturated
+  always_comb begin
+    logic [StampW-1:0] age;
+    age = (now_stamp - wake_ins_stamp) & StampMask;
+    unlink_req_age = (age > StampW'(2047)) ? 11'd2047 : 11'(age);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,8 +545,15 @@ module rcc_tx_pacer
     wake_park_delay_q <= park_delay[wake_ins_cls];
   end
 
-  assign port_free[0] = !near_insert_q && !ins_busy;
-  assign port_free[1] = !wake_near_q && !ins_busy;
+  // An unlinked flow is listed again on a port that no pacer insert takes,
+  // ahead of the cascades.
+  always_comb begin
+    relist_take[1] = relist_valid && !wake_near_q && !ins_busy;
+    relist_take[0] = relist_valid && !relist_take[1] && !near_insert_q && !ins_busy;
+  end
+
+  assign port_free[0] = !near_insert_q && !ins_busy && !relist_take[0];
+  assign port_free[1] = !wake_near_q && !ins_busy && !relist_take[1];
 
   // Cascade port sharing
   // A pass ends in almost every cycle at full load, so port 0 is rarely free.
@@ -563,7 +593,12 @@ module rcc_tx_pacer
     ins_flow[0]  = near_flow_q;
     ins_cls[0]   = near_cls_q;
     ins_delay[0] = near_delay_q;
-    if (!near_insert_q) begin
+    if (relist_take[0]) begin
+      ins_valid[0] = 1'b1;
+      ins_flow[0]  = relist_flow;
+      ins_cls[0]   = relist_cls;
+      ins_delay[0] = DelayW'(1);
+    end else if (!near_insert_q) begin
       ins_valid[0] = port_casc[0];
       ins_flow[0]  = casc_flow[port_group[0]];
       ins_cls[0]   = casc_cls[port_group[0]];
@@ -574,7 +609,12 @@ module rcc_tx_pacer
     ins_cls[1] = wake_near_cls_q;
     ins_delay[1] = (wake_park_q && (wake_park_delay_q < wake_near_delay_q)) ? wake_park_delay_q
                                                                             : wake_near_delay_q;
-    if (!wake_near_q) begin
+    if (relist_take[1]) begin
+      ins_valid[1] = 1'b1;
+      ins_flow[1]  = relist_flow;
+      ins_cls[1]   = relist_cls;
+      ins_delay[1] = DelayW'(1);
+    end else if (!wake_near_q) begin
       ins_valid[1] = port_casc[1];
       ins_flow[1]  = casc_flow[port_group[1]];
       ins_cls[1]   = casc_cls[port_group[1]];
@@ -636,41 +676,62 @@ module rcc_tx_pacer
   logic [NumClasses-1:0][Stripes-1:0][SegCountW-1:0] stripe_free;
   logic link_hold;
   logic [1:0] link_wr_valid;
+  logic [1:0] link_wr_relink;
   logic [1:0][FlowW-1:0] link_wr_addr;
   logic [1:0][FlowW-1:0] link_wr_data;
   logic hold_pops;
+  logic probe_valid;
+  logic [FlowW-1:0] probe_flow;
+  logic probe_grant;
+  logic [FlowW-1:0] probe_data;
 
   rcc_wheel_l0 #(
       .Cfg      (Cfg),
       .FlowW    (FlowW),
       .DelayW   (DelayW),
       .StripeW  (StripeW),
-      .SegCountW(SegCountW)
+      .SegCountW(SegCountW),
+      .Margin   (RestartMargin)
   ) u_wheel_l0 (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ins_valid_i    (ins_valid),
-      .ins_flow_i     (ins_flow),
-      .ins_cls_i      (ins_cls),
-      .ins_delay_i    (ins_delay),
-      .ins_busy_o     (ins_busy),
-      .ins_full_o     (ins_full),
-      .room_o         (level0_room),
-      .splice_valid_o (splice_valid),
-      .splice_merge_o (splice_merge),
-      .splice_stripe_o(splice_stripe),
-      .splice_head_o  (splice_head),
-      .splice_tail_o  (splice_tail),
-      .stripe_free_i  (stripe_free),
-      .link_hold_i    (link_hold),
-      .link_wr_valid_o(link_wr_valid),
-      .link_wr_addr_o (link_wr_addr),
-      .link_wr_data_o (link_wr_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ins_valid_i       (ins_valid),
+      .ins_flow_i        (ins_flow),
+      .ins_cls_i         (ins_cls),
+      .ins_delay_i       (ins_delay),
+      .ins_busy_o        (ins_busy),
+      .ins_full_o        (ins_full),
+      .room_o            (level0_room),
+      .init_done_o       (level0_init_done),
+      .unlink_req_valid_i(unlink_req_valid),
+      .unlink_req_flow_i (wake_ins_flow),
+      .unlink_req_cls_i  (wake_ins_cls),
+      .unlink_req_age_i  (unlink_req_age),
+      .unlink_drop_o     (unlink_drop),
+      .relist_valid_o    (relist_valid),
+      .relist_flow_o     (relist_flow),
+      .relist_cls_o      (relist_cls),
+      .relist_ready_i    (relist_take != '0),
+      .splice_valid_o    (splice_valid),
+      .splice_merge_o    (splice_merge),
+      .splice_stripe_o   (splice_stripe),
+      .splice_head_o     (splice_head),
+      .splice_tail_o     (splice_tail),
+      .stripe_free_i     (stripe_free),
+      .link_hold_i       (link_hold),
+      .link_wr_valid_o   (link_wr_valid),
+      .link_wr_relink_o  (link_wr_relink),
+      .link_wr_addr_o    (link_wr_addr),
+      .link_wr_data_o    (link_wr_data),
+      .probe_valid_o     (probe_valid),
+      .probe_flow_o      (probe_flow),
+      .probe_grant_i     (probe_grant),
+      .probe_data_i      (probe_data)
   );
 
   // Pops stop while the level-0 insert queues or the time RAM queues fill, so
   // the stores and inserts of every flow still in the pipeline find room.
-  assign hold_pops = ins_full || time_hold || !init_done;
+  assign hold_pops = ins_full || time_hold || !init_done || !level0_init_done;
 
   rcc_ready_list #(
       .Cfg      (Cfg),
@@ -678,25 +739,30 @@ module rcc_tx_pacer
       .StripeW  (StripeW),
       .SegCountW(SegCountW)
   ) u_ready_list (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .splice_valid_i (splice_valid),
-      .splice_merge_i (splice_merge),
-      .splice_stripe_i(splice_stripe),
-      .splice_head_i  (splice_head),
-      .splice_tail_i  (splice_tail),
-      .stripe_free_o  (stripe_free),
-      .link_hold_o    (link_hold),
-      .link_wr_valid_i(link_wr_valid),
-      .link_wr_addr_i (link_wr_addr),
-      .link_wr_data_i (link_wr_data),
-      .hold_i         (hold_pops),
-      .bank_ok_i      (bank_ok_i),
-      .cls_ready_o    (cls_ready_o),
-      .cls_listed_o   (cls_listed_o),
-      .pop_valid_i    (pop_valid_i),
-      .pop_cls_i      (pop_cls_i),
-      .pop_flow_o     (pop_flow)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .splice_valid_i  (splice_valid),
+      .splice_merge_i  (splice_merge),
+      .splice_stripe_i (splice_stripe),
+      .splice_head_i   (splice_head),
+      .splice_tail_i   (splice_tail),
+      .stripe_free_o   (stripe_free),
+      .link_hold_o     (link_hold),
+      .link_wr_valid_i (link_wr_valid),
+      .link_wr_relink_i(link_wr_relink),
+      .link_wr_addr_i  (link_wr_addr),
+      .link_wr_data_i  (link_wr_data),
+      .probe_valid_i   (probe_valid),
+      .probe_flow_i    (probe_flow),
+      .probe_grant_o   (probe_grant),
+      .probe_data_o    (probe_data),
+      .hold_i          (hold_pops),
+      .bank_ok_i       (bank_ok_i),
+      .cls_ready_o     (cls_ready_o),
+      .cls_listed_o    (cls_listed_o),
+      .pop_valid_i     (pop_valid_i),
+      .pop_cls_i       (pop_cls_i),
+      .pop_flow_o      (pop_flow)
   );
 
   assign pop_flow_o = FlowIdW'(pop_flow);
@@ -704,6 +770,11 @@ module rcc_tx_pacer
   // The stored times keep the low bits of the cycle counter.
   logic unused_now;
   assign unused_now = ^now_i[TimeW-1:StampW];
+
+  // A restart that finds the unlink queue full keeps its entry, which the
+  // testbench counts.
+  logic unused_drop;
+  assign unused_drop = unlink_drop;
 
   // A done needs only the stale mark of its flow.
   logic unused_look;
@@ -763,10 +834,11 @@ module rcc_tx_pacer
     end
   end
 
+  // A relist follows the flow's removal from its slot, which level 0 checks.
   for (genvar i = 0; i < 2; i++) begin : g_listing_checks
     property insert_unlisted_p;
       @(posedge clk) disable iff (!rst_n)
-        ins_valid[i] |-> !listed_q[ins_flow[i]] && sched_q[ins_flow[i]];
+        ins_valid[i] |-> (!listed_q[ins_flow[i]] || relist_take[i]) && sched_q[ins_flow[i]];
     endproperty
     assert property (insert_unlisted_p)
     else $error("rcc_tx_pacer: flow listed twice");

@@ -6,7 +6,8 @@ module rcc_wheel_l0
     parameter int unsigned FlowW = $clog2(Cfg.num_flows),
     parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
     parameter int unsigned StripeW = $clog2(Cfg.ready_stripes),
-    parameter int unsigned SegCountW = 3
+    parameter int unsigned SegCountW = 3,
+    parameter int unsigned Margin = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,20 @@ module rcc_wheel_l0
     output logic                                   ins_busy_o,
     output logic                                   ins_full_o,
     output logic [Cfg.num_classes-1:0][DelayW-1:0] room_o,
+    output logic                                   init_done_o,
+
+    // Restarts of listed flows, to be taken out of their slots
+    input  logic              unlink_req_valid_i,
+    input  logic [ FlowW-1:0] unlink_req_flow_i,
+    input  logic [ClassW-1:0] unlink_req_cls_i,
+    input  logic [      10:0] unlink_req_age_i,    // cycles since the restart, saturated
+    output logic              unlink_drop_o,
+
+    // Flows taken out of their slots, listed again due now
+    output logic              relist_valid_o,
+    output logic [ FlowW-1:0] relist_flow_o,
+    output logic [ClassW-1:0] relist_cls_o,
+    input  logic              relist_ready_i,
 
     // Expired lists, one per class and cycle
     output logic [Cfg.num_classes-1:0]                                       splice_valid_o,
@@ -31,8 +46,15 @@ module rcc_wheel_l0
     // Appends to the link store, two per cycle
     input  logic                  link_hold_i,
     output logic [1:0]            link_wr_valid_o,
+    output logic [1:0]            link_wr_relink_o,  // a removal joins its neighbours
     output logic [1:0][FlowW-1:0] link_wr_addr_o,
-    output logic [1:0][FlowW-1:0] link_wr_data_o
+    output logic [1:0][FlowW-1:0] link_wr_data_o,
+
+    // Link reads of the unlink engine
+    output logic             probe_valid_o,
+    output logic [FlowW-1:0] probe_flow_o,
+    input  logic             probe_grant_i,
+    input  logic [FlowW-1:0] probe_data_i
 );
 
   // PARAMETERS
@@ -50,7 +72,7 @@ module rcc_wheel_l0
   localparam int unsigned HistDepth = ReadDelay - 1;
   // The last slot of the span leaves room to move an insert by L0Banks-1 slots.
   localparam int unsigned SpanLast = L0Slots - L0Banks;
-  localparam int unsigned SlotDataW = 2 * FlowW;
+  localparam int unsigned SlotDataW = 2 * FlowW + 1;
   localparam int unsigned RmwPerCycle = 2;  // one per link append port
   // Cycles a cursor is behind the current time. The count saturates, which
   // only moves that class's later lists later, because beyond the span every
@@ -58,6 +80,14 @@ module rcc_wheel_l0
   localparam int unsigned LagW = SlotW + 2;
   localparam int unsigned LagMax = (1 << LagW) - 1;
   localparam int unsigned StepW = BankW + 1;  // cursor steps of 1 to L0Banks slots
+  // Slot times of the place store run on from the wheel time, so that a
+  // flow that waits long in a ready list is not taken for a listed one.
+  localparam int unsigned PlaceTimeW = Cfg.stamp_w;
+  localparam int unsigned EpochW = PlaceTimeW - WheelW;
+  // Low bits of the time an insert was handed to level 0, kept with its
+  // place to tell an insert made after a restart from one the restart found
+  localparam int unsigned PlacedW = 12;
+  localparam int unsigned PlaceW = PlaceTimeW + PlacedW + ClassW + FlowW + 2;
 
   if (ReadDelay < 2) begin : g_latency_check
     $error("rcc_wheel_l0: the executors need a RAM latency of at least 2");
@@ -68,17 +98,32 @@ module rcc_wheel_l0
   localparam int unsigned AccDepth = 2;
   localparam int unsigned AccCountW = $clog2(AccDepth + 1);
 
+  // A removal can leave an occupied slot with no flow. It stays occupied
+  // until it expires, and its splice is dropped.
   typedef struct packed {
+    logic empty;
     logic [FlowW-1:0] head;
     logic [FlowW-1:0] tail;
   } slot_entry_t;
 
   typedef struct packed {
     logic rmw;
+    logic remove;
     logic [ClassW-1:0] cls;
     logic [SlotW-1:0] slot;
     logic [FlowW-1:0] flow;
+    logic [PlacedW-1:0] issued;
   } access_t;
+
+  // Place of a listed flow: its slot's time and its predecessor in the list
+  typedef struct packed {
+    logic placed;
+    logic [PlaceTimeW-1:0] slot_time;
+    logic [PlacedW-1:0] placed_at;
+    logic [ClassW-1:0] cls;
+    logic prev_valid;
+    logic [FlowW-1:0] prev;
+  } place_t;
 
   // Signed order of wheel times
   function automatic logic time_before(logic [WheelW-1:0] a, logic [WheelW-1:0] b);
@@ -103,6 +148,8 @@ module rcc_wheel_l0
   endfunction
 
   logic [NumClasses-1:0][WheelW-1:0] cursor_q;
+  logic [NumClasses-1:0][EpochW-1:0] epoch_q;  // cursor wraps
+  logic [NumClasses-1:0][PlaceTimeW-1:0] cursor_ext;
   logic [NumClasses-1:0][LagW-1:0] lag_q;
   logic [NumClasses-1:0][LagW-1:0] lag_next;
   logic [NumClasses-1:0] clear_valid_q;
@@ -119,6 +166,16 @@ module rcc_wheel_l0
   logic [L0Banks-1:0][ReadDelay-1:0][ClassW-1:0] ex_cls_q;
   logic [L0Banks-1:0][ReadDelay-1:0][SlotW-1:0] ex_slot_q;
   logic [L0Banks-1:0][ReadDelay-1:0][FlowW-1:0] ex_flow_q;
+  logic [L0Banks-1:0][ReadDelay-1:0] ex_remove_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][PlaceTimeW-1:0] ex_time_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][PlacedW-1:0] ex_now_q;
+
+  // Empty-slot writes, delayed to write their place with the appends
+  logic [L0Banks-1:0][ReadDelay-1:0] empty_valid_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][ClassW-1:0] empty_cls_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][FlowW-1:0] empty_flow_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][PlaceTimeW-1:0] empty_time_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][PlacedW-1:0] empty_now_q;
 
   // Recent slot writes of each executor, newest first
   logic [L0Banks-1:0][HistDepth-1:0] hist_valid_q;
@@ -167,30 +224,40 @@ module rcc_wheel_l0
   logic [L0Banks-1:0][ClassW-1:0] head_cls;
   logic [L0Banks-1:0][WheelW-1:0] head_time;
   logic [L0Banks-1:0] head_pop;
+  logic [L0Banks-1:0][1:0] entered;
+  logic [L0Banks-1:0][PlacedW-1:0] head_issued;
 
   rcc_wheel_l0_insert #(
       .Cfg   (Cfg),
       .FlowW (FlowW),
       .DelayW(DelayW),
       .WheelW(WheelW),
-      .LagW  (LagW)
+      .LagW   (LagW),
+      .IssuedW(PlacedW)
   ) u_insert (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ins_valid_i (ins_valid_i),
-      .ins_flow_i  (ins_flow_i),
-      .ins_cls_i   (ins_cls_i),
-      .ins_delay_i (ins_delay_i),
-      .ins_busy_o  (ins_busy_o),
-      .ins_full_o  (ins_full_o),
-      .cursor_i    (cursor_q),
-      .lag_i       (lag_q),
-      .head_valid_o(head_valid),
-      .head_flow_o (head_flow),
-      .head_cls_o  (head_cls),
-      .head_time_o (head_time),
-      .head_pop_i  (head_pop)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ins_valid_i  (ins_valid_i),
+      .ins_flow_i   (ins_flow_i),
+      .ins_cls_i    (ins_cls_i),
+      .ins_delay_i  (ins_delay_i),
+      .ins_now_i    (PlacedW'(cursor_q[0]) + PlacedW'(lag_q[0])),
+      .ins_busy_o   (ins_busy_o),
+      .ins_full_o   (ins_full_o),
+      .entered_o    (entered),
+      .cursor_i     (cursor_q),
+      .lag_i        (lag_q),
+      .head_valid_o (head_valid),
+      .head_flow_o  (head_flow),
+      .head_cls_o   (head_cls),
+      .head_time_o  (head_time),
+      .head_issued_o(head_issued),
+      .head_pop_i   (head_pop)
   );
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) cursor_ext[c] = {epoch_q[c], cursor_q[c]};
+  end
 
   // Longest delay each class takes without clamping, shorter while its cursor lags
   always_comb begin
@@ -408,7 +475,16 @@ module rcc_wheel_l0
   logic [L0Banks-1:0] grant_rmw;
   logic [L0Banks-1:0] acc_perform;
   logic [L0Banks-1:0] acc_load;
+  logic [L0Banks-1:0] head_load;
+  logic [L0Banks-1:0] unlink_load;
+  logic [L0Banks-1:0][PlaceTimeW-1:0] perform_time;
+  logic [L0Banks-1:0][PlacedW-1:0] perform_now;
   logic [1:0] rmw_granted;
+  logic place_hold;
+  logic unlink_valid;
+  logic [ClassW-1:0] unlink_cls;
+  logic [SlotW-1:0] unlink_slot;
+  logic [FlowW-1:0] unlink_flow;
 
   always_comb begin
     for (int b = 0; b < L0Banks; b++) begin
@@ -431,15 +507,25 @@ module rcc_wheel_l0
         head_slot[b] = floor_slot[head_cls[b]][b];
         head_occupied[b] = floor_occ[head_cls[b]][b];
       end
-      acc_load[b] = head_valid[b] && (acc_count_q[b] != AccCountW'(AccDepth));
-      head_pop[b] = acc_load[b];
+      // A removal goes ahead of the insert queue into its bank's accesses.
+      unlink_load[b] = unlink_valid && (unlink_slot[BankW-1:0] == BankW'(b))
+          && (acc_count_q[b] != AccCountW'(AccDepth));
+      acc_load[b] = (head_valid[b] || unlink_load[b]) && (acc_count_q[b] != AccCountW'(AccDepth));
+      head_load[b] = acc_load[b] && !unlink_load[b];
+      head_pop[b] = head_load[b];
 
       acc_head[b] = acc_q[b][0];
       acc_valid[b] = (acc_count_q[b] != '0);
       acc_blocked[b] = (ex_valid_q[b][ReadDelay-1] && (ex_cls_q[b][ReadDelay-1] == acc_head[b].cls))
-          || claim[acc_head[b].cls][b];
+          || claim[acc_head[b].cls][b] || place_hold;
       acc_empty[b] = acc_valid[b] && !acc_head[b].rmw && !acc_blocked[b];
       want_rmw[b] = acc_valid[b] && acc_head[b].rmw && !acc_blocked[b];
+
+      // The cursor waits at a slot with an access pending, so the slot lies
+      // at most one revolution ahead of it.
+      perform_time[b] = cursor_ext[acc_head[b].cls]
+          + PlaceTimeW'(SlotW'(acc_head[b].slot - cursor_slot[acc_head[b].cls]));
+      perform_now[b] = acc_head[b].issued;
     end
 
     grant_rmw   = '0;
@@ -459,11 +545,32 @@ module rcc_wheel_l0
 
   // Write stage: the slot's head and tail come from the RAM, or from this
   // executor's own write of the same slot that the read could not yet see.
+  // An append adds its flow as the tail. A removal takes its flow out with
+  // the neighbours the unlink engine read: a head or tail moves in the
+  // slot, and a flow between two others joins them with a link write.
   slot_entry_t [L0Banks-1:0] w_current;
+  slot_entry_t [L0Banks-1:0] w_new;
   logic [L0Banks-1:0][ClassW-1:0] w_cls;
   logic [L0Banks-1:0][SlotW-1:0] w_slot;
   logic [L0Banks-1:0][FlowW-1:0] w_flow;
   logic [L0Banks-1:0] w_valid;
+  logic [L0Banks-1:0] w_remove;
+  logic [L0Banks-1:0] w_unlink_ok;
+  logic [L0Banks-1:0] w_is_head;
+  logic [L0Banks-1:0] w_is_tail;
+  logic [L0Banks-1:0] w_link_valid;
+  logic [L0Banks-1:0] w_link_relink;
+  logic [L0Banks-1:0][FlowW-1:0] w_link_addr;
+  logic [L0Banks-1:0][FlowW-1:0] w_link_data;
+  logic [L0Banks-1:0] place_valid;
+  logic [L0Banks-1:0][FlowW-1:0] place_flow;
+  place_t [L0Banks-1:0] place_data;
+  logic [L0Banks-1:0] placed;
+  logic unlink_prev_valid;
+  logic [FlowW-1:0] unlink_prev;
+  logic [FlowW-1:0] unlink_next;
+  logic [PlaceTimeW-1:0] unlink_time;
+  logic [PlacedW-1:0] unlink_placed_at;
 
   always_comb begin
     for (int b = 0; b < L0Banks; b++) begin
@@ -471,9 +578,69 @@ module rcc_wheel_l0
       w_cls[b] = ex_cls_q[b][ReadDelay-1];
       w_slot[b] = ex_slot_q[b][ReadDelay-1];
       w_flow[b] = ex_flow_q[b][ReadDelay-1];
+      w_remove[b] = ex_remove_q[b][ReadDelay-1];
       w_current[b] = ram_rdata[w_cls[b]][b];
       for (int j = HistDepth - 1; j >= 0; j--) begin
         if (hist_hit_q[b][j]) w_current[b] = hist_data_q[b][j];
+      end
+
+      w_is_head[b] = !w_current[b].empty && (w_current[b].head == w_flow[b]);
+      w_is_tail[b] = !w_current[b].empty && (w_current[b].tail == w_flow[b]);
+      w_new[b] = w_current[b];
+      w_unlink_ok[b] = 1'b0;
+      w_link_valid[b] = 1'b0;
+      w_link_relink[b] = 1'b0;
+      w_link_addr[b] = w_current[b].tail;
+      w_link_data[b] = w_flow[b];
+      place_valid[b] = 1'b0;
+      place_flow[b] = w_flow[b];
+      place_data[b].placed = 1'b1;
+      place_data[b].slot_time = ex_time_q[b][ReadDelay-1];
+      place_data[b].placed_at = ex_now_q[b][ReadDelay-1];
+      place_data[b].cls = w_cls[b];
+      place_data[b].prev_valid = !w_current[b].empty;
+      place_data[b].prev = w_current[b].tail;
+      if (!w_remove[b]) begin
+        w_new[b].empty = 1'b0;
+        w_new[b].tail  = w_flow[b];
+        if (w_current[b].empty) w_new[b].head = w_flow[b];
+        w_link_valid[b] = w_valid[b] && !w_current[b].empty;
+        place_valid[b]  = w_valid[b];
+      end else begin
+        w_unlink_ok[b] = !w_current[b].empty && (w_is_head[b] || unlink_prev_valid);
+        if (w_unlink_ok[b]) begin
+          if (w_is_head[b] && w_is_tail[b]) begin
+            w_new[b].empty = 1'b1;
+          end else if (w_is_head[b]) begin
+            w_new[b].head = unlink_next;
+          end else if (w_is_tail[b]) begin
+            w_new[b].tail = unlink_prev;
+          end else begin
+            w_link_valid[b] = w_valid[b];
+            w_link_relink[b] = 1'b1;
+            w_link_addr[b] = unlink_prev;
+            w_link_data[b] = unlink_next;
+            place_valid[b] = w_valid[b];
+            place_flow[b] = unlink_next;
+            place_data[b].slot_time = unlink_time;
+            place_data[b].placed_at = unlink_placed_at;
+            place_data[b].prev_valid = 1'b1;
+            place_data[b].prev = unlink_prev;
+          end
+        end
+      end
+
+      // An empty-slot write records its place in the same stage, and never
+      // meets an append or removal there, because each bank performs one
+      // access per cycle.
+      placed[b] = (w_valid[b] && !w_remove[b]) || empty_valid_q[b][ReadDelay-1];
+      if (empty_valid_q[b][ReadDelay-1]) begin
+        place_valid[b] = 1'b1;
+        place_flow[b] = empty_flow_q[b][ReadDelay-1];
+        place_data[b].slot_time = empty_time_q[b][ReadDelay-1];
+        place_data[b].placed_at = empty_now_q[b][ReadDelay-1];
+        place_data[b].cls = empty_cls_q[b][ReadDelay-1];
+        place_data[b].prev_valid = 1'b0;
       end
 
       // Matches of the next cycle, between the recent writes as they will
@@ -495,17 +662,89 @@ module rcc_wheel_l0
     logic port;
     port = 1'b0;
     link_wr_valid_o = '0;
+    link_wr_relink_o = '0;
     link_wr_addr_o = '0;
     link_wr_data_o = '0;
     for (int b = 0; b < L0Banks; b++) begin
-      if (w_valid[b]) begin
+      if (w_link_valid[b]) begin
         link_wr_valid_o[port] = 1'b1;
-        link_wr_addr_o[port] = w_current[b].tail;
-        link_wr_data_o[port] = w_flow[b];
+        link_wr_relink_o[port] = w_link_relink[b];
+        link_wr_addr_o[port] = w_link_addr[b];
+        link_wr_data_o[port] = w_link_data[b];
         port = 1'b1;
       end
     end
   end
+
+  // UNLINK
+  logic unlink_taken;
+  logic unlink_done;
+  logic unlink_ok;
+  logic [L0Banks-1:0][PlaceW-1:0] place_wdata;
+
+  always_comb begin
+    unlink_taken = (unlink_load != '0);
+    unlink_done = 1'b0;
+    unlink_ok = 1'b0;
+    for (int b = 0; b < L0Banks; b++) begin
+      place_wdata[b] = place_data[b];
+      if (w_valid[b] && w_remove[b]) begin
+        unlink_done = 1'b1;
+        unlink_ok   = w_unlink_ok[b];
+      end
+    end
+  end
+
+  rcc_wheel_l0_unlink #(
+      .Cfg       (Cfg),
+      .FlowW     (FlowW),
+      .DelayW    (DelayW),
+      .PlaceTimeW(PlaceTimeW),
+      .PlacedW   (PlacedW),
+      .LagW      (LagW),
+      .Margin    (Margin)
+  ) u_unlink (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done_o        (init_done_o),
+      .req_valid_i        (unlink_req_valid_i),
+      .req_flow_i         (unlink_req_flow_i),
+      .req_cls_i          (unlink_req_cls_i),
+      .req_age_i          (unlink_req_age_i),
+      .req_drop_o         (unlink_drop_o),
+      .entered_i          (entered),
+      .placed_i           (placed),
+      .place_wr_valid_i   (place_valid),
+      .place_wr_flow_i    (place_flow),
+      .place_wr_data_i    (place_wdata),
+      .place_hold_o       (place_hold),
+      .probe_valid_o      (probe_valid_o),
+      .probe_flow_o       (probe_flow_o),
+      .probe_grant_i      (probe_grant_i),
+      .probe_data_i       (probe_data_i),
+      .link_wr_valid_i    (link_wr_valid_o),
+      .link_wr_addr_i     (link_wr_addr_o),
+      .link_wr_data_i     (link_wr_data_o),
+      .cursor_i           (cursor_ext),
+      .lag_i              (lag_q),
+      .room_i             (room_o),
+      .unlink_valid_o     (unlink_valid),
+      .unlink_cls_o       (unlink_cls),
+      .unlink_slot_o      (unlink_slot),
+      .unlink_flow_o      (unlink_flow),
+      .unlink_taken_i     (unlink_taken),
+      .unlink_prev_valid_o(unlink_prev_valid),
+      .unlink_prev_o      (unlink_prev),
+      .unlink_next_o      (unlink_next),
+      .unlink_time_o      (unlink_time),
+      .unlink_placed_at_o (unlink_placed_at),
+      .unlink_done_i      (unlink_done),
+      .unlink_ok_i        (unlink_ok),
+      .relist_valid_o     (relist_valid_o),
+      .relist_flow_o      (relist_flow_o),
+      .relist_cls_o       (relist_cls_o),
+      .relist_ready_i     (relist_ready_i)
+  );
 
   // SLOT RAM PORTS
   // The write stage, the expiry and the waiting access never meet on one
@@ -516,14 +755,14 @@ module rcc_wheel_l0
         ram_req[c][b] = 1'b0;
         ram_we[c][b] = 1'b0;
         ram_addr[c][b] = acc_head[b].slot[SlotW-1:BankW];
+        ram_wdata[c][b].empty = 1'b0;
         ram_wdata[c][b].head = acc_head[b].flow;
         ram_wdata[c][b].tail = acc_head[b].flow;
         if (w_valid[b] && (w_cls[b] == ClassW'(c))) begin
           ram_req[c][b] = 1'b1;
           ram_we[c][b] = 1'b1;
           ram_addr[c][b] = w_slot[b][SlotW-1:BankW];
-          ram_wdata[c][b].head = w_current[b].head;
-          ram_wdata[c][b].tail = w_flow[b];
+          ram_wdata[c][b] = w_new[b];
         end else if (expire_issue[c] && (cursor_bank[c] == BankW'(b))) begin
           ram_req[c][b]  = 1'b1;
           ram_addr[c][b] = cursor_slot[c][SlotW-1:BankW];
@@ -540,7 +779,7 @@ module rcc_wheel_l0
     for (int c = 0; c < NumClasses; c++) begin
       slot_entry_t list;
       list = ram_rdata[c][splice_slot_q[c][ReadDelay-1][BankW-1:0]];
-      splice_valid_o[c] = splice_valid_q[c][ReadDelay-1];
+      splice_valid_o[c] = splice_valid_q[c][ReadDelay-1] && !list.empty;
       splice_merge_o[c] = splice_merge_q[c][ReadDelay-1];
       splice_stripe_o[c] = splice_stripe_q[c][ReadDelay-1];
       splice_head_o[c] = list.head;
@@ -568,12 +807,14 @@ module rcc_wheel_l0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cursor_q <= '0;
+      epoch_q <= '0;
       lag_q <= '0;
       occ_q <= '0;
       clear_valid_q <= '0;
       set_valid_q <= '0;
       acc_count_q <= '0;
       ex_valid_q <= '0;
+      empty_valid_q <= '0;
       hist_valid_q <= '0;
       hist_hit_q <= '0;
       splice_valid_q <= '0;
@@ -582,14 +823,19 @@ module rcc_wheel_l0
       splice_merge_q <= '0;
     end else begin
       cursor_q <= cursor_next;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (cursor_next[c] < cursor_q[c]) epoch_q[c] <= epoch_q[c] + 1'b1;
+      end
       lag_q <= lag_next;
       occ_q <= occ_d;
       clear_valid_q <= expire_issue;
-      set_valid_q <= acc_load & ~head_occupied;
+      set_valid_q <= head_load & ~head_occupied;
       for (int b = 0; b < L0Banks; b++) begin
         acc_count_q[b]   <= acc_count_q[b] + AccCountW'(acc_load[b]) - AccCountW'(acc_perform[b]);
         ex_valid_q[b][0] <= grant_rmw[b];
         for (int j = 1; j < ReadDelay; j++) ex_valid_q[b][j] <= ex_valid_q[b][j-1];
+        empty_valid_q[b][0] <= acc_empty[b];
+        for (int j = 1; j < ReadDelay; j++) empty_valid_q[b][j] <= empty_valid_q[b][j-1];
         hist_valid_q[b][0] <= w_valid[b];
         hist_hit_q[b] <= hist_hit_next[b];
         for (int j = 1; j < HistDepth; j++) hist_valid_q[b][j] <= hist_valid_q[b][j-1];
@@ -615,26 +861,41 @@ module rcc_wheel_l0
         logic [AccCountW-1:0] index;
         index = acc_count_q[b] - AccCountW'(acc_perform[b]);
         if (acc_load[b] && (index == AccCountW'(j))) begin
-          acc_q[b][j].rmw  <= head_occupied[b];
-          acc_q[b][j].cls  <= head_cls[b];
-          acc_q[b][j].slot <= head_slot[b];
-          acc_q[b][j].flow <= head_flow[b];
+          acc_q[b][j].rmw <= head_occupied[b] || unlink_load[b];
+          acc_q[b][j].remove <= unlink_load[b];
+          acc_q[b][j].cls <= unlink_load[b] ? unlink_cls : head_cls[b];
+          acc_q[b][j].slot <= unlink_load[b] ? unlink_slot : head_slot[b];
+          acc_q[b][j].flow <= unlink_load[b] ? unlink_flow : head_flow[b];
+          acc_q[b][j].issued <= head_issued[b];
         end else if (acc_perform[b] && (j + 1 < AccDepth)) begin
           acc_q[b][j] <= acc_q[b][(j+1)%AccDepth];
         end
       end
-      ex_cls_q[b][0]  <= acc_head[b].cls;
+      ex_cls_q[b][0] <= acc_head[b].cls;
       ex_slot_q[b][0] <= acc_head[b].slot;
       ex_flow_q[b][0] <= acc_head[b].flow;
+      ex_remove_q[b][0] <= acc_head[b].remove;
+      ex_time_q[b][0] <= perform_time[b];
+      ex_now_q[b][0] <= perform_now[b];
+      empty_now_q[b][0] <= perform_now[b];
+      empty_cls_q[b][0] <= acc_head[b].cls;
+      empty_flow_q[b][0] <= acc_head[b].flow;
+      empty_time_q[b][0] <= perform_time[b];
       for (int j = 1; j < ReadDelay; j++) begin
-        ex_cls_q[b][j]  <= ex_cls_q[b][j-1];
+        ex_cls_q[b][j] <= ex_cls_q[b][j-1];
         ex_slot_q[b][j] <= ex_slot_q[b][j-1];
         ex_flow_q[b][j] <= ex_flow_q[b][j-1];
+        ex_remove_q[b][j] <= ex_remove_q[b][j-1];
+        ex_time_q[b][j] <= ex_time_q[b][j-1];
+        ex_now_q[b][j] <= ex_now_q[b][j-1];
+        empty_now_q[b][j] <= empty_now_q[b][j-1];
+        empty_cls_q[b][j] <= empty_cls_q[b][j-1];
+        empty_flow_q[b][j] <= empty_flow_q[b][j-1];
+        empty_time_q[b][j] <= empty_time_q[b][j-1];
       end
-      hist_cls_q[b][0] <= w_cls[b];
+      hist_cls_q[b][0]  <= w_cls[b];
       hist_slot_q[b][0] <= w_slot[b];
-      hist_data_q[b][0].head <= w_current[b].head;
-      hist_data_q[b][0].tail <= w_flow[b];
+      hist_data_q[b][0] <= w_new[b];
       for (int j = 1; j < HistDepth; j++) begin
         hist_cls_q[b][j]  <= hist_cls_q[b][j-1];
         hist_slot_q[b][j] <= hist_slot_q[b][j-1];
@@ -687,7 +948,7 @@ module rcc_wheel_l0
         ? floor_time + WheelW'(BankW'(BankW'(b) - floor_time[BankW-1:0]))
         : head_time[b];
     property taken_ahead_p;
-      @(posedge clk) disable iff (!rst_n) acc_load[b] |-> !time_before(
+      @(posedge clk) disable iff (!rst_n) head_load[b] |-> !time_before(
           taken_time, cursor_next[head_cls[b]]
       );
     endproperty
@@ -706,7 +967,7 @@ module rcc_wheel_l0
     end
 
     property never_early_p;
-      @(posedge clk) disable iff (!rst_n) acc_load[b] |-> !time_before(
+      @(posedge clk) disable iff (!rst_n) head_load[b] |-> !time_before(
           taken_time, head_time[b]
       );
     endproperty
@@ -748,22 +1009,30 @@ module rcc_wheel_l0
     else $error("rcc_wheel_l0: slot expired under a pending append");
   end
 
-  // Slot list shadow: the flows each slot holds by the inserts taken, their
-  // writes still to land, and the old head and tail each insert met
+  // Slot list shadow: every slot list as its accesses were taken, their
+  // writes still to land, and what each access expects to find. Removals
+  // are looked up by walking the shadow list, which only the simulation does.
   localparam int unsigned ShadowW = 16;
   logic [ShadowW-1:0] shadow_count[NumClasses][L0Slots];
   logic [ShadowW-1:0] shadow_pending[NumClasses][L0Slots];
+  logic shadow_occ[NumClasses][L0Slots];
   logic [FlowW-1:0] shadow_head[NumClasses][L0Slots];
   logic [FlowW-1:0] shadow_tail[NumClasses][L0Slots];
+  logic [FlowW-1:0] shadow_link[Cfg.num_flows];
   slot_entry_t expect_entry[Cfg.num_flows];
+  logic expect_found[Cfg.num_flows];
+  logic expect_head[Cfg.num_flows];
+  logic [FlowW-1:0] expect_prev[Cfg.num_flows];
+  logic [FlowW-1:0] expect_next[Cfg.num_flows];
   slot_entry_t [NumClasses-1:0][ReadDelay-1:0] splice_expect_q;
 
-  // Slot events of one bank: insert taken, empty slot written, append written
+  // Slot events of one bank: access taken, empty slot written, read-modify-write written
   localparam int unsigned Events = 3;
   logic [L0Banks-1:0][Events-1:0] event_valid;
   logic [L0Banks-1:0][Events-1:0][ClassW-1:0] event_cls;
   logic [L0Banks-1:0][Events-1:0][SlotW-1:0] event_slot;
-  logic [L0Banks-1:0] load_listed;
+  logic [L0Banks-1:0][ClassW-1:0] load_cls;
+  logic [L0Banks-1:0][SlotW-1:0] load_slot;
   logic [L0Banks-1:0] event_unpaired;
   logic [NumClasses-1:0] expire_listed;
   logic [NumClasses-1:0] expire_pending;
@@ -771,16 +1040,17 @@ module rcc_wheel_l0
 
   always_comb begin
     for (int b = 0; b < L0Banks; b++) begin
+      load_cls[b] = unlink_load[b] ? unlink_cls : head_cls[b];
+      load_slot[b] = unlink_load[b] ? unlink_slot : head_slot[b];
       event_valid[b][0] = acc_load[b];
-      event_cls[b][0] = head_cls[b];
-      event_slot[b][0] = head_slot[b];
+      event_cls[b][0] = load_cls[b];
+      event_slot[b][0] = load_slot[b];
       event_valid[b][1] = acc_empty[b];
       event_cls[b][1] = acc_head[b].cls;
       event_slot[b][1] = acc_head[b].slot;
       event_valid[b][2] = w_valid[b];
       event_cls[b][2] = w_cls[b];
       event_slot[b][2] = w_slot[b];
-      load_listed[b] = (shadow_count[head_cls[b]][head_slot[b]] != '0);
       event_unpaired[b] = 1'b0;
       for (int e = 1; e < Events; e++) begin
         if (event_valid[b][e] && (shadow_pending[event_cls[b][e]][event_slot[b][e]] == '0)) begin
@@ -789,12 +1059,12 @@ module rcc_wheel_l0
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      expire_listed[c] = (shadow_count[c][cursor_slot[c]] != '0);
+      expire_listed[c] = shadow_occ[c][cursor_slot[c]];
       expire_pending[c] = (shadow_pending[c][cursor_slot[c]] != '0);
       skip_listed[c] = 1'b0;
       for (int k = 0; k < L0Banks; k++) begin
         if (advance[c] && (StepW'(k) < step[c]) && !((k == 0) && expire_issue[c])
-            && (shadow_count[c][cursor_slot[c]+SlotW'(k)] != '0)) begin
+            && shadow_occ[c][cursor_slot[c]+SlotW'(k)]) begin
           skip_listed[c] = 1'b1;
         end
       end
@@ -805,17 +1075,25 @@ module rcc_wheel_l0
     if (!rst_n) begin
       for (int c = 0; c < NumClasses; c++) begin
         for (int s = 0; s < L0Slots; s++) begin
-          shadow_count[c][s]   <= '0;
+          shadow_count[c][s] <= '0;
           shadow_pending[c][s] <= '0;
+          shadow_occ[c][s] <= 1'b0;
         end
       end
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        if (expire_issue[c]) shadow_count[c][cursor_slot[c]] <= '0;
+        if (expire_issue[c]) begin
+          shadow_count[c][cursor_slot[c]] <= '0;
+          shadow_occ[c][cursor_slot[c]]   <= 1'b0;
+        end
       end
       for (int b = 0; b < L0Banks; b++) begin
-        if (acc_load[b]) begin
+        if (head_load[b]) begin
           shadow_count[head_cls[b]][head_slot[b]] <= shadow_count[head_cls[b]][head_slot[b]] + 1'b1;
+          shadow_occ[head_cls[b]][head_slot[b]] <= 1'b1;
+        end
+        if (unlink_load[b] && (shadow_count[unlink_cls][unlink_slot] != '0)) begin
+          shadow_count[unlink_cls][unlink_slot] <= shadow_count[unlink_cls][unlink_slot] - 1'b1;
         end
 
         // Events of one bank may meet on one slot, so each writes the sum of all
@@ -836,24 +1114,63 @@ module rcc_wheel_l0
     end
   end
 
+  // Lists change in the order their accesses are taken. Accesses of one
+  // cycle are in different banks, so on different slots and flows.
   always_ff @(posedge clk) begin
     for (int b = 0; b < L0Banks; b++) begin
+      logic [ClassW-1:0] c;
+      logic [ SlotW-1:0] s;
+      logic [ FlowW-1:0] flow;
+      c = load_cls[b];
+      s = load_slot[b];
+      flow = unlink_load[b] ? unlink_flow : head_flow[b];
       if (acc_load[b]) begin
-        if (!load_listed[b]) shadow_head[head_cls[b]][head_slot[b]] <= head_flow[b];
-        shadow_tail[head_cls[b]][head_slot[b]] <= head_flow[b];
-        expect_entry[head_flow[b]].head <= shadow_head[head_cls[b]][head_slot[b]];
-        expect_entry[head_flow[b]].tail <= shadow_tail[head_cls[b]][head_slot[b]];
+        expect_entry[flow].empty <= (shadow_count[c][s] == '0);
+        expect_entry[flow].head  <= shadow_head[c][s];
+        expect_entry[flow].tail  <= shadow_tail[c][s];
+      end
+      if (head_load[b]) begin
+        if (shadow_count[c][s] == '0) shadow_head[c][s] <= flow;
+        else shadow_link[shadow_tail[c][s]] <= flow;
+        shadow_tail[c][s] <= flow;
+      end
+      if (unlink_load[b]) begin
+        logic found;
+        logic [FlowW-1:0] prev;
+        logic [FlowW-1:0] walk;
+        found = 1'b0;
+        prev  = '0;
+        walk  = shadow_head[c][s];
+        for (int i = 0; i < (1 << ShadowW); i++) begin
+          if (i >= 32'(shadow_count[c][s])) break;
+          if (walk == flow) begin
+            found = 1'b1;
+            break;
+          end
+          prev = walk;
+          walk = shadow_link[walk];
+        end
+        expect_found[flow] <= found;
+        expect_head[flow]  <= found && (shadow_head[c][s] == flow);
+        expect_prev[flow]  <= prev;
+        expect_next[flow]  <= shadow_link[flow];
+        if (found) begin
+          if (shadow_head[c][s] == flow) shadow_head[c][s] <= shadow_link[flow];
+          else shadow_link[prev] <= shadow_link[flow];
+          if (shadow_tail[c][s] == flow) shadow_tail[c][s] <= prev;
+        end
       end
     end
     for (int c = 0; c < NumClasses; c++) begin
-      splice_expect_q[c][0].head <= shadow_head[c][cursor_slot[c]];
-      splice_expect_q[c][0].tail <= shadow_tail[c][cursor_slot[c]];
+      splice_expect_q[c][0].empty <= (shadow_count[c][cursor_slot[c]] == '0);
+      splice_expect_q[c][0].head  <= shadow_head[c][cursor_slot[c]];
+      splice_expect_q[c][0].tail  <= shadow_tail[c][cursor_slot[c]];
       for (int j = 1; j < ReadDelay; j++) splice_expect_q[c][j] <= splice_expect_q[c][j-1];
     end
   end
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_shadow_class_checks
-    // A splice reads a slot that holds flows and whose every write has landed.
+    // A splice reads an occupied slot whose every write has landed.
     property splice_written_p;
       @(posedge clk) disable iff (!rst_n) expire_issue[c] |-> expire_listed[c] && !expire_pending[c];
     endproperty
@@ -862,38 +1179,66 @@ module rcc_wheel_l0
 
     property splice_list_p;
       @(posedge clk) disable iff (!rst_n)
-        splice_valid_o[c] |-> (splice_head_o[c] == splice_expect_q[c][ReadDelay-1].head)
-            && (splice_tail_o[c] == splice_expect_q[c][ReadDelay-1].tail);
+        splice_valid_q[c][ReadDelay-1]
+        |-> (splice_valid_o[c] == !splice_expect_q[c][ReadDelay-1].empty)
+            && (!splice_valid_o[c] || ((splice_head_o[c] == splice_expect_q[c][ReadDelay-1].head)
+            && (splice_tail_o[c] == splice_expect_q[c][ReadDelay-1].tail)));
     endproperty
     assert property (splice_list_p)
-    else $error("rcc_wheel_l0: class %0d splice read a list other than its inserts made", c);
+    else $error("rcc_wheel_l0: class %0d splice read a list other than its accesses made", c);
 
     property skip_empty_p;
       @(posedge clk) disable iff (!rst_n) !skip_listed[c];
     endproperty
     assert property (skip_empty_p)
-    else $error("rcc_wheel_l0: class %0d cursor passed a slot that holds flows", c);
+    else $error("rcc_wheel_l0: class %0d cursor passed an occupied slot", c);
   end
 
   for (genvar b = 0; b < L0Banks; b++) begin : g_shadow_bank_checks
     property load_occupancy_p;
-      @(posedge clk) disable iff (!rst_n) acc_load[b] |-> (head_occupied[b] == load_listed[b]);
+      @(posedge clk) disable iff (!rst_n)
+        head_load[b] |-> (head_occupied[b] == shadow_occ[head_cls[b]][head_slot[b]]);
     endproperty
     assert property (load_occupancy_p)
     else $error("rcc_wheel_l0: bank %0d insert saw the wrong occupancy of its slot", b);
 
-    // An append finds the head and tail that the slot held when it was taken.
+    // An access finds the head and tail that the slot held when it was taken.
+    slot_entry_t expected;
+    assign expected = expect_entry[w_flow[b]];
     property append_current_p;
-      @(posedge clk) disable iff (!rst_n) w_valid[b] |-> (w_current[b] == expect_entry[w_flow[b]]);
+      @(posedge clk) disable iff (!rst_n)
+        w_valid[b] |-> (w_current[b].empty == expected.empty)
+            && (expected.empty || ((w_current[b].head == expected.head)
+            && (w_current[b].tail == expected.tail)));
     endproperty
     assert property (append_current_p)
-    else $error("rcc_wheel_l0: bank %0d append read a slot entry before its write", b);
+    else $error("rcc_wheel_l0: bank %0d access read a slot entry before its write", b);
+
+    // A removal finds its flow listed and the neighbours that the list holds.
+    property unlink_found_p;
+      @(posedge clk) disable iff (!rst_n)
+        w_valid[b] && w_remove[b] |-> expect_found[w_flow[b]] && w_unlink_ok[b]
+            && (expect_head[w_flow[b]] || (unlink_prev_valid
+            && (unlink_prev == expect_prev[w_flow[b]])))
+            && ((w_current[b].tail == w_flow[b]) || (unlink_next == expect_next[w_flow[b]]));
+    endproperty
+    assert property (unlink_found_p)
+    else $error("rcc_wheel_l0: bank %0d removal of flow %0d off its list", b, w_flow[b]);
+
+    property unlink_ahead_p;
+      @(posedge clk) disable iff (!rst_n) unlink_load[b] |-> !time_before(
+          cursor_q[unlink_cls] + WheelW'(SlotW'(unlink_slot - cursor_slot[unlink_cls])),
+          cursor_next[unlink_cls]
+      ) && shadow_occ[unlink_cls][unlink_slot];
+    endproperty
+    assert property (unlink_ahead_p)
+    else $error("rcc_wheel_l0: bank %0d removal from a slot that expires", b);
 
     property write_counted_p;
       @(posedge clk) disable iff (!rst_n) !event_unpaired[b];
     endproperty
     assert property (write_counted_p)
-    else $error("rcc_wheel_l0: bank %0d slot write without its insert", b);
+    else $error("rcc_wheel_l0: bank %0d slot write without its access", b);
   end
 
   property append_ports_p;

@@ -6,29 +6,35 @@ module rcc_wheel_l0_insert
     parameter int unsigned FlowW = $clog2(Cfg.num_flows),
     parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
     parameter int unsigned WheelW = 16,
-    parameter int unsigned LagW = $clog2(Cfg.l0_slots) + 2
+    parameter int unsigned LagW = $clog2(Cfg.l0_slots) + 2,
+    parameter int unsigned IssuedW = 12
 ) (
     input logic clk,
     input logic rst_n,
 
     // New inserts, two per cycle, delay in cycles after now
-    input  logic [1:0]             ins_valid_i,
-    input  logic [1:0][ FlowW-1:0] ins_flow_i,
-    input  logic [1:0][ClassW-1:0] ins_cls_i,
-    input  logic [1:0][DelayW-1:0] ins_delay_i,
-    output logic                   ins_busy_o,
-    output logic                   ins_full_o,
+    input  logic [        1:0]             ins_valid_i,
+    input  logic [        1:0][ FlowW-1:0] ins_flow_i,
+    input  logic [        1:0][ClassW-1:0] ins_cls_i,
+    input  logic [        1:0][DelayW-1:0] ins_delay_i,
+    input  logic [IssuedW-1:0]             ins_now_i,    // low bits of the current time
+    output logic                           ins_busy_o,
+    output logic                           ins_full_o,
+
+    // Inserts entering each bank queue in this cycle
+    output logic [Cfg.l0_banks-1:0][1:0] entered_o,
 
     // Class positions: cursor and lag
     input logic [Cfg.num_classes-1:0][WheelW-1:0] cursor_i,
     input logic [Cfg.num_classes-1:0][  LagW-1:0] lag_i,
 
     // Queue heads, one per bank
-    output logic [Cfg.l0_banks-1:0]             head_valid_o,
-    output logic [Cfg.l0_banks-1:0][ FlowW-1:0] head_flow_o,
-    output logic [Cfg.l0_banks-1:0][ClassW-1:0] head_cls_o,
-    output logic [Cfg.l0_banks-1:0][WheelW-1:0] head_time_o,
-    input  logic [Cfg.l0_banks-1:0]             head_pop_i
+    output logic [Cfg.l0_banks-1:0]              head_valid_o,
+    output logic [Cfg.l0_banks-1:0][  FlowW-1:0] head_flow_o,
+    output logic [Cfg.l0_banks-1:0][ ClassW-1:0] head_cls_o,
+    output logic [Cfg.l0_banks-1:0][ WheelW-1:0] head_time_o,
+    output logic [Cfg.l0_banks-1:0][IssuedW-1:0] head_issued_o,
+    input  logic [Cfg.l0_banks-1:0]              head_pop_i
 );
 
   // PARAMETERS
@@ -53,6 +59,7 @@ module rcc_wheel_l0_insert
     logic [FlowW-1:0] flow;
     logic [ClassW-1:0] cls;
     logic [WheelW-1:0] slot_time;
+    logic [IssuedW-1:0] issued;  // time the insert was handed over
   } ins_entry_t;
 
   // Signed order of wheel times
@@ -70,6 +77,7 @@ module rcc_wheel_l0_insert
   logic [1:0][FlowW-1:0] in_flow_q;
   logic [1:0][ClassW-1:0] in_cls_q;
   logic [1:0][DelayW-1:0] in_delay_q;  // delay less one
+  logic [IssuedW-1:0] in_issued_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,6 +93,7 @@ module rcc_wheel_l0_insert
       in_cls_q[i]   <= ins_cls_i[i];
       in_delay_q[i] <= ins_delay_i[i] - 1'b1;
     end
+    in_issued_q <= ins_now_i;
   end
 
   // TARGET TIMES
@@ -97,6 +106,7 @@ module rcc_wheel_l0_insert
     logic [WheelW-1:0] cursor;
     logic [SlotW-1:0] offset;
     logic [BankW-1:0] bank;  // of the target
+    logic [IssuedW-1:0] issued;
   } stage_t;
 
   logic [1:0] stage_valid_q;
@@ -122,6 +132,7 @@ module rcc_wheel_l0_insert
       if (sum > SumW'(SpanLast)) offset = SlotW'(SpanLast);
       stage_q[i].flow   <= in_flow_q[i];
       stage_q[i].cls    <= in_cls_q[i];
+      stage_q[i].issued <= in_issued_q;
       stage_q[i].cursor <= cursor_i[in_cls_q[i]];
       stage_q[i].offset <= offset;
       stage_q[i].bank   <= cursor_i[in_cls_q[i]][BankW-1:0] + offset[BankW-1:0];
@@ -132,6 +143,7 @@ module rcc_wheel_l0_insert
     for (int i = 0; i < 2; i++) begin
       target[i].flow = stage_q[i].flow;
       target[i].cls = stage_q[i].cls;
+      target[i].issued = stage_q[i].issued;
       target[i].slot_time = stage_q[i].cursor + WheelW'(stage_q[i].offset);
     end
   end
@@ -206,6 +218,7 @@ module rcc_wheel_l0_insert
     for (int b = 0; b < L0Banks; b++) begin
       push_first[b]  = stage_valid_q[0] && placed_ok[0] && (placed_bank[0] == BankW'(b));
       push_second[b] = stage_valid_q[1] && placed_ok[1] && (placed_bank[1] == BankW'(b));
+      entered_o[b]   = 2'(push_first[b]) + 2'(push_second[b]);
     end
   end
 
@@ -249,9 +262,10 @@ module rcc_wheel_l0_insert
     );
 
     assign head_valid_o[b] = head_valid_q[b];
-    assign head_flow_o[b]  = head_q[b].flow;
-    assign head_cls_o[b]   = head_q[b].cls;
-    assign head_time_o[b]  = head_q[b].slot_time;
+    assign head_flow_o[b] = head_q[b].flow;
+    assign head_cls_o[b] = head_q[b].cls;
+    assign head_time_o[b] = head_q[b].slot_time;
+    assign head_issued_o[b] = head_q[b].issued;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
