@@ -23,11 +23,16 @@ L1_SPAN = 1 << 20
 # cycles. Its old entry stays until a walk drops it, and until then a later
 # time of the flow beyond level 0 is listed in level 0 as far ahead as level
 # 0 takes it, so the flow can leave before that time. A restarted flow found
-# in level 0 leaves at its time.
+# in level 0 more than RESTART_MARGIN cycles ahead is taken out of its slot
+# and leaves at once.
 EXPRESS_AHEAD = 1040
 CASCADED_AHEAD = 400
 RESTART_BOUND = 1024
 L1_SLOT = 512
+
+# A restart relists a flow whose time lies more than RESTART_MARGIN cycles
+# ahead. One found in level 0 is taken out of its slot and listed due now.
+RESTART_MARGIN = 32
 
 # After a write of the time base, a flow in level 1 or the overflow list whose
 # time is then past leaves within this many cycles.
@@ -121,6 +126,9 @@ class PacerModel:
             woken = entry["woken"] or same
             woken_cls = wake[1] if same else entry["wcls"]
             restart = entry["restart"] or (same and restarts(wake))
+            # A restart during the pass lists the flow due now only when its
+            # next time lies more than RESTART_MARGIN cycles ahead.
+            restart = restart and RESTART_MARGIN < ((stamp - now - 1) & self.mask) <= self.future
             if action == REINSERT or woken:
                 list_cls = woken_cls if woken else cls
                 list_time = now if restart else self.earliest(stamp, now)

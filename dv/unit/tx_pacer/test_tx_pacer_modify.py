@@ -8,6 +8,12 @@ from pacer_bench import L1_SPAN, REACH, REINSERT, SLEEP, Bench, list_at, run_unt
 # many cycles while the queues are empty.
 EXPRESS_BOUND = 32
 
+# A restart of a flow listed in level 0 lists it again due now. Through the
+# wake register, the time RAM queue, the unlink engine with its fence and
+# reads, the removal in the slot's executor and the new insert, it leaves
+# within this many cycles while the queues are empty and the engine is free.
+UNLINK_BOUND = 48
+
 # A flow released from level 0 leaves within this many cycles of its time.
 RELEASE_BOUND = 16
 
@@ -146,18 +152,19 @@ async def test_restart_then_far_spacing(dut):
 
 @cocotb.test()
 async def test_restart_level0_entry(dut):
-    """A restart of a flow listed in level 0 leaves its entry in place, so the flow
-    leaves at that entry's time."""
+    """A restart of a flow listed in level 0 well ahead takes the flow out of its
+    slot and lists it due now, so the flow leaves once, soon after the restart."""
     bench = Bench(dut, seed=97, budget=100000)
     await bench.reset()
     flows = [2400, 2401]
     plan = {flow: REACH - 100 for flow in flows}
     chooser = await list_at(bench, plan, lambda flow: 4)
     popped = watch_pops(bench)
-    listed = {flow: entry["earliest"] for flow, entry in bench.model.listed.items()}
     for _ in range(100):
         await bench.step(done=bench.next_done(chooser))
+    restarts = {}
     for flow in flows:
+        restarts[flow] = bench.now
         await bench.step(wake=(flow, 4, True), done=bench.next_done(chooser))
     await run_until_empty(bench, chooser, 4 * REACH)
     for flow in flows:
@@ -165,6 +172,6 @@ async def test_restart_level0_entry(dut):
         if len(pops) != 1:
             bench.model.error(f"flow {flow}: {len(pops)} pops, expected 1")
             continue
-        if not listed[flow] <= pops[0][0] <= listed[flow] + RELEASE_BOUND:
-            bench.model.error(f"flow {flow}: left at {pops[0][0]}, entry at {listed[flow]}")
+        if pops[0][0] > restarts[flow] + UNLINK_BOUND:
+            bench.model.error(f"flow {flow}: left at {pops[0][0]}, restarted at {restarts[flow]}")
     bench.finish()

@@ -1,0 +1,255 @@
+import cocotb
+
+from pacer_bench import (REACH, REINSERT, RESTART_MARGIN, SLEEP, Bench, list_at, random_bank_ok,
+                         run_until_empty)
+
+# A restarted flow listed in level 0 more than RESTART_MARGIN cycles ahead
+# leaves within this many cycles of its restart while the unlink engine is
+# free (see test_tx_pacer_modify).
+UNLINK_BOUND = 48
+
+# A flow released from level 0 leaves within this many cycles of its time.
+RELEASE_BOUND = 16
+
+# The unlink engine takes one restart at a time. Restarts spaced this far
+# apart never wait for it.
+ENGINE_GAP = 40
+
+
+def watch_pops(bench):
+    popped = {}
+    original = bench.model.pop
+
+    def watch(now, flow, cls, bank_ok):
+        popped.setdefault(flow, []).append(now)
+        original(now, flow, cls, bank_ok)
+
+    bench.model.pop = watch
+    return popped
+
+
+async def restart_in_slot(bench, flows, restarted, cls, gap, ahead=700):
+    """List flows in one level-0 slot, restart some of them gap cycles apart and
+    check that those leave at once and the others at the slot's time."""
+    plan = {flow: ahead for flow in flows}
+    first = set()
+
+    def chooser(flow, cls_):
+        if flow in first:
+            return SLEEP, bench.now + 50
+        first.add(flow)
+        # Every flow is reinserted for one cycle, so all share one slot
+        return REINSERT, target
+
+    target = bench.now + 100 + ahead
+    for flow in plan:
+        await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
+    while len(first) < len(plan) or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+    popped = watch_pops(bench)
+    restarts = {}
+    for flow in restarted:
+        restarts[flow] = bench.now
+        await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
+        for _ in range(gap - 1):
+            await bench.step(done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 4 * REACH)
+    for flow in flows:
+        pops = popped.get(flow, [])
+        if len(pops) != 1:
+            bench.model.error(f"flow {flow}: {len(pops)} pops, expected 1")
+            continue
+        if flow in restarts:
+            if pops[0] > restarts[flow] + UNLINK_BOUND:
+                bench.model.error(f"restarted flow {flow} left at {pops[0]}, restart {restarts[flow]}")
+        elif not target <= pops[0] <= target + RELEASE_BOUND + len(flows):
+            bench.model.error(f"flow {flow} left at {pops[0]}, listed for {target}")
+
+
+@cocotb.test()
+async def test_unlink_positions(dut):
+    """Six flows share a slot. The head, a middle flow, the tail, two neighbours
+    and finally every flow are restarted, each case in its own slot."""
+    bench = Bench(dut, seed=131, budget=200000)
+    await bench.reset()
+    cases = [[0], [2], [5], [2, 3], [3, 2], [5, 4], [0, 1], [0, 1, 2, 3, 4, 5], [5, 3, 1, 0, 2, 4]]
+    for index, picks in enumerate(cases):
+        flows = [500 + 16 * index + k for k in range(6)]
+        await restart_in_slot(bench, flows, [flows[k] for k in picks], index % 8, ENGINE_GAP)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_back_to_back(dut):
+    """Restarts of every flow of a slot at one per cycle queue in the engine and
+    take the flows out one after another."""
+    bench = Bench(dut, seed=137, budget=200000)
+    await bench.reset()
+    flows = [3000 + 7 * k for k in range(8)]
+    plan = {flow: 800 for flow in flows}
+    chooser = await list_at(bench, plan, lambda flow: 3)
+    popped = watch_pops(bench)
+    listed = {flow: entry["earliest"] for flow, entry in bench.model.listed.items()}
+    for flow in flows:
+        await bench.step(wake=(flow, 3, True), done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 4 * REACH)
+    for flow in flows:
+        pops = popped.get(flow, [])
+        if len(pops) != 1:
+            bench.model.error(f"flow {flow}: {len(pops)} pops, expected 1")
+        elif pops[0] > listed[flow] - 100:
+            bench.model.error(f"flow {flow}: left at {pops[0]}, its old entry at {listed[flow]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_margin(dut):
+    """A flow listed at most RESTART_MARGIN cycles ahead keeps its entry, and one
+    listed a little further is listed again due now."""
+    bench = Bench(dut, seed=139, budget=100000)
+    await bench.reset()
+    near, far = 4100, 4101
+    plan = {near: 300, far: 300}
+    chooser = await list_at(bench, plan, lambda flow: 1)
+    popped = watch_pops(bench)
+    listed = {flow: entry["earliest"] for flow, entry in bench.model.listed.items()}
+    restarts = {}
+    for flow, lead in ((far, 80), (near, RESTART_MARGIN - 12)):
+        while bench.now < listed[flow] - lead:
+            await bench.step(done=bench.next_done(chooser))
+        restarts[flow] = bench.now
+        await bench.step(wake=(flow, 1, True), done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 4 * REACH)
+    pops = popped.get(near, [])
+    if len(pops) != 1 or not listed[near] <= pops[0] <= listed[near] + RELEASE_BOUND:
+        bench.model.error(f"flow {near} restarted at {restarts[near]}: pops {pops}, listed {listed[near]}")
+    pops = popped.get(far, [])
+    if len(pops) != 1 or pops[0] > listed[far] - 20:
+        bench.model.error(f"flow {far} restarted at {restarts[far]}: pops {pops}, listed {listed[far]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_twice(dut):
+    """Two raises 100 cycles apart: each restart finds the flow listed far
+    ahead in level 0 and lists it again at once, and the spacing then follows."""
+    bench = Bench(dut, seed=149, budget=100000)
+    await bench.reset()
+    flow = 777
+    spacing = [900]
+    sent = []
+    due = {}
+    popped = watch_pops(bench)
+
+    def chooser(flow_, cls):
+        passed = popped[flow_][-1]
+        # A pass before its time makes no decision and lists the flow again
+        if flow_ in due and passed < due[flow_]:
+            return REINSERT, due[flow_]
+        sent.append(passed)
+        if len(sent) >= 8:
+            return SLEEP, bench.now + 50
+        due[flow_] = passed + spacing[0]
+        return REINSERT, due[flow_]
+
+    await bench.step(wake=(flow, 5, True), done=bench.next_done(chooser))
+    while len(sent) < 2:
+        if not bench.in_flight and not bench.last_ready:
+            await bench.skip(2000)
+        await bench.step(done=bench.next_done(chooser))
+    for _ in range(150):
+        await bench.step(done=bench.next_done(chooser))
+    restarts = []
+    for new_spacing in (500, 120):
+        spacing[0] = new_spacing
+        due[flow] = sent[-1] + new_spacing
+        restarts.append(bench.now)
+        await bench.step(wake=(flow, 5, True), done=bench.next_done(chooser))
+        for _ in range(99):
+            await bench.step(done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 20000)
+    cocotb.log.info(f"restarts at {restarts}, packets at {sent}")
+    after = [when for when in sent if when >= restarts[1]]
+    if not after or after[0] > restarts[1] + UNLINK_BOUND:
+        bench.model.error(f"packet after the second raise at {after[:1]}, restart {restarts[1]}")
+    for earlier, later in zip(after, after[1:]):
+        if not 120 <= later - earlier <= 120 + RELEASE_BOUND:
+            bench.model.error(f"packets {later - earlier} cycles apart after the second raise")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_random(dut):
+    """Flows reinserted mostly into level 0, many into shared slots, with
+    restarts at random rates and in bursts, while pops stall on banks. The RTL's
+    list shadows check every removal and splice, and the model every pop."""
+    bench = Bench(dut, seed=151, budget=300000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(389 * n + 5) % bench.cfg["flows"] for n in range(240)]
+    slots = [bench.now + 2000 + 37 * k for k in range(6)]
+
+    def chooser(flow, cls):
+        pick = rng.random()
+        if pick < 0.3:
+            # Shared slots, refreshed as time passes
+            base = rng.choice(slots)
+            while base <= bench.now + 40:
+                base += 600
+            return REINSERT, base
+        if pick < 0.9:
+            return REINSERT, bench.now + rng.randint(5, REACH - 10)
+        if pick < 0.95:
+            return REINSERT, bench.now + rng.randint(REACH, 5000)
+        return SLEEP, bench.now + rng.randint(1, 500)
+
+    for flow in flows:
+        await bench.step(wake=(flow, flow % 3, True), done=bench.next_done(chooser))
+    for cycle in range(30000):
+        wake = None
+        burst = (cycle // 2000) % 3 == 2
+        if rng.random() < (0.5 if burst else 0.03):
+            flow = rng.choice(flows)
+            wake = (flow, flow % 3, rng.random() < 0.9)
+        bank_ok = random_bank_ok(rng, 0.3) if rng.random() < 0.2 else 0xFFFF
+        await bench.step(wake=wake, done=bench.next_done(chooser), bank_ok=bank_ok, pop_prob=0.95)
+    await bench.drain(20000)
+    cocotb.log.info(f"unlink random: {bench.model.pops} pops")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_restart_in_pass_margin(dut):
+    """A restart between pop and done lists the flow due now only when the done's
+    next time lies more than RESTART_MARGIN cycles ahead."""
+    bench = Bench(dut, seed=157, budget=100000)
+    await bench.reset()
+    popped = watch_pops(bench)
+    offsets = {1500: 20, 1501: 200}
+    woken = set()
+    times = {}
+
+    def chooser(flow, cls):
+        if flow in times:
+            return SLEEP, bench.now + 50
+        times[flow] = bench.now + offsets[flow]
+        return REINSERT, times[flow]
+
+    for flow in offsets:
+        await bench.step(wake=(flow, 6, True))
+    while len(woken) < len(offsets):
+        wake = None
+        for due, flow, cls in bench.in_flight:
+            if flow not in woken:
+                woken.add(flow)
+                wake = (flow, 6, True)
+                break
+        await bench.step(wake=wake, done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 4 * REACH)
+    near = popped.get(1500, [])
+    if len(near) != 2 or not times[1500] <= near[1] <= times[1500] + RELEASE_BOUND:
+        bench.model.error(f"flow 1500: pops {near}, next time {times.get(1500)}")
+    far = popped.get(1501, [])
+    if len(far) != 2 or far[1] >= times[1501] - 100:
+        bench.model.error(f"flow 1501: pops {far}, next time {times.get(1501)}")
+    bench.finish()
