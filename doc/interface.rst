@@ -1331,10 +1331,9 @@ follows, with lag = D - N:
 
 The next eligible time of the flow is then elig + ceil((elig_frac + len x
 interval) / 2^24), with the interval read by the next pass. Because the
-multiplication happens at the next pass, a rate change reaches the very next
-packet. A listed flow is still popped no earlier than the time it is listed
-at, so a raise brings that packet forward only where the wake of a SETUP or
-MODIFY lists the flow again (see Timing bounds). Because the chain runs from
+multiplication happens at the next pass, and a restart lists a flow waiting
+further ahead again due now (see Timing bounds), a rate change reaches the
+very next packet. Because the chain runs from
 eligible times and not from send times, a pass made late (crowded slot,
 backpressure) does not lower the rate, and the maximum lag bounds the burst
 that catches up.
@@ -1448,14 +1447,20 @@ Timing bounds
   1,019 cycles ahead of the class's position (see Pacer levels). Other
   times go to level 1 or the overflow list, so while the cursor lags by
   more than 60 slots some times under 960 cycles ahead pass through
-  level 1. A SETUP or MODIFY lists a flow whose entry waits in level 1 or
-  the overflow list again, due at once, so its next pass comes within the
-  service bound from 16 cycles after the CMD_OP write. An entry in level 0
-  stays, so the next pass then comes at that entry's time, within one
-  level-0 span of the CMD_OP write, and a raised rate reaches the flow no
-  earlier. Where a cascade took the entry before the wake, or level 0 of
-  the class has no room (see Pacer levels), the next pass comes within
-  2^21 cycles.
+  level 1. A restart (see Pacer levels) lists a flow whose entry lies more
+  than 32 cycles ahead again, due at once, in whichever level the entry
+  waits, so its next pass comes within the service bound from 16 cycles
+  after the CMD_OP write or the event's transfer. An entry at most 32 cycles
+  ahead when the unlink engine checks it (about 12 cycles after the
+  transfer while the queues are empty) stays. Level 0 releases it at most 3
+  cycles after its time, so at most 31 cycles after T0, which lies at least
+  16 cycles after the transfer, and L = 64 covers that with the pass (see
+  Service bound). Where a cascade took the
+  entry before the wake, or level 0 of the class has no room (see Pacer
+  levels), the next pass comes within 2^21 cycles. Where the restarts of
+  listed flows in level 0 outrun the unlink engine (see Pacer levels), the
+  next pass comes at the old entry's time, within one level-0 span of the
+  restart.
 - A flow listed in level 0 for a time at least 4 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 7 cycles
@@ -2755,10 +2760,41 @@ the flow's level-1 entry. If the flow is listed in level 1 or the overflow
 list, or is on its way there, the pacer lists it in level 0, due now, and
 marks that entry stale. A walk drops a stale entry when it reaches it, at
 the latest at the entry's time, or within a level-1 revolution in the
-overflow list. A restart of a flow listed in level 0 leaves that entry in
-place, and so does a restart of a flow that a cascade has taken from level
-1 (a walk that read the flow's time before the restart's store passes it
-on at its old time).
+overflow list. A restart of a flow that a cascade has taken from level 1
+leaves it at its old time (a walk that read the flow's time before the
+restart's store passes it on).
+
+Otherwise level 0 takes the flow out of its slot and lists it again, due
+now, when the slot lies more than 32 cycles after now. We keep a place per
+flow for this, written by every level-0 append: the slot's time, the class,
+the flow before it in the slot's list and the time its insert was handed
+to level 0. A restart
+of a listed flow that is not relisted from level 1 is queued for the unlink
+engine (8 entries). The engine takes one restart at a time, as follows:
+
+- It waits until every level-0 insert made before the restart has its place
+  written, then reads the flow's place and the flow's link, each from a
+  bank with no write waiting, and follows the link writes of level 0 from
+  then on.
+- It goes on only when the place is in a slot more than 32 cycles ahead and
+  its insert was handed over before the restart. A later insert belongs to a
+  pass that read the new interval or to a flow already listed again.
+- It hands a removal to the executor of the slot's bank, which performs it
+  in order with the appends of that slot. A head or tail moves in the slot
+  entry, a flow between two others is joined over by a link write, and a
+  slot left with no flow stays occupied, with no list to splice, until the
+  cursor passes it.
+- It lists the flow in level 0, due now, on an insert port that no pacer
+  insert takes, ahead of the cascades.
+
+While the queues are empty a restarted flow is popped about 30 cycles
+after its wake, and two restarts one cycle apart leave 17 cycles apart,
+because the engine takes about 16 cycles per restart (`make test`,
+test_tx_pacer_unlink and test_tx_pacer_modify.test_restart_level0_entry).
+Restarts of listed flows at a higher rate fill its queue, and a restart that
+finds the queue full leaves its entry in place.
+A place whose slot time reads as ahead after 2^(stamp_w - 1) cycles in a
+ready list would be taken for a listed one, as stored times are.
 
 The link of an entry is kept per flow, so a flow with a stale entry takes
 no other entry in level 1 or the overflow list. The store of a later time

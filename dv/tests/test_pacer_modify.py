@@ -27,7 +27,7 @@ class Case:
     rates: tuple  # cycles per packet of each MODIFY
     posted: int = 3  # packets posted at the start
     later: int = 0  # packets posted after the MODIFYs
-    level0: bool = False  # listed in level 0 when the MODIFY comes
+    after: int = MODIFY_AFTER  # cycles from the first packet to the MODIFY
 
 
 def spacing_of(env, length, interval):
@@ -58,9 +58,9 @@ async def run_case(env, host, case):
     first_ts, first_len, _ = state.record[0]
     old_time = first_ts + spacing_of(env, first_len, old_interval)
 
-    # MODIFY the rate 300 cycles after the first packet, then once more for
-    # each further rate, each as soon as the one before completes.
-    while env.now() < first_ts + MODIFY_AFTER:
+    # MODIFY the rate after the first packet, then once more for each
+    # further rate, each as soon as the one before completes.
+    while env.now() < first_ts + case.after:
         await ClockCycles(env.dut.clk, 1)
     issued = None
     for cycles in case.rates:
@@ -76,12 +76,10 @@ async def run_case(env, host, case):
         issued = max(issued, post_now)
 
     # The second packet is due at the new eligible time, or 16 cycles after
-    # the MODIFY (or the later POST) if that is later. A flow listed in level 0
-    # keeps that entry, so it is due no earlier than the entry's time.
+    # the MODIFY (or the later POST) if that is later, in whichever level the
+    # flow waits.
     eligible = first_ts + spacing_of(env, first_len, interval)
     due = max(eligible, issued + COMMAND_LEAD)
-    if case.level0:
-        due = max(due, old_time)
     wait = max(due, old_time) - env.now() + 4000
     if not await wait_records(env, state, 2, wait):
         error(f"flow {case.flow}: second packet, due at {due}, not sent by {env.now()} "
@@ -147,10 +145,22 @@ async def test_modify_other_levels(dut):
     """A flow in the overflow list, a flow listed in level 0, and a flow asleep with a
     far stored time that a POST wakes after the MODIFY."""
     cases = [
-        Case(0x60, 4, 800, (100,), level0=True),
+        Case(0x60, 4, 800, (100,)),
         Case(0x61, 5, 20000, (100,), posted=1, later=2),
         # The narrow build clamps this spacing to 2^18 cycles, inside the level-1 span, so
         # there the flow waits in level 1 at the clamp instead of in the overflow list.
         Case(0x62, 6, LEVEL1_SPAN + 100000, (100,)),
     ]
     await modify_run(dut, 903, cases)
+
+
+@cocotb.test()
+async def test_modify_level0(dut):
+    """A pull flow at one packet per 500 to 900 cycles, listed in level 0 for its
+    second packet, sends it within the service bound of a MODIFY 83 cycles after
+    its first packet to one per 100 cycles, and a flow raised twice in a row
+    within one level-0 span does so after the second raise."""
+    cases = [Case(0x70 + index, 1 + index, spacing, (100,), after=83)
+             for index, spacing in enumerate((666, 500, 700, 900))]
+    cases.append(Case(0x78, 6, 900, (400, 100), after=83))
+    await modify_run(dut, 904, cases)
