@@ -273,8 +273,10 @@ FAST_FLOWS = range(0x100, 0x110)
 BULK_FLOWS = range(0x120, 0x130)
 WARMUP = 2000
 WINDOW = 12000
-# Decisions in the window may vary this much with the ACK timing alone
-COUNT_TOLERANCE = 0.02
+# Decisions in the window vary this much with the ACK timing alone
+COUNT_TOLERANCE = 0.005
+# Class 1 is paced, and its window count may miss one packet per flow at each edge
+PACED_TOLERANCE = 0.01
 
 
 async def fast_run(env, host, ai_rate):
@@ -318,14 +320,15 @@ async def test_high_rate_raises(dut):
         await class_setup(env, cls)
     base, _ = await fast_run(env, host, 0)
     raised, increases = await fast_run(env, host, FAST_RAISE)
-    figure("high_rate_class1_decisions", raised[1], f">={base[1]} less 2% (without raises)")
+    figure("high_rate_class1_decisions", raised[1], f">={base[1]} less 0.5% (without raises)")
+    figure("high_rate_class2_decisions", raised[2], f"{base[2]} without raises")
     figure("high_rate_all_decisions", raised[1] + raised[2],
-           f">={base[1] + base[2]} less 2% (without raises)")
+           f">={base[1] + base[2]} less 0.5% (without raises)")
     figure("high_rate_raises", increases)
     if increases < len(FAST_FLOWS) * WINDOW // FAST_SPACING // 2:
         env.scoreboard.error(f"only {increases} ACKs raised R in the measured run")
     expected_class1 = len(FAST_FLOWS) * WINDOW // FAST_SPACING
-    if base[1] < expected_class1 * (1 - COUNT_TOLERANCE):
+    if base[1] < expected_class1 * (1 - PACED_TOLERANCE):
         env.scoreboard.error(f"class 1 made {base[1]} decisions without raises, its flows' "
                              f"rates give {expected_class1}")
     if raised[1] < base[1] * (1 - COUNT_TOLERANCE):
@@ -333,5 +336,6 @@ async def test_high_rate_raises(dut):
                              f"ACK raising R, {base[1]} without raises")
     if raised[1] + raised[2] < (base[1] + base[2]) * (1 - COUNT_TOLERANCE):
         env.scoreboard.error(f"{raised[1] + raised[2]} decisions in {WINDOW} cycles with every "
-                             f"ACK raising R, {base[1] + base[2]} without raises")
+                             f"ACK raising R ({raised[2]} of class 2), {base[1] + base[2]} "
+                             f"without raises ({base[2]} of class 2)")
     env.finish()
