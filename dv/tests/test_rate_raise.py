@@ -70,12 +70,12 @@ class Transfers:
         env.fb_listeners.append(self._seen)
 
     def _seen(self, desc, reason, cycle):
-        if desc.kind in (FbType.ACK, FbType.NACK):
+        if desc.kind in (FbType.ACK, FbType.NACK, FbType.CNP):
             self.times.setdefault(desc.flow, []).append(self.env.model.time.now(cycle))
 
 
 def send_feedback(env, state, event):
-    """One ACK or NACK of the flow, echoing a decision RTT_SAMPLE cycles old."""
+    """One ACK, NACK or CNP of the flow, echoing a decision RTT_SAMPLE cycles old."""
     echo = env.now() - RTT_SAMPLE
     env.send_fb(pack_fb(event.kind, state.flow, gen=state.gen, offset=event.offset,
                         ts_echo=echo, dest=state.dest, path=state.path, ecn=event.ecn,
@@ -233,8 +233,8 @@ async def test_two_raises(dut):
 
 @cocotb.test()
 async def test_cut_keeps_time(dut):
-    """An ACK with an ecn or cnp mark, or a NACK, cuts R, and ACKs at a rate held at
-    RATE_MIN or RATE_MAX leave it: each flow sends its second packet at its eligible
+    """An ACK with an ecn or cnp mark, a NACK or a CNP cuts R, and ACKs at a rate held
+    at RATE_MIN or RATE_MAX leave it: each flow sends its second packet at its eligible
     time by the rate after the event, no earlier, within the service bound."""
     held = rate_raw(MTU / 700)
     classes = {5: {}, 6: {"rate_max": held}, 1: {"rate_min": held}}
@@ -244,6 +244,7 @@ async def test_cut_keeps_time(dut):
         Case(0x82, 5, 600, (200,), (Feedback(kind=FbType.NACK),)),
         Case(0x83, 6, 700, (200,)),
         Case(0x84, 1, 700, (200,), (Feedback(ecn=1),)),
+        Case(0x85, 5, 3000, (316,), (Feedback(kind=FbType.CNP),)),
     ]
     await case_run(dut, 1304, 60000, classes, cases)
 
