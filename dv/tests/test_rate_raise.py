@@ -221,14 +221,19 @@ async def test_ack_raise_spacing_sweep(dut):
 
 @cocotb.test()
 async def test_two_raises(dut):
-    """Two ACKs 20 to 200 cycles apart that each raise R: one packet per 4,000 cycles,
-    then about 1,000, then about 571, so the first raise moves the flow from level 1
-    to a level-0 time that the second raise brings forward again."""
-    raise_small = {"ai_rate": rate_raw(3 * MTU / 4000)}
+    """Two ACKs 20 to 200 cycles apart that each raise R. From one packet per 4,000
+    cycles to about 1,000 and then 571, the first raise moves the flow from level 1
+    to a level-0 time that the second brings forward again. From one packet per 900
+    cycles to 450 and then 300, both raises find the flow in level 0, the second
+    while the entry listed with the first rate still waits."""
+    raise_far = {"ai_rate": rate_raw(3 * MTU / 4000)}
+    raise_near = {"ai_rate": rate_raw(MTU / 900)}
     acks = (Feedback(offset=2048), Feedback(offset=MTU))
     cases = [Case(0x70 + index, 4, 4000, (300, 300 + gap), acks)
              for index, gap in enumerate((20, 80, 200))]
-    await case_run(dut, 1303, 60000, {4: raise_small}, cases)
+    cases += [Case(0x78 + index, 3, 900, (100, 100 + gap), acks)
+              for index, gap in enumerate((20, 80, 200))]
+    await case_run(dut, 1303, 60000, {4: raise_far, 3: raise_near}, cases)
 
 
 @cocotb.test()
