@@ -208,6 +208,7 @@ class FlowState:
     intervals: list = field(default_factory=list)  # Fractions, cycles per byte
     modes: set = field(default_factory=set)
     settle_time: int = None
+    rate_time: int = None  # last change of R, while passes may still read the interval before it
     routes: set = None  # (effective policy, path) in force before a MODIFY still settling
     rewind_pending: bool = False
     last_nack_time: int = 0
@@ -220,6 +221,7 @@ class FlowState:
     gen_choices: tuple = None  # (generations the SETUP could give, tx_gens before it)
     tx_gens: set = field(default_factory=lambda: {0})  # values TX.gen can hold
     sendable_since: int = None
+    listed_hi: int = None  # latest time the last data decision's pass can have listed the flow at
     decisions: int = 0
     bytes: int = 0
     record: list = None  # (ts, len) of every data decision when recording
@@ -583,7 +585,7 @@ class Model:
         exact = interval_exact(rate)
         # keep only the extremes: the pacing bracket needs no more
         state.intervals = [min(state.intervals + [exact]), max(state.intervals + [exact])]
-        state.settle_time = now
+        state.rate_time = now
 
     def _raise_una(self, state, offset):
         state.snd_una = seq_max(state.snd_una, offset)
@@ -627,12 +629,13 @@ class Model:
                 self.note_silent_pass(state.cls, now)
             state.sendable_since = None
             return
-        _, eligible = self.next_elig_bounds(state)
+        eligible = self.due_bound(state)
         if state.sendable_since is None:
             state.sendable_since = max(now + FB_LATENCY, eligible or 0)
         elif eligible is not None:
-            # a lower rate pushes the eligible time back
-            state.sendable_since = max(state.sendable_since, eligible)
+            # A pass from FB_LATENCY cycles on reads the interval in force, so a
+            # raised rate brings the due time forward and a lowered one pushes it back.
+            state.sendable_since = max(min(state.sendable_since, now + FB_LATENCY), eligible)
 
     # SERVICE BOUND INPUTS
     def note_silent_pass(self, cls, now):
@@ -740,22 +743,29 @@ class Model:
             old_mode = self.flow_mode(state)
             old_policy = state.policy if state.policy != Policy.CLASS else \
                 self.classes[state.cls].policy
-            state.routes = set(state.routes or ()) | {(old_policy, state.path)}
+            old_route = (old_policy, state.path)
+            state.routes = set(state.routes or ()) | {old_route}
             state.mode = mode
             state.policy = policy
             state.path = path
-            state.rate = rate
-            state.interval_raw = None
-            state.intervals = [min(state.intervals + [interval_exact(rate)]),
-                               max(state.intervals + [interval_exact(rate)])]
+            if rate != state.rate:
+                state.rate = rate
+                state.interval_raw = None
+                state.intervals = [min(state.intervals + [interval_exact(rate)]),
+                                   max(state.intervals + [interval_exact(rate)])]
+                state.rate_time = now
             new_mode = self.flow_mode(state)
+            new_policy = policy if policy != Policy.CLASS else self.classes[state.cls].policy
             if {old_mode, new_mode} & {Mode.SENDER, Mode.HYBRID}:
                 state.modify_open = True
                 edge = now - COMMAND_CALL_DELAY - COMMAND_FREE_BEFORE
                 if state.arith_time is not None and state.arith_time >= edge:
                     state.arith_known = False
             state.modes = set(state.modes) | {new_mode}
-            state.settle_time = now
+            # A change of R alone is followed exactly through rate_time
+            if new_mode != old_mode or (new_policy, path) != old_route or \
+                    state.settle_time is not None:
+                state.settle_time = now
             state.unsched_before = state.unsched_end
             if old_mode == Mode.SENDER and new_mode in (Mode.PULL, Mode.HYBRID):
                 window_end = seq_add(state.snd_una, self.classes[state.cls].bdp)
@@ -826,6 +836,22 @@ class Model:
             return None, None
         slo, shi = self.spacing_bounds(state)
         return -(-(state.elig_lo + slo) // FRAC), -(-(state.elig_hi + shi) // FRAC)
+
+    def due_bound(self, state):
+        """Latest next eligible time in whole cycles with the interval in force, or None.
+
+        A pass made FB_LATENCY cycles or more after the last change of R reads
+        the interval of the rate in force, so a rate change reaches the very
+        next packet (The pass).
+        """
+        if state.elig_hi is None or state.last_len == 0:
+            return None
+        if state.interval_raw is not None:
+            interval = state.interval_raw
+        else:
+            interval = -int(-(interval_exact(state.rate) * (1 + RECIP_REL_ERROR)) // 1)
+        spacing = min(state.last_len * interval, 1 << (self.build.stamp_w + 22))
+        return -(-(state.elig_hi + spacing) // FRAC)
 
     def advance_elig(self, state, ts):
         history = self.max_lag_history.get(state.cls)

@@ -2,11 +2,13 @@ from bisect import bisect_left, bisect_right
 from fractions import Fraction
 
 from .desc import DecKind, Mode, Policy, bank_of, seq_add, seq_ge, seq_gt, seq_max
-from .model import FRAC, TX_PIPE_DEPTH, TimeBase
+from .model import FB_LATENCY, FRAC, TX_PIPE_DEPTH, TimeBase
 
 # A decision leaves the port at most this many cycles after its stamp when
 # the sink is not stalled for long. Only a loose sanity bound.
 OUTPUT_LATENCY_MAX = 2000
+# A pass stamped this long after a MODIFY or a rate change has read it
+SETTLE_CYCLES = 256 + 4 * TX_PIPE_DEPTH
 
 # SERVICE BOUND
 # L of the service bound, and its level-1 term for a flow listed more than
@@ -136,11 +138,17 @@ class Scoreboard:
         if state.last_ts is not None and ts < state.last_ts:
             self.error(f"flow {dec.flow}: stamps out of order {ts} < {state.last_ts}")
 
-        if state.settle_time is not None and ts > state.settle_time + 256 + 4 * TX_PIPE_DEPTH:
-            state.intervals = [Fraction(1 << 48, state.rate)]
+        settled = False
+        if state.settle_time is not None and ts > state.settle_time + SETTLE_CYCLES:
             state.modes = {model.flow_mode(state)}
             state.routes = None
             state.settle_time = None
+            settled = True
+        if state.rate_time is not None and ts > state.rate_time + SETTLE_CYCLES:
+            state.rate_time = None
+            settled = True
+        if settled and state.settle_time is None and state.rate_time is None:
+            state.intervals = [Fraction(1 << 48, state.rate)]
 
         if dec.kind == DecKind.DATA:
             model.timer.on_data(state, dec, ts)
@@ -252,10 +260,15 @@ class Scoreboard:
         self._drr(state.cls, length)
         if model.len_min[state.cls] is None or length < model.len_min[state.cls]:
             model.len_min[state.cls] = length
+        # The pass lists the flow by the interval it read. The next pass reads
+        # the interval in force once a rate change is FB_LATENCY cycles old.
+        state.listed_hi = model.next_elig_bounds(state)[1]
         if model.sendable(state):
-            _, hi = model.next_elig_bounds(state)
+            due = model.due_bound(state)
             now_value = now if now is not None else 0
-            state.sendable_since = max(now_value, hi) if hi is not None else now_value
+            state.sendable_since = max(now_value, due) if due is not None else now_value
+            if state.rate_time is not None and ts < state.rate_time + FB_LATENCY:
+                state.sendable_since = max(state.sendable_since, state.rate_time + FB_LATENCY)
         else:
             state.sendable_since = None
         model.timer.after_decision(state, dec, ts, left_idle)
@@ -413,8 +426,11 @@ class Scoreboard:
         bound = SINGLE_CLASS_LATENCY + ahead
         bound += turns * round_pops + holds + probes + stalls
         # The ports do not show when the flow was listed. Its listing for this
-        # wait follows its last pass, so the lead is taken from that pass.
+        # wait follows its last pass, so the lead is taken from that pass, with
+        # the interval it read or a later one.
         _, listed_for = model.next_elig_bounds(state)
+        if state.listed_hi is not None:
+            listed_for = max(listed_for or 0, state.listed_hi)
         if listed_for is not None and state.last_ts is not None and \
                 listed_for - state.last_ts > LEVEL0_TAKE:
             bound += LEVEL1_LATENESS
@@ -430,8 +446,16 @@ class Scoreboard:
             bound += self.held
         return bound
 
-    def _check_service(self, state, ts):
+    def _due_from(self, state):
+        """T0 of the service bound, never before the eligible time by the interval in force."""
         start = state.sendable_since
+        due = self.model.due_bound(state)
+        if start is not None and due is not None and due > start:
+            return due
+        return start
+
+    def _check_service(self, state, ts):
+        start = self._due_from(state)
         if start is None or ts <= start + SINGLE_CLASS_LATENCY:
             return
         if self.model.blind_until is not None and start <= self.model.blind_until:
@@ -453,7 +477,14 @@ class Scoreboard:
                               start, ts, wait, bound, self.held, self.held_least)
         if wait > bound:
             self.error(f"flow {state.flow} of class {state.cls}: due from {start}, decided at "
-                       f"{ts}, {wait} cycles, service bound {bound}")
+                       f"{ts}, {wait} cycles, service bound {bound}{self._listing(state, start)}")
+
+    @staticmethod
+    def _listing(state, start):
+        """The later time that the last pass can have listed the flow at, for a failure."""
+        if state.listed_hi is None or state.listed_hi <= start:
+            return ""
+        return f", listed by its last pass at {state.listed_hi} or earlier (rate {state.rate:#x})"
 
     # PATHS
     def _check_path(self, dec, state, ts):
@@ -548,7 +579,7 @@ class Scoreboard:
             return
         now = model.time.now(cycle)
         for state in model.flows.values():
-            start = state.sendable_since
+            start = self._due_from(state)
             if start is None or now - start <= SINGLE_CLASS_LATENCY:
                 continue
             if not model.sendable(state):
@@ -570,7 +601,8 @@ class Scoreboard:
                 self.service_worst = (wait, bound, state.flow)
             if wait > bound:
                 self.error(f"flow {state.flow} of class {state.cls}: due and credited for "
-                           f"{wait} cycles without a decision (service bound {bound})")
+                           f"{wait} cycles without a decision (service bound {bound})"
+                           f"{self._listing(state, start)}")
                 state.sendable_since = now
 
     def check_quiet(self):
