@@ -575,6 +575,9 @@ class Model:
         rate = max(state.rate, min(state.rate + config.ai_rate, config.rate_max))
         state.window = max(state.window, min(state.window + config.ai_window, config.window_max))
         state.increases += 1
+        # A raise can list the flow again, for a pass that finds it not yet eligible
+        if rate != state.rate:
+            self.note_silent_pass(state.cls, now)
         self._new_rate(state, rate, now)
 
     def _new_rate(self, state, rate, now):
