@@ -120,6 +120,7 @@ TEST_PARTS_test_tx_pacer_long := test_overflow test_level1_span test_restart_lev
 TEST_PARTS_test_pacing_bank := test_crowded_slot_one_bank_flood
 TEST_PARTS_test_alias := test_spacing_clamp test_wake_after_alias
 TEST_PARTS_test_pacer_rules := test_far_times test_lag_boundary
+TEST_PARTS_test_rate_churn := test_steady_rates+test_lone_fast_flows
 TEST_PARTS_test_probe := test_post_behind_receive_burst
 TEST_PARTS_test_receive_load := test_probe_ack_burst_latency
 TEST_PARTS_test_register_load := test_mtu_under_grants test_quantum_under_load test_hysteresis_under_load \
@@ -154,7 +155,8 @@ TEST_LONG := tests/test_throughput tests/test_throughput.test_throughput_one_cla
 	unit/tx_pacer/test_tx_pacer_long.test_restart_level1+test_setup_burst tests/test_pacer_rules \
 	tests/test_alias.test_spacing_clamp unit/tx_pacer/test_tx_pacer_long.test_level1_span tests/test_timeout \
 	tests/test_pull unit/timer/test_timer tests/test_send_rules@full tests/test_send_rules@narrow tests/test_send_rules \
-	tests/test_arbiter_corners@full
+	tests/test_arbiter_corners@full tests/test_rate_churn@full tests/test_rate_churn@narrow tests/test_rate_churn \
+	tests/test_rate_churn@full.test_steady_rates+test_lone_fast_flows tests/test_rate_churn@narrow.test_steady_rates+test_lone_fast_flows
 # $(1) runs, $(2) output folder
 long_first = $(foreach run,$(TEST_LONG),$(filter $(2)/$(run),$(1))) $(filter-out $(addprefix $(2)/,$(TEST_LONG)),$(1))
 TEST_RUNS := $(call long_first,$(foreach file,$(TEST_FILES),\

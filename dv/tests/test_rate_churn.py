@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles
 
 from tb.bench import bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, DecKind, Mode, Policy
-from tb.env import figure
+from tb.env import figure, stimulus_seed
 from tb.model import FB_LATENCY, FRAC, RECIP_REL_ERROR, TX_PIPE_DEPTH
 
 RCC_BUILDS = "layout full narrow"
@@ -22,6 +22,7 @@ SCRATCH_FLOW = 0x03FF
 # the flows of the plan leave empty.
 SCRATCH_CLASS = 7
 PLAN_SEED = 4104
+PLAN_FLOWS = 1024  # flow IDs of the layout and narrow builds
 WARM_CYCLES = 3000
 RUN_CYCLES = 60000
 STALL = 0.03
@@ -99,9 +100,9 @@ def log_uniform(rng, low, high):
 
 def flow_plans():
     """The same flows on every build and in both cases."""
-    rng = random.Random(PLAN_SEED)
+    rng = random.Random(stimulus_seed(PLAN_SEED))
     total = sum(plan.flows for plan in CLASSES.values())
-    ids = rng.sample([flow for flow in range(1024) if flow != SCRATCH_FLOW], total)
+    ids = rng.sample([flow for flow in range(PLAN_FLOWS) if flow != SCRATCH_FLOW], total)
     plans = []
     for cls, plan in CLASSES.items():
         for index in range(plan.flows):
