@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.bench import bench, calibrate_time, rate_raw
-from tb.desc import CmdOp, DecKind, Mode, Policy
+from tb.desc import CmdOp, DecKind, FbType, Mode, Policy, pack_fb, seq_add
 from tb.env import figure, stimulus_seed
 from tb.model import FB_LATENCY, FRAC, RECIP_REL_ERROR, TX_PIPE_DEPTH
 
@@ -62,6 +62,14 @@ CLASSES = {
 }
 FAST_SPACINGS = (30, 35, 40, 45)  # the first flows of class 4, which send 1,000 packets
 LONE_SPACINGS = (20, 25)
+# Pass cost: two classes kept due on every turn by flows paced faster than
+# they are served, and slow sender flows in the second whose every ACK raises R
+PASS_COST_CYCLES = 20000
+FILLER_FLOWS = 40
+FILLER_SPACING = 20
+SLOW_SENDERS = 32
+SLOW_SPACING = (1500, 3000)
+SATURATED = 0.45  # decisions per cycle of each class while both are kept due
 SENDER_CLASSES = {
     2: dict(rate_max=rate_raw(MTU / 500), rate_min=rate_raw(MTU / 20000),
             ai_rate=rate_raw(MTU / 3000), md_shift=2),
@@ -138,7 +146,7 @@ class RateWatch:
         self.eligible_checks = 0
         self.undecided = 0
         self.modifies = 0
-        self.restarts_ahead = 0
+        self.restarts_ahead = {"MODIFY": 0, "ACK": 0}
         self.ack_raises = 0
         self.decreases = 0
         command, command_done, new_rate = model.command, model.command_done, model._new_rate
@@ -192,10 +200,12 @@ class RateWatch:
         flow = state.flow
         self.changes[flow] = self.changes.get(flow, 0) + 1
         sendable = self.model.sendable(state)
-        if kind == "MODIFY" and sendable:
+        # A restart lists the flow at once, and a pass that finds it not yet
+        # eligible makes no decision
+        if sendable and (kind == "MODIFY" or state.rate > old):
             earliest = self.next_time(state, state.rate, upper=False)
             if earliest is not None and earliest > now + DUE_AFTER:
-                self.restarts_ahead += 1
+                self.restarts_ahead[kind] += 1
         if old is None or state.rate <= old or not sendable:
             self.pending.pop(flow, None)
             return
@@ -377,8 +387,9 @@ def pass_figures(env, watch, name):
     figure(f"{name}_data_decisions", scoreboard.data_decisions)
     figure(f"{name}_rts_decisions", scoreboard.rts_decisions)
     figure(f"{name}_modifies", watch.modifies)
-    figure(f"{name}_restarts_not_yet_eligible", watch.restarts_ahead,
-           "passes without a decision that the MODIFYs imply")
+    for kind, count in watch.restarts_ahead.items():
+        figure(f"{name}_restarts_not_yet_eligible_{kind}", count,
+               "passes without a decision if each restarts its flow")
     figure(f"{name}_ack_raises", watch.ack_raises)
     figure(f"{name}_rate_decreases", watch.decreases)
     figure(f"{name}_events_that_can_cost_a_silent_pass", len(env.model.silent_pass_times))
@@ -464,4 +475,85 @@ async def test_lone_fast_flows(dut):
         if error > RATE_ERROR:
             env.scoreboard.error(f"flow {flow}: one packet per {span / RATE_PACKETS:.2f} cycles "
                                  f"over {RATE_PACKETS} packets, programmed one per {spacing}")
+    env.finish()
+
+
+class SenderAcks:
+    """ACKs of a set of flows alone, in order, each a random delay after its decision."""
+
+    def __init__(self, env, flows, delay=(60, 160)):
+        self.env = env
+        self.flows = set(flows)
+        self.delay = delay
+        self.last = {}
+        env.scoreboard.listeners.append(self.on_decision)
+
+    def on_decision(self, dec, ts, state):
+        if dec.kind != DecKind.DATA or dec.flow not in self.flows:
+            return
+        env = self.env
+        when = max(env.cycle + env.rng.randint(*self.delay), self.last.get(dec.flow, 0))
+        self.last[dec.flow] = when
+        word = pack_fb(FbType.ACK, dec.flow, gen=dec.gen, offset=seq_add(dec.seq, dec.len),
+                       ts_echo=dec.ts, dest=dec.dest, path=dec.path)
+        env.at(when, lambda: env.send_fb(word))
+
+
+@cocotb.test()
+async def test_raise_pass_cost(dut):
+    """Passes without a decision that raises by ACK cost a class, from the decisions of two
+    classes that the arbiter serves in turn, first with AI_RATE 0 and then with AI_RATE 1
+    (every ACK raises R by one unit)."""
+    env, datapath, rx, host = await bench(dut, seed=4105, budget=3 * PASS_COST_CYCLES + 100000,
+                                          tx_stall=0.0, receiver=False, ack=False)
+    for cls in (0, 1):
+        await env.regs.set_class(cls, bdp=1 << 30, ai_rate=0)
+    await calibrate_time(env, datapath, host, SCRATCH_FLOW, cls=SCRATCH_CLASS)
+    env.model.exact_event_time = True
+    watch = RateWatch(env)
+    rng = env.rng
+    fillers = {cls: [0x0100 * (cls + 1) + index for index in range(FILLER_FLOWS)]
+               for cls in (0, 1)}
+    senders = [0x0300 + index for index in range(SLOW_SENDERS)]
+    SenderAcks(env, senders)
+    flows = []
+    for cls, group in fillers.items():
+        for flow in group:
+            await env.regs.setup(flow, mode=Mode.PULL, cls=cls, dest=flow % 256,
+                                 path=flow % 16, rate=rate_raw(MTU / FILLER_SPACING))
+            flows.append(flow)
+    for flow in senders:
+        await env.regs.setup(flow, mode=Mode.SENDER, cls=1, dest=flow % 256, path=flow % 16,
+                             rate=rate_raw(MTU / rng.uniform(*SLOW_SPACING)))
+        flows.append(flow)
+    for flow in flows:
+        env.model.flow(flow).record = []
+        host.post(flow, (3 * PASS_COST_CYCLES // FILLER_SPACING + 64) * MTU)
+    await ClockCycles(dut.clk, WARM_CYCLES)
+
+    def class_decisions(start, end):
+        counts = [0, 0]
+        for flow in flows:
+            state = env.model.flow(flow)
+            counts[state.cls] += sum(1 for ts, _, _ in state.record if start <= ts < end)
+        return counts
+
+    for phase, ai_rate in (("steady", 0), ("raising", 1)):
+        await env.regs.set_class(1, ai_rate=ai_rate)
+        await ClockCycles(dut.clk, READ_AFTER)
+        raises, ahead = watch.ack_raises, watch.restarts_ahead["ACK"]
+        start = env.now()
+        await ClockCycles(dut.clk, PASS_COST_CYCLES)
+        end = env.now()
+        counts = class_decisions(start, end)
+        figure(f"pass_cost_{phase}_class0_decisions", counts[0])
+        figure(f"pass_cost_{phase}_class1_decisions", counts[1])
+        figure(f"pass_cost_{phase}_class1_passes_without_decision", counts[0] - counts[1],
+               "class 0 decisions less class 1 decisions")
+        figure(f"pass_cost_{phase}_ack_raises", watch.ack_raises - raises,
+               f"{watch.restarts_ahead['ACK'] - ahead} before the flow's eligible time")
+        for cls, count in enumerate(counts):
+            if count < SATURATED * (end - start):
+                env.scoreboard.error(f"{phase}: class {cls} made {count} decisions in "
+                                     f"{end - start} cycles, so it was not kept due")
     env.finish()
