@@ -50,16 +50,19 @@ class ClassPlan:
     quantum: int = MTU
 
 
-# Class 0 holds few flows with a large quantum, so that its service bound
-# stays below a level-0 spacing, and its MODIFYs swap a level-0 spacing for a
-# short one and back. Class 4 keeps its rates.
+# Classes 0 and 5 hold few flows with a large quantum, so that their service
+# bound stays below a level-0 spacing. The MODIFYs of class 0 swap a level-0
+# spacing for a short one and back. Those of class 5 set a level-0 spacing,
+# and its ACKs raise the rate again. Class 4 keeps its rates.
 CLASSES = {
     0: ClassPlan(Mode.PULL, 4, (300, 950), (40, 150), quantum=4 * MTU),
     1: ClassPlan(Mode.PULL, 56, (150, 20000), (100, 20000)),
     2: ClassPlan(Mode.SENDER, 48, (500, 20000), (500, 20000)),
     3: ClassPlan(Mode.HYBRID, 28, (500, 20000), (500, 20000)),
     4: ClassPlan(Mode.PULL, 24, (100, 20000)),
+    5: ClassPlan(Mode.SENDER, 4, (300, 950), (300, 950), quantum=4 * MTU),
 }
+LEVEL0_CLASSES = (0, 5)
 FAST_SPACINGS = (30, 35, 40, 45)  # the first flows of class 4, which send 1,000 packets
 LONE_SPACINGS = (20, 25)
 # Pass cost: two classes kept due on every turn by flows paced faster than
@@ -75,6 +78,8 @@ SENDER_CLASSES = {
             ai_rate=rate_raw(MTU / 3000), md_shift=2),
     3: dict(rate_max=rate_raw(MTU / 500), rate_min=rate_raw(MTU / 20000),
             ai_rate=rate_raw(MTU / 4000), md_shift=3),
+    5: dict(rate_max=rate_raw(MTU / 60), rate_min=rate_raw(MTU / 950),
+            ai_rate=rate_raw(MTU / 400), md_shift=2),
 }
 
 
@@ -100,6 +105,15 @@ class RaiseCheck:
 
 def ceil_div(a, b):
     return -(-a // b)
+
+
+def fastest_spacing(plan):
+    """Fewest cycles per MTU packet that a flow of the plan can reach."""
+    cls = CLASSES[plan.cls]
+    spacings = [plan.spacing] + list(cls.modify or ())
+    if plan.cls in SENDER_CLASSES:
+        spacings.append(MTU * FRAC / SENDER_CLASSES[plan.cls]["rate_max"])
+    return min(spacings)
 
 
 def log_uniform(rng, low, high):
@@ -297,8 +311,8 @@ async def churn_bench(dut, seed, churn):
                              path=plan.path, dest=plan.dest, rate=rate_raw(MTU / plan.spacing))
         env.model.flow(plan.flow).record = []
     for plan in plans:
-        fastest = min([plan.spacing] + list(CLASSES[plan.cls].modify or ()))
-        host.post(plan.flow, (int((WARM_CYCLES + RUN_CYCLES) / fastest) + 64) * MTU)
+        packets = int((WARM_CYCLES + RUN_CYCLES) / fastest_spacing(plan)) + 64
+        host.post(plan.flow, packets * MTU)
     await ClockCycles(dut.clk, WARM_CYCLES)
     return env, datapath, host, watch, plans, wall
 
@@ -311,16 +325,17 @@ async def churn_rates(env, datapath, plans, until):
     """
     rng = env.rng
     clk = env.dut.clk
-    level0 = [plan for plan in plans if plan.cls == 0]
-    others = [plan for plan in plans if CLASSES[plan.cls].modify and plan.cls != 0]
+    level0 = [plan for plan in plans if plan.cls in LEVEL0_CLASSES]
+    others = [plan for plan in plans
+              if CLASSES[plan.cls].modify and plan.cls not in LEVEL0_CLASSES]
     while env.now() < until:
         await ClockCycles(clk, rng.randint(150, 600))
         plan = rng.choice(level0) if rng.random() < 0.35 else rng.choice(others)
         state = env.model.flow(plan.flow)
         if plan.cls == 0 and state.rate < rate_raw(MTU / 200):
             spacing = log_uniform(rng, *CLASSES[0].modify)
-        elif plan.cls == 0:
-            spacing = rng.uniform(*CLASSES[0].spacing)
+        elif plan.cls in LEVEL0_CLASSES:
+            spacing = rng.uniform(*CLASSES[plan.cls].spacing)
         else:
             spacing = log_uniform(rng, *CLASSES[plan.cls].modify)
         held = plan.mode != Mode.PULL
