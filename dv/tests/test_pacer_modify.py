@@ -255,7 +255,9 @@ class Commands:
         self.env = env
         self.lead = 4  # cycles from the CMD_OP write call to its response
 
-    async def modify(self, flow, cls, spacing, when=None, delay=0):
+    async def modify(self, flow, cls, spacing, when=None, delay=0, following=None):
+        """`following` is the spacing of the next MODIFY of the flow, whose rate is staged
+        while this one runs, so that the next needs only its CMD_OP write."""
         env = self.env
         regs = env.regs
         rate = rate_raw(MTU / spacing)
@@ -274,7 +276,18 @@ class Commands:
         elif delay:
             await ClockCycles(env.dut.clk, delay)
         start = env.now()
-        result = await regs.modify(flow, **args)
+        if following is None:
+            result = await regs.modify(flow, **args)
+        else:
+            state = env.model.flow(flow)
+            command = cocotb.start_soon(regs.modify(flow, **args))
+            # The model takes the MODIFY just after the CMD_OP write's response
+            while state.settle_time is None or state.settle_time < start:
+                await ClockCycles(env.dut.clk, 1)
+            next_rate = rate_raw(MTU / following)
+            await regs.wr(regs.CMD_RATE, next_rate)
+            regs.staged[regs.CMD_RATE] = next_rate
+            result = await command
         self.lead = result.issue_now - start
         if result.error:
             env.scoreboard.error(f"flow {flow}: MODIFY failed")
@@ -316,9 +329,12 @@ async def raise_case(env, host, commands, flow, cls, old, steps, label):
     state = env.model.flow(flow)
     initial = rate_raw(MTU / old)
     modifies = []
-    for spacing, after, delay in steps:
+    for index, (spacing, after, delay) in enumerate(steps):
         when = first + after if after is not None else None
-        modifies.append(await commands.modify(flow, cls, spacing, when, delay))
+        following = None
+        if index + 1 < len(steps) and steps[index + 1][1] is None:
+            following = steps[index + 1][0]
+        modifies.append(await commands.modify(flow, cls, spacing, when, delay, following))
     wait = service_wait(1)
     chain = Chain(env, first)
     # The old listing stays a bound, since no MODIFY lowers the rate
@@ -382,8 +398,8 @@ async def test_modify_level0_sweep(dut):
 async def test_modify_level0_twice(dut):
     """Two raising MODIFYs of a flow listed in level 0, the second 100 to 200 cycles
     after the first, or as soon as the first completes and up to 24 cycles later,
-    while the pass that the first one's relisting made is in flight. The second must
-    reach the flow as well."""
+    around the pass that the first one's relisting makes, which finds the flow not yet
+    eligible. The second must reach the flow as well."""
     env, host = await quiet_bench(dut, 913)
     commands = Commands(env)
     flow = 0x140
