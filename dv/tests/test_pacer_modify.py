@@ -2,7 +2,7 @@ import math
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb.bench import adopt_intervals, bench, rate_raw
 from tb.desc import Mode, Policy, cmd_args_word
@@ -248,6 +248,20 @@ async def start_flow(env, host, flow, cls, spacing, posted=POSTED):
     return state.record[0][0]
 
 
+async def cmd_op_written(env, limit=100):
+    """Wait for the response of the next write to CMD_OP on the bus."""
+    dut = env.dut
+    addressed = False
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
+            addressed = int(dut.s_axil_awaddr.value) == env.regs.CMD_OP
+        if addressed and str(dut.s_axil_bvalid.value) == "1" and \
+                str(dut.s_axil_bready.value) == "1":
+            return True
+    return False
+
+
 class Commands:
     """Flow commands whose CMD_OP write is placed at a chosen value of now."""
 
@@ -279,11 +293,9 @@ class Commands:
         if following is None:
             result = await regs.modify(flow, **args)
         else:
-            state = env.model.flow(flow)
             command = cocotb.start_soon(regs.modify(flow, **args))
-            # The model takes the MODIFY just after the CMD_OP write's response
-            while state.settle_time is None or state.settle_time < start:
-                await ClockCycles(env.dut.clk, 1)
+            if not await cmd_op_written(env):
+                env.scoreboard.error(f"flow {flow}: no CMD_OP write seen on the bus")
             next_rate = rate_raw(MTU / following)
             await regs.wr(regs.CMD_RATE, next_rate)
             regs.staged[regs.CMD_RATE] = next_rate
