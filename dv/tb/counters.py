@@ -1,4 +1,7 @@
+from collections import Counter
+
 from .desc import DecKind, Drop, FbType, REQ_POST, seq_diff
+from .model import order_sums
 
 # PATH AND COUNTER REGISTERS
 EWMA_SHIFT = 0x002C
@@ -86,30 +89,55 @@ class CounterModel:
         env.req_listeners.append(self.on_req)
         env.scoreboard.listeners.append(self.on_decision)
 
-    def on_fb(self, desc, reason, cycle):
+    @staticmethod
+    def counts(desc, request, reason, cls):
+        """Keys of the counters that one event's outcome adds to.
+
+        cls gives the flow's class as stored, and is called only where a
+        counter of the class is kept.
+        """
         if reason != Drop.NONE:
-            self._drop(desc, reason)
-            return
-        field = EVENT_KINDS.get(desc.kind)
-        if field is None:
-            return
-        counts = self.events[self.env.model.flow(desc.flow).cls]
-        counts[field] += 1
-        if desc.kind == FbType.CNP or desc.ecn or desc.cnp:
-            counts["marks"] += 1
+            yield ("drop", Drop(reason))
+            field = DROP_FIELDS.get(Drop(reason))
+            if field is not None:
+                yield ("event", cls(), field)
+        elif request:
+            if desc.kind == REQ_POST:
+                yield ("event", cls(), "post")
+        elif desc.kind in EVENT_KINDS:
+            yield ("event", cls(), EVENT_KINDS[desc.kind])
+            if desc.kind == FbType.CNP or desc.ecn or desc.cnp:
+                yield ("event", cls(), "marks")
+
+    def _add(self, desc, request, reason):
+        def cls():
+            return self.env.model.flow(desc.flow).cls
+
+        for key in self.counts(desc, request, reason, cls):
+            if key[0] == "drop":
+                self.drops[key[1]] += 1
+            else:
+                self.events[key[1]][key[2]] += 1
+
+    def on_fb(self, desc, reason, cycle):
+        self._add(desc, False, reason)
 
     def on_req(self, desc, reason, cycle):
-        if reason != Drop.NONE:
-            self._drop(desc, reason)
-            return
-        if desc.kind == REQ_POST:
-            self.events[self.env.model.flow(desc.flow).cls]["post"] += 1
+        self._add(desc, True, reason)
 
-    def _drop(self, desc, reason):
-        self.drops[Drop(reason)] += 1
-        field = DROP_FIELDS.get(Drop(reason))
-        if field is not None:
-            self.events[self.env.model.flow(desc.flow).cls][field] += 1
+    def order_changes(self):
+        """Counter changes that other allowed orders of commands and events give."""
+        def count(outcome):
+            total = Counter()
+            for desc, request, reason, cls in outcome:
+                total.update(self.counts(desc, request, reason, lambda cls=cls: cls))
+                if reason == Drop.DUPLICATE:
+                    total[("class", cls, "duplicates")] += 1
+                elif reason != Drop.NONE:
+                    total[("class", cls, "drops")] += 1
+            return total
+
+        return order_sums(self.env.model.order_windows, count)
 
     def on_decision(self, dec, ts, state):
         if dec.kind == DecKind.DATA:
@@ -135,27 +163,41 @@ class CounterModel:
         self.sync_grants()
         error = self.env.scoreboard.error
         model = self.env.model
-        misses = 0
-
-        async def compare(name, address, want):
-            nonlocal misses
-            seen = await read_counter(regs, address)
-            if seen != want:
-                misses += 1
-                error(f"counter {name} at {address:#06x} reads {seen}, expected {want}")
-
+        counters = []  # (key, name, address, expected count)
         for c in classes:
             for field in CLASS_FIELDS:
-                await compare(f"class {c} {field}", class_counter(c, field),
-                              getattr(model.counters[c], field))
+                counters.append((("class", c, field), f"class {c} {field}",
+                                 class_counter(c, field),
+                                 lambda c=c, field=field: getattr(model.counters[c], field)))
             for field in EVENT_FIELDS:
-                await compare(f"class {c} event {field}", event_counter(c, field),
-                              self.events[c][field])
-        for reason, count in self.drops.items():
-            await compare(f"drops {reason.name}", drop_counter(reason), count)
+                counters.append((("event", c, field), f"class {c} event {field}",
+                                 event_counter(c, field),
+                                 lambda c=c, field=field: self.events[c][field]))
+        for reason in self.drops:
+            counters.append((("drop", reason), f"drops {reason.name}", drop_counter(reason),
+                             lambda reason=reason: self.drops[reason]))
         for p in paths:
             for field in PATH_FIELDS:
-                await compare(f"path {p} {field}", path_counter(p, field), self.path[p][field])
-        for address, count in self.globals.items():
-            await compare(f"global {address:#06x}", address, count)
+                counters.append((("path", p, field), f"path {p} {field}", path_counter(p, field),
+                                 lambda p=p, field=field: self.path[p][field]))
+        for address in self.globals:
+            counters.append((("global", address), f"global {address:#06x}", address,
+                             lambda address=address: self.globals[address]))
+        seen = {}
+        expected = {}
+        for key, _, address, want in counters:
+            expected[key] = want()
+            seen[key] = await read_counter(regs, address)
+
+        # An event that may apply on either side of a command of its flow moves
+        # the counters by what the other order gives.
+        for change in self.order_changes():
+            if all(seen[key] == expected[key] + change.get(key, 0) for key in seen):
+                return 0
+        misses = 0
+        for key, name, address, _ in counters:
+            if seen[key] != expected[key]:
+                misses += 1
+                error(f"counter {name} at {address:#06x} reads {seen[key]}, "
+                      f"expected {expected[key]}")
         return misses

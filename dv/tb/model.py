@@ -1,5 +1,8 @@
-from dataclasses import dataclass, field
+import copy
+from collections import Counter, deque
+from dataclasses import dataclass, field, fields
 from fractions import Fraction
+from operator import attrgetter
 
 from .desc import (CmdOp, Drop, FbType, Mode, Policy, REQ_POST, seq_add, seq_ge, seq_gt,
                    seq_max)
@@ -39,6 +42,8 @@ EVENT_EARLY = 4
 COMMAND_FREE_BEFORE = 16
 # Cycles from the CMD_OP write to the model's command call, at most
 COMMAND_CALL_DELAY = 8
+# A flow's events are kept this long for the orders of a command that follows
+JOURNAL_CYCLES = 64
 
 
 class History:
@@ -245,6 +250,78 @@ class ClassCounters:
     duplicates: int = 0
 
 
+# TX side of a flow, as the decisions leave it
+TX_FIELDS = ("snd_nxt", "snd_max", "demand_sent", "last_len", "elig_lo", "elig_hi", "tx_written")
+# Containers that only the port checks read, left out of a replayed copy
+LOG_FIELDS = ("limit_hist", "una_hist", "rewind_hist", "grant_hist", "post_hist",
+              "tx_idle_since", "tx_idle_log", "tx_rewind_cnt", "record", "timer")
+FB_FIELDS = tuple(item.name for item in fields(FlowState)
+                  if item.name not in TX_FIELDS + LOG_FIELDS + ("flow",))
+get_fb = attrgetter(*FB_FIELDS)
+get_tx = attrgetter(*TX_FIELDS)
+
+
+@dataclass
+class Journaled:
+    """One event of a flow as the pipeline checks it, with the flow as it found it."""
+    seq: int
+    now: int
+    request: bool
+    desc: object
+    gen: int
+    fb: tuple
+    tx: tuple
+
+
+@dataclass
+class OrderWindow:
+    """The outcomes of a command's free events, for every place of the command among them.
+
+    outcomes[k] lists (desc, request, reason, cls) of each event with the
+    command after the first k of them, and states[k] is the flow that order
+    leaves. place is the order the model took.
+    """
+    flow: int
+    op: int
+    place: int
+    outcomes: list
+    states: list
+
+
+class _NoTimer:
+    def before(self, state, now):
+        pass
+
+    def after(self, state, now):
+        pass
+
+
+def order_sums(windows, count):
+    """Counter changes that the other allowed orders give, summed over the windows.
+
+    count maps one outcome list to a Counter of keys. The result holds every
+    sum of one change per window, the model's own order (no change) included.
+    """
+    sums = {()}
+    for window in windows:
+        base = count(window.outcomes[window.place])
+        deltas = set()
+        for outcome in window.outcomes:
+            delta = count(outcome)
+            delta.subtract(base)
+            deltas.add(tuple(sorted((key, value) for key, value in delta.items() if value)))
+        if deltas == {()}:
+            continue
+        merged = set()
+        for total in sums:
+            for delta in deltas:
+                counts = Counter(dict(total))
+                counts.update(dict(delta))
+                merged.add(tuple(sorted((key, value) for key, value in counts.items() if value)))
+        sums = merged
+    return [dict(total) for total in sums]
+
+
 class Model:
     def __init__(self, build=None):
         self.build = build or BuildConfig()
@@ -279,6 +356,13 @@ class Model:
         self.events = 0
         self.discarded = 0
         self.timer.reset()
+        # Recent events of each flow, kept for the orders of a command
+        self.journal = {}
+        self.journal_seq = 0
+        self.journal_hold = set()
+        self.command_marks = {}
+        self.order_windows = []
+        self.last_window = {}
 
     def mtus(self, ts):
         """MTU values that a pass with pass time ts may use."""
@@ -409,6 +493,7 @@ class Model:
             self.discarded += 1
             return Drop.NONE
         state = self.flow(desc.flow)
+        self._journal(state, desc, now, False)
         self.timer.before(state, now)
         if not state.valid:
             return self._pipeline_drop(state, Drop.INVALID)
@@ -605,6 +690,7 @@ class Model:
         if desc.flow >= self.build.num_flows:
             return self._ingress_drop(Drop.FLOW_RANGE)
         state = self.flow(desc.flow)
+        self._journal(state, desc, now, True)
         self.timer.before(state, now)
         if not state.valid:
             return self._pipeline_drop(state, Drop.INVALID)
@@ -688,6 +774,7 @@ class Model:
             self.irq_status |= 2
             return True, None
         state = self.flow(flow)
+        self.command_marks[flow] = (self.journal_seq, get_fb(state), get_tx(state))
         self.timer.before(state, now)
         if op == CmdOp.SETUP:
             if state.valid:
@@ -782,6 +869,119 @@ class Model:
             self.timer.after(state, now)
             return False, state.gen
         return False, state.gen
+
+    # COMMANDS AGAINST EVENTS
+    def _journal(self, state, desc, now, request):
+        entries = self.journal.get(state.flow)
+        if entries is None:
+            entries = self.journal[state.flow] = deque()
+        if state.flow not in self.journal_hold:
+            while entries and entries[0].now < now - JOURNAL_CYCLES:
+                entries.popleft()
+        self.journal_seq += 1
+        entries.append(Journaled(self.journal_seq, now, request, desc, state.gen,
+                                 get_fb(state), get_tx(state)))
+
+    def hold_journal(self, flow):
+        """Keep every event of the flow until its command is closed."""
+        self.journal_hold.add(flow)
+
+    def close_order(self, op, flow, args, write_time, done_time, failed):
+        """Record the outcomes of the flow's events that may fall on either side of its command.
+
+        An event transferred from COMMAND_FREE_BEFORE cycles before the CMD_OP
+        write up to the completion may apply before or after the command. The
+        completion is known only as the read that saw it, so the window ends
+        there. The model applied the command at its call, and its state stays
+        as that order leaves it. The counter checks, and the READ of a flow
+        that stays torn down, take the other places from the window.
+        """
+        self.journal_hold.discard(flow)
+        mark = self.command_marks.pop(flow, None)
+        if mark is None or failed or write_time is None or \
+                op not in (CmdOp.SETUP, CmdOp.TEARDOWN, CmdOp.MODIFY):
+            return
+        seq, fb, tx = mark
+        self.last_window[flow] = None
+        events = [entry for entry in self.journal.get(flow, ())
+                  if write_time - COMMAND_FREE_BEFORE <= entry.now <= done_time]
+        if not events:
+            return
+        place = sum(1 for entry in events if entry.seq <= seq)
+        if place:
+            fb, tx = events[0].fb, events[0].tx
+        gen = self.flow(flow).gen
+        replays = [self._replay(op, flow, args, write_time, gen, fb, tx, events, index)
+                   for index in range(len(events) + 1)]
+        outcomes = [outcome for outcome, _ in replays]
+        same = all([(reason, cls) for _, _, reason, cls in outcome] ==
+                   [(reason, cls) for _, _, reason, cls in outcomes[place]]
+                   for outcome in outcomes)
+        if not same:
+            window = OrderWindow(flow, op, place, outcomes, [state for _, state in replays])
+            self.order_windows.append(window)
+            self.last_window[flow] = window
+
+    def teardown_orders(self, flow):
+        """The flow as each allowed place of its TEARDOWN left it, while it stays torn down."""
+        state = self.flows.get(flow)
+        window = self.last_window.get(flow)
+        if state is None or state.valid or window is None or window.op != CmdOp.TEARDOWN:
+            return []
+        return window.states
+
+    def _fork(self, state):
+        """A scratch model holding one flow, for replaying its events in another order."""
+        fork = copy.copy(self)
+        # A test or the scoreboard may have wrapped these calls on the model itself
+        for name in ("command", "command_done", "apply_fb", "apply_req"):
+            fork.__dict__.pop(name, None)
+        fork.flows = {state.flow: state}
+        fork.counters = [ClassCounters() for _ in range(8)]
+        fork.ingress_drops = dict.fromkeys(self.ingress_drops, 0)
+        fork.timer = _NoTimer()
+        fork.silent_pass_times = []
+        fork.class_silent_times = [[] for _ in range(8)]
+        fork.valid_count = list(self.valid_count)
+        fork.journal = {}
+        fork.journal_hold = set()
+        fork.command_marks = {}
+        fork.order_windows = []
+        fork.last_window = {}
+        return fork
+
+    def _replay(self, op, flow, args, command_time, gen, fb, tx, events, place):
+        state = copy.copy(self.flow(flow))
+        for name, value in zip(FB_FIELDS, fb):
+            setattr(state, name, value)
+        for name, value in zip(TX_FIELDS, tx):
+            setattr(state, name, value)
+        state.limit_hist, state.tx_idle_log, state.record = [], [], None
+        state.una_hist, state.rewind_hist = History(), History()
+        state.grant_hist, state.post_hist, state.tx_idle_since, state.tx_rewind_cnt = \
+            set(), set(), set(), set()
+        fork = self._fork(state)
+
+        def command():
+            fork.command(op, flow, args, command_time)
+            if op == CmdOp.SETUP:
+                fork.flows[flow].gen = gen
+
+        outcome = []
+        for index, entry in enumerate(events):
+            if index == place:
+                command()
+            current = fork.flows[flow]
+            # Decisions between the events moved the TX side of this generation
+            if current.gen == entry.gen:
+                for name, value in zip(TX_FIELDS, entry.tx):
+                    setattr(current, name, value)
+            apply = fork.apply_req if entry.request else fork.apply_fb
+            reason = apply(entry.desc, entry.now)
+            outcome.append((entry.desc, entry.request, reason, fork.flows[flow].cls))
+        if place == len(events):
+            command()
+        return outcome, fork.flows[flow]
 
     def setup_seen(self, flow, gen):
         """The generation in a SETUP's response. False when the model cannot give it."""

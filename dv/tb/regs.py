@@ -1,10 +1,13 @@
+from collections import Counter
 from dataclasses import dataclass
 
+import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
 from cocotbext.axi.constants import AxiResp
 
-from .desc import CmdOp, Mode, Policy, READ_WORDS, cmd_args_word, unpack_read
-from .model import TimeBase, interval_in_bound
+from .desc import CmdOp, Drop, Mode, Policy, READ_WORDS, cmd_args_word, unpack_read
+from .model import TimeBase, interval_in_bound, order_sums
 
 # The command bound of Flow commands. A test measures it from the CMD_OP
 # write's response to the read that finds the command done.
@@ -91,6 +94,43 @@ class RawAccess:
                 dut.s_axil_bready.value = 0
                 return int(dut.s_axil_bresp.value)
         raise AssertionError(f"no write response from {address:#06x} in {limit} cycles")
+
+
+class _OpWrite:
+    """Cycle of the next CMD_OP write, taken when both its address and data are."""
+
+    def __init__(self, dut, address):
+        self.dut = dut
+        self.address = address
+        self.cycle = None
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        from .env import CLOCK_PERIOD_NS
+
+        dut = self.dut
+        address = data = False
+        while True:
+            await RisingEdge(dut.clk)
+            if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1" \
+                    and (int(dut.s_axil_awaddr.value) & ~3) == self.address:
+                address = True
+            if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
+                data = True
+            if address and data:
+                self.cycle = int(get_sim_time(unit="ns")) // CLOCK_PERIOD_NS
+                return
+
+
+def class_drops(outcome):
+    """Class counter changes of one order's event outcomes."""
+    counts = Counter()
+    for _, _, reason, cls in outcome:
+        if reason == Drop.DUPLICATE:
+            counts[(cls, "duplicates")] += 1
+        elif reason != Drop.NONE:
+            counts[(cls, "drops")] += 1
+    return counts
 
 
 class Regs:
@@ -241,12 +281,17 @@ class Regs:
         await self._stage(self.CMD_ARGS, cmd_args_word(mode, cls, policy, path))
         await self._stage(self.CMD_DEST, dest)
         await self._stage(self.CMD_RATE, rate)
+        args = (mode, cls, policy, path, dest, rate)
+        model.hold_journal(flow & 0xFFFF)
+        write = _OpWrite(env.dut, self.CMD_OP)
         await self.wr(self.CMD_OP, int(op))
         start = env.cycle
+        write_cycle = write.cycle
+        if write_cycle is None:
+            write.task.cancel()
+            write_cycle = start
         issue_now = model.time.now(env.cycle) if model.time.known() else 0
-        expected_error, expected_gen = model.command(op, flow & 0xFFFF,
-                                                     (mode, cls, policy, path, dest, rate),
-                                                     issue_now)
+        expected_error, expected_gen = model.command(op, flow & 0xFFFF, args, issue_now)
         for _ in range(self.POLL_LIMIT):
             status = await self.rd(self.CMD_STATUS)
             if not status & 1:
@@ -274,6 +319,8 @@ class Regs:
             if not model.setup_seen(flow & 0xFFFF, gen) and check:
                 env.scoreboard.error(f"SETUP of flow {flow}: gen {gen} is neither generation "
                                      f"that the SETUP can give")
+        write_time = model.time.now(write_cycle) if model.time.known() else None
+        model.close_order(op, flow & 0xFFFF, args, write_time, result.done_now, expected_error)
         if op == CmdOp.READ and not error:
             words = [await self.rd(self.CMD_DATA + 4 * k) for k in range(READ_WORDS)]
             result.fb, result.tx = unpack_read(words)
@@ -302,86 +349,95 @@ class Regs:
             return result
         fb, tx = result.fb, result.tx
         state = model.flow(flow)
-        errors = []
         if model.time.known():
             model.timer.reconcile(state, fb, model.time.now(env.cycle), tx)
         mask = (1 << model.build.stamp_w) - 1
 
-        def compare(name, seen, want):
-            if seen != want:
-                errors.append(f"{name} {seen:#x} expected {want:#x}")
+        def mismatches(state):
+            errors = []
 
-        compare("valid", fb.valid, int(state.valid))
-        compare("gen", fb.gen, state.gen)
-        if state.valid or state.setup_time is not None:
-            compare("cls", fb.cls, state.cls)
-            compare("mode", fb.mode, state.mode)
-            compare("dest", fb.dest, state.dest)
-            compare("path", fb.path, state.path)
-            compare("policy", fb.policy, state.policy)
-            if state.arith_known:
-                compare("rate", fb.rate, state.rate)
-            if exact:
-                compare("snd_una", fb.snd_una, state.snd_una)
-                compare("grant_end", fb.grant_end, state.grant_end)
-                compare("post_end", fb.post_end, state.post_end)
-                if state.unsched_known:
-                    compare("unsched_end", fb.unsched_end, state.unsched_end)
-                compare("rewind_cnt", fb.rewind_cnt, state.rewind_cnt)
-                if state.rewind_cnt:
-                    compare("rewind_off", fb.rewind_off, state.rewind_off)
-            # With the rate undecided, hold the interval to the rate read back
-            rate = state.rate if state.arith_known else fb.rate
-            if state.rate and not (rate and interval_in_bound(fb.interval, rate)):
-                errors.append(f"interval {fb.interval:#x} not within 2^-16 of 2^48/{rate}")
-            if state.arith_known:
-                compare("window", fb.window, state.window)
-            elif state.valid:
-                env.log.info("READ flow %d: gate undecided, rate %#x window %#x (model %#x %#x)",
-                             flow, fb.rate, fb.window, state.rate, state.window)
-            if exact and model.time.exact and state.valid:
-                def compare_range(name, seen, low, high):
-                    if not low <= seen <= high:
-                        errors.append(f"{name} {seen:#x} not in [{low:#x}, {high:#x}]")
+            def compare(name, seen, want):
+                if seen != want:
+                    errors.append(f"{name} {seen:#x} expected {want:#x}")
 
-                if model.exact_event_time:
-                    compare("srtt", fb.srtt, state.srtt)
-                    compare("rttvar", fb.rttvar, state.rttvar)
-                    compare("rto", fb.rto, state.rto)
-                else:
-                    compare_range("srtt", fb.srtt, state.srtt_lo, state.srtt_hi)
-                    compare_range("rttvar", fb.rttvar, state.rttvar_lo, state.rttvar_hi)
-                    compare_range("rto", fb.rto, state.rto_lo, state.rto_hi)
-
-                def compare_time(name, seen, low, high):
-                    if not any((seen - t) & mask == 0 for t in range(low, high + 1)):
-                        errors.append(f"{name} {seen:#x} not in [{low & mask:#x}, "
-                                      f"{high & mask:#x}]")
-
-                compare_time("last_prog", fb.last_prog, state.last_prog_lo, state.last_prog_hi)
+            compare("valid", fb.valid, int(state.valid))
+            compare("gen", fb.gen, state.gen)
+            if state.valid or state.setup_time is not None:
+                compare("cls", fb.cls, state.cls)
+                compare("mode", fb.mode, state.mode)
+                compare("dest", fb.dest, state.dest)
+                compare("path", fb.path, state.path)
+                compare("policy", fb.policy, state.policy)
                 if state.arith_known:
-                    compare_time("last_dec", fb.last_dec, state.last_dec_lo, state.last_dec_hi)
-            # A word that the first pass initialised without a decision
-            # (busy 0) holds FB.path and times of that pass, which no port shows
-            if exact and tx.gen == fb.gen and state.valid and not tx.busy:
-                for name in ("snd_nxt", "snd_max", "demand_sent"):
-                    compare("tx." + name, getattr(tx, name), state.snd_una)
-                compare("tx.last_len", tx.last_len, 0)
-                compare("tx.elig_frac", tx.elig_frac, 0)
-                if state.tx_written:
-                    errors.append("tx.busy 0 after a decision of this generation")
-            elif exact and tx.gen == fb.gen and state.valid:
-                compare("tx.snd_nxt", tx.snd_nxt, state.snd_nxt)
-                compare("tx.snd_max", tx.snd_max, state.snd_max)
-                compare("tx.demand_sent", tx.demand_sent, state.demand_sent)
-                compare("tx.path", tx.path, state.tx_path if state.tx_written else state.path)
-                if state.last_len:
-                    compare("tx.last_len", tx.last_len, state.last_len)
-                if state.tx_last_send is not None and state.decisions:
-                    compare("tx.last_send", tx.last_send & mask, state.tx_last_send & mask)
-                if state.elig_lo is not None and state.elig_lo == state.elig_hi:
-                    compare("tx.elig", tx.elig & mask, (state.elig_lo >> 24) & mask)
-                    compare("tx.elig_frac", tx.elig_frac, state.elig_lo & 0xFFFFFF)
+                    compare("rate", fb.rate, state.rate)
+                if exact:
+                    compare("snd_una", fb.snd_una, state.snd_una)
+                    compare("grant_end", fb.grant_end, state.grant_end)
+                    compare("post_end", fb.post_end, state.post_end)
+                    if state.unsched_known:
+                        compare("unsched_end", fb.unsched_end, state.unsched_end)
+                    compare("rewind_cnt", fb.rewind_cnt, state.rewind_cnt)
+                    if state.rewind_cnt:
+                        compare("rewind_off", fb.rewind_off, state.rewind_off)
+                # With the rate undecided, hold the interval to the rate read back
+                rate = state.rate if state.arith_known else fb.rate
+                if state.rate and not (rate and interval_in_bound(fb.interval, rate)):
+                    errors.append(f"interval {fb.interval:#x} not within 2^-16 of 2^48/{rate}")
+                if state.arith_known:
+                    compare("window", fb.window, state.window)
+                elif state.valid:
+                    env.log.info("READ flow %d: gate undecided, rate %#x window %#x (model %#x %#x)",
+                                 flow, fb.rate, fb.window, state.rate, state.window)
+                if exact and model.time.exact and state.valid:
+                    def compare_range(name, seen, low, high):
+                        if not low <= seen <= high:
+                            errors.append(f"{name} {seen:#x} not in [{low:#x}, {high:#x}]")
+
+                    if model.exact_event_time:
+                        compare("srtt", fb.srtt, state.srtt)
+                        compare("rttvar", fb.rttvar, state.rttvar)
+                        compare("rto", fb.rto, state.rto)
+                    else:
+                        compare_range("srtt", fb.srtt, state.srtt_lo, state.srtt_hi)
+                        compare_range("rttvar", fb.rttvar, state.rttvar_lo, state.rttvar_hi)
+                        compare_range("rto", fb.rto, state.rto_lo, state.rto_hi)
+
+                    def compare_time(name, seen, low, high):
+                        if not any((seen - t) & mask == 0 for t in range(low, high + 1)):
+                            errors.append(f"{name} {seen:#x} not in [{low & mask:#x}, "
+                                          f"{high & mask:#x}]")
+
+                    compare_time("last_prog", fb.last_prog, state.last_prog_lo, state.last_prog_hi)
+                    if state.arith_known:
+                        compare_time("last_dec", fb.last_dec, state.last_dec_lo, state.last_dec_hi)
+                # A word that the first pass initialised without a decision
+                # (busy 0) holds FB.path and times of that pass, which no port shows
+                if exact and tx.gen == fb.gen and state.valid and not tx.busy:
+                    for name in ("snd_nxt", "snd_max", "demand_sent"):
+                        compare("tx." + name, getattr(tx, name), state.snd_una)
+                    compare("tx.last_len", tx.last_len, 0)
+                    compare("tx.elig_frac", tx.elig_frac, 0)
+                    if state.tx_written:
+                        errors.append("tx.busy 0 after a decision of this generation")
+                elif exact and tx.gen == fb.gen and state.valid:
+                    compare("tx.snd_nxt", tx.snd_nxt, state.snd_nxt)
+                    compare("tx.snd_max", tx.snd_max, state.snd_max)
+                    compare("tx.demand_sent", tx.demand_sent, state.demand_sent)
+                    compare("tx.path", tx.path, state.tx_path if state.tx_written else state.path)
+                    if state.last_len:
+                        compare("tx.last_len", tx.last_len, state.last_len)
+                    if state.tx_last_send is not None and state.decisions:
+                        compare("tx.last_send", tx.last_send & mask, state.tx_last_send & mask)
+                    if state.elig_lo is not None and state.elig_lo == state.elig_hi:
+                        compare("tx.elig", tx.elig & mask, (state.elig_lo >> 24) & mask)
+                        compare("tx.elig_frac", tx.elig_frac, state.elig_lo & 0xFFFFFF)
+            return errors
+
+        errors = mismatches(state)
+        # A torn-down flow keeps the FB that its free events left, in any order the
+        # TEARDOWN took among them
+        if errors and any(not mismatches(other) for other in model.teardown_orders(flow)):
+            errors = []
         for text in errors:
             env.scoreboard.error(f"READ flow {flow}: {text}")
         return result
@@ -389,14 +445,25 @@ class Regs:
     async def check_counters(self, classes=range(8), reasons=None):
         env = self.env
         model = env.model
+        seen = {}
+        expected = {}
         for class_index in classes:
-            want = model.counters[class_index]
             for index, name in enumerate(("decisions", "bytes", "drops", "duplicates")):
-                seen = await self.read64(self.counter(class_index, index))
-                expected = getattr(want, name)
-                if seen != expected:
-                    env.scoreboard.error(f"class {class_index} counter {name} = {seen}, "
-                                         f"expected {expected}")
+                key = (class_index, name)
+                seen[key] = await self.read64(self.counter(class_index, index))
+                expected[key] = getattr(model.counters[class_index], name)
+        # An event that may apply on either side of a command of its flow moves
+        # drops and duplicates by what the other order gives.
+        allowed = [{key: expected[key] + change.get(key, 0) for key in seen}
+                   for change in order_sums(model.order_windows, class_drops)]
+        if seen not in allowed:
+            for key, value in seen.items():
+                if value != expected[key]:
+                    others = sorted({want[key] for want in allowed} - {expected[key]})
+                    also = f" (or {others} in another allowed order of a command and " \
+                           f"its events)" if others else ""
+                    env.scoreboard.error(f"class {key[0]} counter {key[1]} = {value}, "
+                                         f"expected {expected[key]}{also}")
         for reason in (reasons or []):
             seen = await self.read64(self.drop_counter(reason))
             expected = model.ingress_drops[reason]
