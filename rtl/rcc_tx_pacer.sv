@@ -771,8 +771,7 @@ module rcc_tx_pacer
   logic unused_now;
   assign unused_now = ^now_i[TimeW-1:StampW];
 
-  // A restart that finds the unlink queue full keeps its entry, which the
-  // testbench counts.
+  // A restart that finds the unlink queue full keeps its entry.
   logic unused_drop;
   assign unused_drop = unlink_drop;
 

@@ -88,6 +88,8 @@ module rcc_wheel_l0
   // place to tell an insert made after a restart from one the restart found
   localparam int unsigned PlacedW = 12;
   localparam int unsigned PlaceW = PlaceTimeW + PlacedW + ClassW + FlowW + 2;
+  localparam int unsigned UnlinkTags = 16;  // restarts in flight in the unlink engine
+  localparam int unsigned UnlinkTagW = $clog2(UnlinkTags);
 
   if (ReadDelay < 2) begin : g_latency_check
     $error("rcc_wheel_l0: the executors need a RAM latency of at least 2");
@@ -113,6 +115,7 @@ module rcc_wheel_l0
     logic [SlotW-1:0] slot;
     logic [FlowW-1:0] flow;
     logic [PlacedW-1:0] issued;
+    logic [UnlinkTagW-1:0] tag;
   } access_t;
 
   // Place of a listed flow: its slot's time and its predecessor in the list
@@ -167,6 +170,7 @@ module rcc_wheel_l0
   logic [L0Banks-1:0][ReadDelay-1:0][SlotW-1:0] ex_slot_q;
   logic [L0Banks-1:0][ReadDelay-1:0][FlowW-1:0] ex_flow_q;
   logic [L0Banks-1:0][ReadDelay-1:0] ex_remove_q;
+  logic [L0Banks-1:0][ReadDelay-1:0][UnlinkTagW-1:0] ex_tag_q;
   logic [L0Banks-1:0][ReadDelay-1:0][PlaceTimeW-1:0] ex_time_q;
   logic [L0Banks-1:0][ReadDelay-1:0][PlacedW-1:0] ex_now_q;
 
@@ -485,6 +489,7 @@ module rcc_wheel_l0
   logic [ClassW-1:0] unlink_cls;
   logic [SlotW-1:0] unlink_slot;
   logic [FlowW-1:0] unlink_flow;
+  logic [UnlinkTagW-1:0] unlink_tag;
 
   always_comb begin
     for (int b = 0; b < L0Banks; b++) begin
@@ -566,11 +571,15 @@ module rcc_wheel_l0
   logic [L0Banks-1:0][FlowW-1:0] place_flow;
   place_t [L0Banks-1:0] place_data;
   logic [L0Banks-1:0] placed;
-  logic unlink_prev_valid;
-  logic [FlowW-1:0] unlink_prev;
-  logic [FlowW-1:0] unlink_next;
-  logic [PlaceTimeW-1:0] unlink_time;
-  logic [PlacedW-1:0] unlink_placed_at;
+  logic [UnlinkTags-1:0] unlink_prev_valid;
+  logic [UnlinkTags-1:0][FlowW-1:0] unlink_prev;
+  logic [UnlinkTags-1:0][FlowW-1:0] unlink_next;
+  logic [UnlinkTags-1:0][PlaceTimeW-1:0] unlink_time;
+  logic [UnlinkTags-1:0][PlacedW-1:0] unlink_placed_at;
+  logic [L0Banks-1:0][UnlinkTagW-1:0] w_tag;
+  logic [L0Banks-1:0] w_prev_valid;
+  logic [L0Banks-1:0][FlowW-1:0] w_prev;
+  logic [L0Banks-1:0][FlowW-1:0] w_next;
 
   always_comb begin
     for (int b = 0; b < L0Banks; b++) begin
@@ -579,6 +588,10 @@ module rcc_wheel_l0
       w_slot[b] = ex_slot_q[b][ReadDelay-1];
       w_flow[b] = ex_flow_q[b][ReadDelay-1];
       w_remove[b] = ex_remove_q[b][ReadDelay-1];
+      w_tag[b] = ex_tag_q[b][ReadDelay-1];
+      w_prev_valid[b] = unlink_prev_valid[w_tag[b]];
+      w_prev[b] = unlink_prev[w_tag[b]];
+      w_next[b] = unlink_next[w_tag[b]];
       w_current[b] = ram_rdata[w_cls[b]][b];
       for (int j = HistDepth - 1; j >= 0; j--) begin
         if (hist_hit_q[b][j]) w_current[b] = hist_data_q[b][j];
@@ -607,25 +620,25 @@ module rcc_wheel_l0
         w_link_valid[b] = w_valid[b] && !w_current[b].empty;
         place_valid[b]  = w_valid[b];
       end else begin
-        w_unlink_ok[b] = !w_current[b].empty && (w_is_head[b] || unlink_prev_valid);
+        w_unlink_ok[b] = !w_current[b].empty && (w_is_head[b] || w_prev_valid[b]);
         if (w_unlink_ok[b]) begin
           if (w_is_head[b] && w_is_tail[b]) begin
             w_new[b].empty = 1'b1;
           end else if (w_is_head[b]) begin
-            w_new[b].head = unlink_next;
+            w_new[b].head = w_next[b];
           end else if (w_is_tail[b]) begin
-            w_new[b].tail = unlink_prev;
+            w_new[b].tail = w_prev[b];
           end else begin
             w_link_valid[b] = w_valid[b];
             w_link_relink[b] = 1'b1;
-            w_link_addr[b] = unlink_prev;
-            w_link_data[b] = unlink_next;
+            w_link_addr[b] = w_prev[b];
+            w_link_data[b] = w_next[b];
             place_valid[b] = w_valid[b];
-            place_flow[b] = unlink_next;
-            place_data[b].slot_time = unlink_time;
-            place_data[b].placed_at = unlink_placed_at;
+            place_flow[b] = w_next[b];
+            place_data[b].slot_time = unlink_time[w_tag[b]];
+            place_data[b].placed_at = unlink_placed_at[w_tag[b]];
             place_data[b].prev_valid = 1'b1;
-            place_data[b].prev = unlink_prev;
+            place_data[b].prev = w_prev[b];
           end
         end
       end
@@ -678,20 +691,18 @@ module rcc_wheel_l0
 
   // UNLINK
   logic unlink_taken;
-  logic unlink_done;
-  logic unlink_ok;
+  logic [L0Banks-1:0] unlink_done;
+  logic [L0Banks-1:0][UnlinkTagW-1:0] unlink_done_tag;
+  logic [L0Banks-1:0] unlink_ok;
   logic [L0Banks-1:0][PlaceW-1:0] place_wdata;
 
   always_comb begin
     unlink_taken = (unlink_load != '0);
-    unlink_done = 1'b0;
-    unlink_ok = 1'b0;
     for (int b = 0; b < L0Banks; b++) begin
       place_wdata[b] = place_data[b];
-      if (w_valid[b] && w_remove[b]) begin
-        unlink_done = 1'b1;
-        unlink_ok   = w_unlink_ok[b];
-      end
+      unlink_done[b] = w_valid[b] && w_remove[b];
+      unlink_done_tag[b] = w_tag[b];
+      unlink_ok[b] = w_unlink_ok[b];
     end
   end
 
@@ -702,7 +713,8 @@ module rcc_wheel_l0
       .PlaceTimeW(PlaceTimeW),
       .PlacedW   (PlacedW),
       .LagW      (LagW),
-      .Margin    (Margin)
+      .Margin    (Margin),
+      .Tags      (UnlinkTags)
   ) u_unlink (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -732,6 +744,7 @@ module rcc_wheel_l0
       .unlink_cls_o       (unlink_cls),
       .unlink_slot_o      (unlink_slot),
       .unlink_flow_o      (unlink_flow),
+      .unlink_tag_o       (unlink_tag),
       .unlink_taken_i     (unlink_taken),
       .unlink_prev_valid_o(unlink_prev_valid),
       .unlink_prev_o      (unlink_prev),
@@ -739,6 +752,7 @@ module rcc_wheel_l0
       .unlink_time_o      (unlink_time),
       .unlink_placed_at_o (unlink_placed_at),
       .unlink_done_i      (unlink_done),
+      .unlink_done_tag_i  (unlink_done_tag),
       .unlink_ok_i        (unlink_ok),
       .relist_valid_o     (relist_valid_o),
       .relist_flow_o      (relist_flow_o),
@@ -867,6 +881,7 @@ module rcc_wheel_l0
           acc_q[b][j].slot <= unlink_load[b] ? unlink_slot : head_slot[b];
           acc_q[b][j].flow <= unlink_load[b] ? unlink_flow : head_flow[b];
           acc_q[b][j].issued <= head_issued[b];
+          acc_q[b][j].tag <= unlink_tag;
         end else if (acc_perform[b] && (j + 1 < AccDepth)) begin
           acc_q[b][j] <= acc_q[b][(j+1)%AccDepth];
         end
@@ -875,6 +890,7 @@ module rcc_wheel_l0
       ex_slot_q[b][0] <= acc_head[b].slot;
       ex_flow_q[b][0] <= acc_head[b].flow;
       ex_remove_q[b][0] <= acc_head[b].remove;
+      ex_tag_q[b][0] <= acc_head[b].tag;
       ex_time_q[b][0] <= perform_time[b];
       ex_now_q[b][0] <= perform_now[b];
       empty_now_q[b][0] <= perform_now[b];
@@ -886,6 +902,7 @@ module rcc_wheel_l0
         ex_slot_q[b][j] <= ex_slot_q[b][j-1];
         ex_flow_q[b][j] <= ex_flow_q[b][j-1];
         ex_remove_q[b][j] <= ex_remove_q[b][j-1];
+        ex_tag_q[b][j] <= ex_tag_q[b][j-1];
         ex_time_q[b][j] <= ex_time_q[b][j-1];
         ex_now_q[b][j] <= ex_now_q[b][j-1];
         empty_now_q[b][j] <= empty_now_q[b][j-1];
@@ -1218,9 +1235,9 @@ module rcc_wheel_l0
     property unlink_found_p;
       @(posedge clk) disable iff (!rst_n)
         w_valid[b] && w_remove[b] |-> expect_found[w_flow[b]] && w_unlink_ok[b]
-            && (expect_head[w_flow[b]] || (unlink_prev_valid
-            && (unlink_prev == expect_prev[w_flow[b]])))
-            && ((w_current[b].tail == w_flow[b]) || (unlink_next == expect_next[w_flow[b]]));
+            && (expect_head[w_flow[b]] || (w_prev_valid[b]
+            && (w_prev[b] == expect_prev[w_flow[b]])))
+            && ((w_current[b].tail == w_flow[b]) || (w_next[b] == expect_next[w_flow[b]]));
     endproperty
     assert property (unlink_found_p)
     else $error("rcc_wheel_l0: bank %0d removal of flow %0d off its list", b, w_flow[b]);

@@ -23,7 +23,7 @@ module rcc_wheel_l0_place
     // Holds the writers while a bank has a backlog
     output logic hold_o,
 
-    // One read at a time from a bank with no buffered write
+    // One read at a time, from a bank with at most ReadLevel buffered writes
     input  logic             rd_valid_i,
     input  logic [FlowW-1:0] rd_flow_i,
     output logic             rd_ready_o,
@@ -42,6 +42,10 @@ module rcc_wheel_l0_place
   localparam int unsigned WritePtrW = $clog2(WriteDepth);
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned ReadDelay = RamLatency;
+  // A read goes ahead of the drain of its bank and takes the newest
+  // buffered write of its flow. It is refused while the bank holds more
+  // writes than this, so that reads never keep a backlog from draining.
+  localparam int unsigned ReadLevel = 1;
 
   function automatic logic [BankW-1:0] place_bank(logic [FlowW-1:0] flow);
     logic [BankW-1:0] fold;
@@ -56,8 +60,9 @@ module rcc_wheel_l0_place
   logic [Banks-1:0][WritePtrW-1:0] wbuf_front_q;
   logic [Banks-1:0][WritePtrW-1:0] wbuf_back_q;
   logic [Banks-1:0][WriteCountW-1:0] wbuf_count_q;
-  logic [Banks-1:0] clean_q;  // no buffered write
   logic [ReadDelay-1:0][BankW-1:0] read_bank_q;
+  logic [ReadDelay-1:0] forward_q;
+  logic [ReadDelay-1:0][Width-1:0] forward_data_q;
   logic hold_q;
 
   // RAMS
@@ -88,8 +93,25 @@ module rcc_wheel_l0_place
   logic [Banks-1:0][WriteCountW-1:0] added;
   logic [Ports-1:0][Banks-1:0][WritePtrW-1:0] write_entry;
 
+  logic forward;
+  logic [Width-1:0] forward_data;
+
   assign read_bank  = place_bank(rd_flow_i);
-  assign rd_ready_o = clean_q[read_bank];
+  assign rd_ready_o = (wbuf_count_q[read_bank] <= WriteCountW'(ReadLevel));
+
+  // Newest buffered write of the read flow
+  always_comb begin
+    forward = 1'b0;
+    forward_data = wbuf_data_q[read_bank][wbuf_front_q[read_bank]];
+    for (int o = 0; o < WriteDepth; o++) begin
+      logic [WritePtrW-1:0] entry;
+      entry = wbuf_front_q[read_bank] + WritePtrW'(o);
+      if ((o < 32'(wbuf_count_q[read_bank])) && (wbuf_flow_q[read_bank][entry] == rd_flow_i)) begin
+        forward = 1'b1;
+        forward_data = wbuf_data_q[read_bank][entry];
+      end
+    end
+  end
 
   // Writes of one cycle to one bank enter in port order.
   always_comb begin
@@ -103,12 +125,12 @@ module rcc_wheel_l0_place
     end
   end
 
-  // A bank drains one buffered write per cycle. A read finds it clean.
+  // A bank drains one buffered write per cycle in which it is not read.
   always_comb begin
     for (int k = 0; k < Banks; k++) begin
       logic reading;
-      reading = rd_valid_i && clean_q[k] && (read_bank == BankW'(k));
-      drain[k] = (wbuf_count_q[k] != '0);
+      reading = rd_valid_i && rd_ready_o && (read_bank == BankW'(k));
+      drain[k] = (wbuf_count_q[k] != '0) && !reading;
       ram_req[k] = drain[k] || reading || init_i;
       ram_we[k] = drain[k] || init_i;
       ram_addr[k] = init_i ? RowW'(init_row_i)
@@ -118,7 +140,8 @@ module rcc_wheel_l0_place
     end
   end
 
-  assign rd_data_o = ram_rdata[read_bank_q[ReadDelay-1]];
+  assign rd_data_o = forward_q[ReadDelay-1] ? forward_data_q[ReadDelay-1]
+                                             : ram_rdata[read_bank_q[ReadDelay-1]];
   assign hold_o = hold_q;
 
   // SEQUENTIAL STATE
@@ -127,7 +150,6 @@ module rcc_wheel_l0_place
       wbuf_front_q <= '0;
       wbuf_back_q <= '0;
       wbuf_count_q <= '0;
-      clean_q <= '1;
       hold_q <= 1'b0;
     end else begin
       logic hold;
@@ -136,9 +158,8 @@ module rcc_wheel_l0_place
         logic [WriteCountW-1:0] count;
         count = wbuf_count_q[k] + added[k] - WriteCountW'(drain[k]);
         if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
-        wbuf_back_q[k] <= wbuf_back_q[k] + WritePtrW'(added[k]);
+        wbuf_back_q[k]  <= wbuf_back_q[k] + WritePtrW'(added[k]);
         wbuf_count_q[k] <= count;
-        clean_q[k] <= (count == '0);
         if (count > WriteCountW'(HoldLevel)) hold = 1'b1;
       end
       hold_q <= hold;
@@ -147,7 +168,13 @@ module rcc_wheel_l0_place
 
   always_ff @(posedge clk) begin
     read_bank_q[0] <= read_bank;
-    for (int j = 1; j < ReadDelay; j++) read_bank_q[j] <= read_bank_q[j-1];
+    forward_q[0] <= forward;
+    forward_data_q[0] <= forward_data;
+    for (int j = 1; j < ReadDelay; j++) begin
+      read_bank_q[j] <= read_bank_q[j-1];
+      forward_q[j] <= forward_q[j-1];
+      forward_data_q[j] <= forward_data_q[j-1];
+    end
     for (int p = 0; p < Ports; p++) begin
       if (wr_valid_i[p]) begin
         wbuf_flow_q[write_bank[p]][write_entry[p][write_bank[p]]] <= wr_flow_i[p];
@@ -180,10 +207,10 @@ module rcc_wheel_l0_place
   assert property (init_quiet_p)
   else $error("rcc_wheel_l0_place: access while the store is cleared");
 
-  property read_clean_p;
+  property read_first_p;
     @(posedge clk) disable iff (!rst_n) rd_valid_i && rd_ready_o |-> !drain[read_bank];
   endproperty
-  assert property (read_clean_p)
+  assert property (read_first_p)
   else $error("rcc_wheel_l0_place: read of a bank that drains");
 
   // Two writes of one flow in a cycle would land in port order, which no

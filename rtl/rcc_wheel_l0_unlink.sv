@@ -1,4 +1,4 @@
-// Level-0 unlink engine: takes a restarted flow out of its slot list and lists it again.
+// Level-0 unlink engine: takes restarted flows out of their slot lists and lists them again.
 module rcc_wheel_l0_unlink
   import rcc_pkg::*;
 #(
@@ -8,7 +8,9 @@ module rcc_wheel_l0_unlink
     parameter int unsigned PlaceTimeW = Cfg.stamp_w,
     parameter int unsigned PlacedW = 12,
     parameter int unsigned LagW = $clog2(Cfg.l0_slots) + 2,
-    parameter int unsigned Margin = 32
+    parameter int unsigned Margin = 32,
+    parameter int unsigned Tags = 8,
+    parameter int unsigned TagW = $clog2(Tags)
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -47,17 +49,23 @@ module rcc_wheel_l0_unlink
 
     // Removal op for the executor of the slot's bank
     output logic                            unlink_valid_o,
+    output logic [                TagW-1:0] unlink_tag_o,
     output logic [              ClassW-1:0] unlink_cls_o,
     output logic [$clog2(Cfg.l0_slots)-1:0] unlink_slot_o,
     output logic [               FlowW-1:0] unlink_flow_o,
     input  logic                            unlink_taken_i,
-    output logic                            unlink_prev_valid_o,
-    output logic [               FlowW-1:0] unlink_prev_o,
-    output logic [               FlowW-1:0] unlink_next_o,
-    output logic [          PlaceTimeW-1:0] unlink_time_o,
-    output logic [             PlacedW-1:0] unlink_placed_at_o,
-    input  logic                            unlink_done_i,
-    input  logic                            unlink_ok_i,
+
+    // Neighbours and place of every removal in flight, by tag
+    output logic [Tags-1:0]                 unlink_prev_valid_o,
+    output logic [Tags-1:0][     FlowW-1:0] unlink_prev_o,
+    output logic [Tags-1:0][     FlowW-1:0] unlink_next_o,
+    output logic [Tags-1:0][PlaceTimeW-1:0] unlink_time_o,
+    output logic [Tags-1:0][   PlacedW-1:0] unlink_placed_at_o,
+
+    // Removals performed, at most one per executor and cycle
+    input logic [Cfg.l0_banks-1:0]           unlink_done_i,
+    input logic [Cfg.l0_banks-1:0][TagW-1:0] unlink_done_tag_i,
+    input logic [Cfg.l0_banks-1:0]           unlink_ok_i,
 
     // The flow listed again, due now
     output logic              relist_valid_o,
@@ -74,20 +82,26 @@ module rcc_wheel_l0_unlink
   // its entry, which can only happen with the time RAM queues far beyond
   // their usual fill.
   localparam int unsigned AgeLimit = 1024;
-  localparam int unsigned ReqDepth = 8;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned TagCountW = $clog2(Tags + 1);
   localparam int unsigned ReadDelay = RamLatency;
-  // An insert handed to level 0 reaches its bank queue within this many
-  // cycles, so a fence taken that late covers every insert made before the
-  // restart's request.
-  localparam int unsigned SettleCycles = 4;
+  // An insert handed to level 0 reaches its bank queue within 4 cycles. A
+  // queued restart takes its fence this many cycles after it is queued or
+  // merged, so the fence covers every insert made before the restart.
+  localparam int unsigned SettleCycles = 5;
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
   localparam int unsigned TicketW = 8;
-  // The flow is listed again within a few cycles of the check, and level-0
-  // room shrinks by at most one per cycle, so this much room keeps the
-  // relist inside the span.
+  // A flow is taken out only while its class has this much level-0 room,
+  // and its relist waits while the room is 1 or less.
   localparam int unsigned RelistRoom = 16;
   localparam int unsigned PlaceRows = Cfg.num_flows / 8;
   localparam int unsigned InitW = $clog2(PlaceRows);
+
+  if (Tags != (1 << TagW)) begin : g_tags_check
+    $error("rcc_wheel_l0_unlink: Tags must be a power of two");
+  end
 
   typedef struct packed {
     logic placed;
@@ -98,19 +112,6 @@ module rcc_wheel_l0_unlink
     logic [FlowW-1:0] prev;
   } place_t;
 
-  typedef enum logic [2:0] {
-    StIdle,
-    StSettle,
-    StFence,
-    StRead,
-    StCheck,
-    StInject,
-    StExec,
-    StRelist
-  } state_e;
-
-  // REQUEST QUEUE
-  // A restart that finds the queue full keeps its entry.
   typedef struct packed {
     logic [FlowW-1:0] flow;
     logic [ClassW-1:0] cls;
@@ -118,36 +119,122 @@ module rcc_wheel_l0_unlink
     logic old;
   } req_t;
 
-  req_t req_in;
-  req_t req_head;
-  logic req_empty;
-  logic req_full;
-  logic req_pop;
-  logic [$clog2(ReqDepth+1)-1:0] req_count;
+  // TICKETS
+  logic [L0Banks-1:0][TicketW-1:0] entered_q;
+  logic [L0Banks-1:0][TicketW-1:0] placed_q;
 
-  assign req_in.flow = req_flow_i;
-  assign req_in.cls = req_cls_i;
-  assign req_in.restart_at = PlacedW'(cursor_i[0] + PlaceTimeW'(lag_i[0])) - PlacedW'(req_age_i);
-  assign req_in.old = (32'(req_age_i) >= AgeLimit);
-  assign req_drop_o = req_valid_i && req_full;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_q <= '0;
+      placed_q  <= '0;
+    end else begin
+      for (int b = 0; b < L0Banks; b++) begin
+        entered_q[b] <= entered_q[b] + TicketW'(entered_i[b]);
+        placed_q[b]  <= placed_q[b] + TicketW'(placed_i[b]);
+      end
+    end
+  end
 
-  rcc_fifo #(
-      .T    (req_t),
-      .Depth(ReqDepth)
-  ) u_request_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (req_valid_i && !req_full),
-      .data_i (req_in),
-      .pop_i  (req_pop),
-      .data_o (req_head),
-      .empty_o(req_empty),
-      .full_o (req_full),
-      .count_o(req_count)
-  );
+  // INTAKE
+  logic in_valid_q;
+  req_t in_req_q;
 
-  logic unused_count;
-  assign unused_count = ^req_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_valid_q <= 1'b0;
+    else in_valid_q <= req_valid_i;
+  end
+
+  always_ff @(posedge clk) begin
+    in_req_q.flow <= req_flow_i;
+    in_req_q.cls <= req_cls_i;
+    in_req_q.restart_at <= PlacedW'(cursor_i[0] + PlaceTimeW'(lag_i[0])) - PlacedW'(req_age_i);
+    in_req_q.old <= (32'(req_age_i) >= AgeLimit);
+  end
+
+  // REQUEST QUEUE
+  // One live entry per flow. A restart of a queued flow replaces that
+  // entry's restart time and takes a new fence, because a place read for the
+  // later restart serves the earlier one too. Entries die when their flow
+  // is listed again, and dead entries leave from the head.
+  logic [QueueDepth-1:0] q_live_q;
+  req_t [QueueDepth-1:0] q_req_q;
+  logic [QueueDepth-1:0][SettleW-1:0] q_settle_q;
+  logic [QueueDepth-1:0][L0Banks-1:0][TicketW-1:0] q_fence_q;
+  logic [QueuePtrW-1:0] q_head_q;
+  logic [QueuePtrW-1:0] q_tail_q;
+  logic [QueueCountW-1:0] q_count_q;
+
+  logic relist_fire;
+  logic q_pop;
+  logic q_push;
+  logic in_kill;
+  logic [QueueDepth-1:0] in_match;
+  logic [QueueDepth-1:0] q_kill;
+  req_t head;
+  logic head_live;
+  logic head_fenced;
+
+  assign head = q_req_q[q_head_q];
+  assign head_live = (q_count_q != '0) && q_live_q[q_head_q];
+
+  always_comb begin
+    in_kill = relist_fire && (relist_flow_o == in_req_q.flow);
+    for (int i = 0; i < QueueDepth; i++) begin
+      in_match[i] = q_live_q[i] && (q_req_q[i].flow == in_req_q.flow)
+          && !(q_pop && (QueuePtrW'(i) == q_head_q));
+      q_kill[i] = relist_fire && q_live_q[i] && (q_req_q[i].flow == relist_flow_o);
+    end
+    q_push = in_valid_q && !in_kill && (in_match == '0) && (q_count_q != QueueCountW'(QueueDepth));
+    req_drop_o = in_valid_q && !in_kill && (in_match == '0)
+        && (q_count_q == QueueCountW'(QueueDepth));
+  end
+
+  always_comb begin
+    head_fenced = 1'b1;
+    for (int b = 0; b < L0Banks; b++) begin
+      logic [TicketW-1:0] owed;
+      owed = q_fence_q[q_head_q][b] - placed_q[b];
+      if (owed[TicketW-1] == 1'b0 && owed != '0) head_fenced = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_live_q   <= '0;
+      q_settle_q <= '0;
+      q_head_q   <= '0;
+      q_tail_q   <= '0;
+      q_count_q  <= '0;
+    end else begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (q_settle_q[i] != '0) q_settle_q[i] <= q_settle_q[i] - 1'b1;
+        if (in_valid_q && !in_kill && in_match[i]) q_settle_q[i] <= SettleW'(SettleCycles);
+        if (q_kill[i]) q_live_q[i] <= 1'b0;
+      end
+      if (q_pop) begin
+        q_live_q[q_head_q] <= 1'b0;
+        q_head_q <= q_head_q + 1'b1;
+      end
+      if (q_push) begin
+        q_live_q[q_tail_q] <= 1'b1;
+        q_settle_q[q_tail_q] <= SettleW'(SettleCycles);
+        q_tail_q <= q_tail_q + 1'b1;
+      end
+      q_count_q <= q_count_q + QueueCountW'(q_push) - QueueCountW'(q_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (q_settle_q[i] == SettleW'(1)) q_fence_q[i] <= entered_q;
+      if (in_valid_q && !in_kill && in_match[i]) begin
+        q_req_q[i].cls <= in_req_q.cls;
+        q_req_q[i].restart_at <= in_req_q.restart_at;
+        q_req_q[i].old <= in_req_q.old;
+      end
+    end
+    if (q_push) q_req_q[q_tail_q] <= in_req_q;
+  end
 
   // PLACE STORE
   // Every record is written not placed after reset, before the pacer takes
@@ -174,7 +261,7 @@ module rcc_wheel_l0_unlink
       .wr_data_i (place_wr_data_i),
       .hold_o    (place_hold_o),
       .rd_valid_i(rd_valid),
-      .rd_flow_i (req_head.flow),
+      .rd_flow_i (head.flow),
       .rd_ready_o(rd_ready),
       .rd_data_o (rd_data)
   );
@@ -191,172 +278,286 @@ module rcc_wheel_l0_unlink
 
   assign init_done_o = init_done_q;
 
-  // ENGINE
-  state_e state_q;
-  logic [SettleW-1:0] settle_q;
-  logic [L0Banks-1:0][TicketW-1:0] entered_q;
-  logic [L0Banks-1:0][TicketW-1:0] placed_q;
-  logic [L0Banks-1:0][TicketW-1:0] fence_q;
-  logic fenced;
-  logic place_asked_q;
-  logic link_asked_q;
+  // TRACKER
+  // Restarts whose reads are issued, in order. Pointers follow each other
+  // around the ring: retire, inject, check, probe, allocate.
+  logic [Tags-1:0] tr_valid_q;
+  logic [Tags-1:0][FlowW-1:0] tr_flow_q;
+  logic [Tags-1:0][ClassW-1:0] tr_cls_q;
+  logic [Tags-1:0][PlacedW-1:0] tr_restart_at_q;
+  logic [Tags-1:0] tr_old_q;
+  place_t [Tags-1:0] tr_place_q;
+  logic [Tags-1:0][FlowW-1:0] tr_next_q;
+  logic [Tags-1:0] tr_prev_fixed_q;  // a place write of the flow came after the read
+  logic [Tags-1:0] tr_next_fixed_q;  // a link write of the flow came after the read
+  logic [Tags-1:0] tr_place_in_q;
+  logic [Tags-1:0] tr_link_in_q;
+  logic [Tags-1:0] tr_probed_q;
+  logic [Tags-1:0] tr_checked_q;
+  logic [Tags-1:0] tr_far_q;
+  logic [Tags-1:0] tr_passed_q;  // injected, or skipped as near
+  logic [Tags-1:0] tr_done_q;
+  logic [Tags-1:0] tr_ok_q;
+  logic [TagW-1:0] alloc_q;
+  logic [TagW-1:0] probe_q;
+  logic [TagW-1:0] check_q;
+  logic [TagW-1:0] inject_q;
+  logic [TagW-1:0] retire_q;
+  logic [TagCountW-1:0] tr_count_q;
   logic [ReadDelay-1:0] place_pipe_q;
+  logic [ReadDelay-1:0][TagW-1:0] place_tag_q;
   logic [ReadDelay-1:0] link_pipe_q;
-  logic place_in_q;
-  logic link_in_q;
-  logic snooped_q;
-  logic [FlowW-1:0] next_q;
-  place_t place_q;
-  logic snoop_hit;
-  logic [FlowW-1:0] snoop_data;
-  logic [PlaceTimeW-1:0] now_of_cls;
-  logic [PlaceTimeW-1:0] ahead;
-  logic far_ahead;
-  logic [PlacedW-1:0] placed_since;
+  logic [ReadDelay-1:0][TagW-1:0] link_tag_q;
+
+  // Same-flow restarts in flight. A restart at the queue head waits while
+  // an earlier one of its flow is not yet checked. It is dropped when the
+  // earlier one will list the flow again, because that comes after it.
+  logic [Tags-1:0] same_flow;
+  logic head_waits;
+  logic head_covered;
+  logic tr_full;
+  logic alloc;
 
   always_comb begin
-    fenced = 1'b1;
-    for (int b = 0; b < L0Banks; b++) begin
-      logic [TicketW-1:0] owed;
-      owed = fence_q[b] - placed_q[b];
-      if (owed[TicketW-1] == 1'b0 && owed != '0) fenced = 1'b0;
+    for (int t = 0; t < Tags; t++) begin
+      same_flow[t] = tr_valid_q[t] && (tr_flow_q[t] == head.flow);
     end
+    head_waits   = 1'b0;
+    head_covered = 1'b0;
+    for (int t = 0; t < Tags; t++) begin
+      if (same_flow[t] && !tr_checked_q[t]) head_waits = 1'b1;
+      if (same_flow[t] && tr_checked_q[t] && tr_far_q[t] && !(tr_done_q[t] && !tr_ok_q[t])) begin
+        head_covered = 1'b1;
+      end
+    end
+    tr_full = (tr_count_q == TagCountW'(Tags));
+    rd_valid = head_live && (q_settle_q[q_head_q] == '0) && head_fenced && !head_waits
+        && !head_covered && !tr_full;
+    alloc = rd_valid && rd_ready;
+    q_pop = (q_count_q != '0) && (!q_live_q[q_head_q] || alloc || head_covered);
   end
 
-  // Link writes to the flow from the probe on; the later port wins.
+  // Snoops of the writes to each tracked flow's place and link. The write
+  // of a cycle in which the read issues is not in the RAM yet.
+  logic [Tags-1:0] place_hit;
+  logic [Tags-1:0] prev_valid_hit;
+  logic [Tags-1:0][FlowW-1:0] prev_hit;
+  logic [Tags-1:0] link_hit;
+  logic [Tags-1:0][FlowW-1:0] next_hit;
+  place_t [L0Banks-1:0] place_wr;
+
+  assign place_wr = place_wr_data_i;
+
   always_comb begin
-    snoop_hit  = 1'b0;
-    snoop_data = link_wr_data_i[0];
-    for (int p = 0; p < 2; p++) begin
-      if (link_wr_valid_i[p] && (link_wr_addr_i[p] == req_head.flow)) begin
-        snoop_hit  = 1'b1;
-        snoop_data = link_wr_data_i[p];
+    for (int t = 0; t < Tags; t++) begin
+      logic [FlowW-1:0] flow;
+      logic active;
+      logic allocating;
+      allocating = alloc && (alloc_q == TagW'(t));
+      flow = allocating ? head.flow : tr_flow_q[t];
+      active = tr_valid_q[t] || allocating;
+      place_hit[t] = 1'b0;
+      prev_valid_hit[t] = 1'b0;
+      prev_hit[t] = '0;
+      for (int p = 0; p < L0Banks; p++) begin
+        if (active && place_wr_valid_i[p] && (place_wr_flow_i[p] == flow)) begin
+          place_hit[t] = 1'b1;
+          prev_valid_hit[t] = place_wr[p].prev_valid;
+          prev_hit[t] = place_wr[p].prev;
+        end
+      end
+      link_hit[t] = 1'b0;
+      next_hit[t] = link_wr_data_i[0];
+      for (int p = 0; p < 2; p++) begin
+        if (active && link_wr_valid_i[p] && (link_wr_addr_i[p] == flow)) begin
+          link_hit[t] = 1'b1;
+          next_hit[t] = link_wr_data_i[p];
+        end
       end
     end
   end
 
-  // The flow is unlinked only when its slot lies more than Margin cycles
-  // after now. A nearer flow is released in time anyway: from Margin cycles
-  // ahead it leaves at most Margin + 3 cycles after the check, which the
-  // service bound's L of 64 covers (see Service bound).
-  assign now_of_cls = cursor_i[place_q.cls] + PlaceTimeW'(lag_i[place_q.cls]);
-  assign ahead = place_q.slot_time - now_of_cls;
+  // Probes, in order
+  logic probe_fire;
+
+  assign probe_valid_o = tr_valid_q[probe_q] && !tr_probed_q[probe_q];
+  assign probe_flow_o = tr_flow_q[probe_q];
+  assign probe_fire = probe_valid_o && probe_grant_i;
+
+  // Check, in order: the flow is unlinked only when its slot lies more than
+  // Margin cycles after now. A nearer flow is released in time anyway: from
+  // Margin cycles ahead it leaves at most Margin + 3 cycles after the check,
+  // which the service bound's L of 64 covers (see Service bound).
+  logic check_fire;
+  logic check_far;
+
+  logic [PlaceTimeW-1:0] check_slot_time;
+  logic [ClassW-1:0] check_cls;
+  logic [PlaceTimeW-1:0] check_now;
+  logic [PlaceTimeW-1:0] check_ahead;
+  logic [PlacedW-1:0] check_since;
+
+  assign check_slot_time = tr_place_q[check_q].slot_time;
+  assign check_cls = tr_place_q[check_q].cls;
+  assign check_now = cursor_i[check_cls] + PlaceTimeW'(lag_i[check_cls]);
+  assign check_ahead = check_slot_time - check_now;
   // An insert handed over after the restart belongs to a pass that read the
   // new interval, or to a flow listed again already, so it stays.
-  assign placed_since = place_q.placed_at - req_head.restart_at;
-  assign far_ahead = place_q.placed && !ahead[PlaceTimeW-1]
-      && !req_head.old && (placed_since[PlacedW-1] || (placed_since == '0))
-      && (ahead > PlaceTimeW'(Margin))
-      && (room_i[req_head.cls] >= DelayW'(RelistRoom));
+  assign check_since = tr_place_q[check_q].placed_at - tr_restart_at_q[check_q];
+  assign check_fire = tr_valid_q[check_q] && tr_place_in_q[check_q] && tr_link_in_q[check_q]
+      && !tr_checked_q[check_q];
+  assign check_far = tr_place_q[check_q].placed && !check_ahead[PlaceTimeW-1]
+      && !tr_old_q[check_q] && (check_since[PlacedW-1] || (check_since == '0))
+      && (check_ahead > PlaceTimeW'(Margin)) && (room_i[tr_cls_q[check_q]] >= DelayW'(RelistRoom));
 
-  assign rd_valid = (state_q == StRead) && !place_asked_q;
-  assign probe_valid_o = (state_q == StRead) && !link_asked_q;
-  assign probe_flow_o = req_head.flow;
+  // Inject, in order
+  logic inject_skip;
 
-  assign unlink_valid_o = (state_q == StInject);
-  assign unlink_cls_o = place_q.cls;
-  assign unlink_slot_o = place_q.slot_time[SlotW-1:0];
-  assign unlink_flow_o = req_head.flow;
-  assign unlink_prev_valid_o = place_q.prev_valid;
-  assign unlink_prev_o = place_q.prev;
-  assign unlink_next_o = next_q;
-  assign unlink_time_o = place_q.slot_time;
-  assign unlink_placed_at_o = place_q.placed_at;
-
-  assign relist_valid_o = (state_q == StRelist);
-  assign relist_flow_o = req_head.flow;
-  assign relist_cls_o = req_head.cls;
+  assign unlink_valid_o = tr_valid_q[inject_q] && tr_checked_q[inject_q] && tr_far_q[inject_q]
+      && !tr_passed_q[inject_q];
+  assign inject_skip = tr_valid_q[inject_q] && tr_checked_q[inject_q] && !tr_far_q[inject_q]
+      && !tr_passed_q[inject_q];
+  assign unlink_tag_o = inject_q;
+  assign unlink_cls_o = tr_place_q[inject_q].cls;
+  assign unlink_slot_o = tr_place_q[inject_q].slot_time[SlotW-1:0];
+  assign unlink_flow_o = tr_flow_q[inject_q];
 
   always_comb begin
-    req_pop = 1'b0;
-    unique case (state_q)
-      StCheck:  req_pop = !far_ahead;
-      StExec:   req_pop = unlink_done_i && !unlink_ok_i;
-      StRelist: req_pop = relist_ready_i;
-      default:  req_pop = 1'b0;
-    endcase
+    for (int t = 0; t < Tags; t++) begin
+      unlink_prev_valid_o[t] = tr_place_q[t].prev_valid;
+      unlink_prev_o[t] = tr_place_q[t].prev;
+      unlink_next_o[t] = tr_next_q[t];
+      unlink_time_o[t] = tr_place_q[t].slot_time;
+      unlink_placed_at_o[t] = tr_place_q[t].placed_at;
+    end
   end
+
+  // Retire, in order. The relist waits for level-0 room, so that it never
+  // goes beyond the span.
+  logic retire_free;
+  logic retire_settled;
+
+  assign retire_settled = tr_valid_q[retire_q] && tr_checked_q[retire_q] && tr_passed_q[retire_q];
+  assign relist_valid_o = retire_settled && tr_far_q[retire_q] && tr_done_q[retire_q]
+      && tr_ok_q[retire_q] && (room_i[tr_cls_q[retire_q]] > DelayW'(1));
+  assign relist_flow_o = tr_flow_q[retire_q];
+  assign relist_cls_o = tr_cls_q[retire_q];
+  assign relist_fire = relist_valid_o && relist_ready_i;
+  assign retire_free = relist_fire || (retire_settled
+      && (!tr_far_q[retire_q] || (tr_done_q[retire_q] && !tr_ok_q[retire_q])));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= StIdle;
-      settle_q <= '0;
-      entered_q <= '0;
-      placed_q <= '0;
-      place_asked_q <= 1'b0;
-      link_asked_q <= 1'b0;
+      tr_valid_q <= '0;
+      tr_place_in_q <= '0;
+      tr_link_in_q <= '0;
+      tr_probed_q <= '0;
+      tr_checked_q <= '0;
+      tr_far_q <= '0;
+      tr_passed_q <= '0;
+      tr_done_q <= '0;
+      tr_ok_q <= '0;
+      tr_prev_fixed_q <= '0;
+      tr_next_fixed_q <= '0;
+      alloc_q <= '0;
+      probe_q <= '0;
+      check_q <= '0;
+      inject_q <= '0;
+      retire_q <= '0;
+      tr_count_q <= '0;
       place_pipe_q <= '0;
       link_pipe_q <= '0;
-      place_in_q <= 1'b0;
-      link_in_q <= 1'b0;
-      snooped_q <= 1'b0;
     end else begin
-      for (int b = 0; b < L0Banks; b++) begin
-        entered_q[b] <= entered_q[b] + TicketW'(entered_i[b]);
-        placed_q[b]  <= placed_q[b] + TicketW'(placed_i[b]);
-      end
-      place_pipe_q <= {place_pipe_q[ReadDelay-2:0], rd_valid && rd_ready};
-      link_pipe_q  <= {link_pipe_q[ReadDelay-2:0], probe_valid_o && probe_grant_i};
-      if (place_pipe_q[ReadDelay-1]) place_in_q <= 1'b1;
-      if (link_pipe_q[ReadDelay-1]) link_in_q <= 1'b1;
-      if (probe_valid_o && probe_grant_i) begin
-        snooped_q <= snoop_hit;
-      end else if (snoop_hit) begin
-        snooped_q <= 1'b1;
-      end
+      place_pipe_q <= {place_pipe_q[ReadDelay-2:0], alloc};
+      link_pipe_q  <= {link_pipe_q[ReadDelay-2:0], probe_fire};
+      tr_count_q   <= tr_count_q + TagCountW'(alloc) - TagCountW'(retire_free);
 
-      unique case (state_q)
-        StIdle: begin
-          if (!req_empty) begin
-            state_q  <= StSettle;
-            settle_q <= SettleW'(SettleCycles);
-          end
+      if (alloc) begin
+        tr_valid_q[alloc_q] <= 1'b1;
+        tr_place_in_q[alloc_q] <= 1'b0;
+        tr_link_in_q[alloc_q] <= 1'b0;
+        tr_probed_q[alloc_q] <= 1'b0;
+        tr_checked_q[alloc_q] <= 1'b0;
+        tr_far_q[alloc_q] <= 1'b0;
+        tr_passed_q[alloc_q] <= 1'b0;
+        tr_done_q[alloc_q] <= 1'b0;
+        tr_ok_q[alloc_q] <= 1'b0;
+        tr_prev_fixed_q[alloc_q] <= 1'b0;
+        tr_next_fixed_q[alloc_q] <= 1'b0;
+        alloc_q <= alloc_q + 1'b1;
+      end
+      if (probe_fire) begin
+        tr_probed_q[probe_q] <= 1'b1;
+        probe_q <= probe_q + 1'b1;
+      end
+      if (place_pipe_q[ReadDelay-1]) tr_place_in_q[place_tag_q[ReadDelay-1]] <= 1'b1;
+      if (link_pipe_q[ReadDelay-1]) tr_link_in_q[link_tag_q[ReadDelay-1]] <= 1'b1;
+      for (int t = 0; t < Tags; t++) begin
+        if (place_hit[t]) tr_prev_fixed_q[t] <= 1'b1;
+        if (link_hit[t]) tr_next_fixed_q[t] <= 1'b1;
+      end
+      if (check_fire) begin
+        tr_checked_q[check_q] <= 1'b1;
+        tr_far_q[check_q] <= check_far;
+        check_q <= check_q + 1'b1;
+      end
+      if ((unlink_valid_o && unlink_taken_i) || inject_skip) begin
+        tr_passed_q[inject_q] <= 1'b1;
+        inject_q <= inject_q + 1'b1;
+      end
+      for (int b = 0; b < L0Banks; b++) begin
+        if (unlink_done_i[b]) begin
+          tr_done_q[unlink_done_tag_i[b]] <= 1'b1;
+          tr_ok_q[unlink_done_tag_i[b]]   <= unlink_ok_i[b];
         end
-        StSettle: begin
-          settle_q <= settle_q - 1'b1;
-          if (settle_q == SettleW'(1)) state_q <= StFence;
-        end
-        StFence: begin
-          if (fenced) begin
-            state_q <= StRead;
-            place_asked_q <= 1'b0;
-            link_asked_q <= 1'b0;
-            place_in_q <= 1'b0;
-            link_in_q <= 1'b0;
-          end
-        end
-        StRead: begin
-          if (rd_valid && rd_ready) place_asked_q <= 1'b1;
-          if (probe_valid_o && probe_grant_i) link_asked_q <= 1'b1;
-          if (place_in_q && link_in_q) state_q <= StCheck;
-        end
-        StCheck:  state_q <= far_ahead ? StInject : StIdle;
-        StInject: if (unlink_taken_i) state_q <= StExec;
-        StExec:   if (unlink_done_i) state_q <= unlink_ok_i ? StRelist : StIdle;
-        StRelist: if (relist_ready_i) state_q <= StIdle;
-        default:  state_q <= StIdle;
-      endcase
+      end
+      if (retire_free) begin
+        tr_valid_q[retire_q] <= 1'b0;
+        retire_q <= retire_q + 1'b1;
+      end
     end
   end
 
+  // Tracked fields. A snoop that meets the read's return wins over the read.
   always_ff @(posedge clk) begin
-    if ((state_q == StSettle) && (settle_q == SettleW'(1))) fence_q <= entered_q;
-    if (place_pipe_q[ReadDelay-1]) place_q <= rd_data;
-    if (link_pipe_q[ReadDelay-1]) begin
-      next_q <= (snoop_hit || snooped_q) ? (snoop_hit ? snoop_data : next_q) : probe_data_i;
-    end else if (snoop_hit && (link_asked_q || (probe_valid_o && probe_grant_i))) begin
-      next_q <= snoop_data;
+    place_tag_q[0] <= alloc_q;
+    link_tag_q[0]  <= probe_q;
+    for (int j = 1; j < ReadDelay; j++) begin
+      place_tag_q[j] <= place_tag_q[j-1];
+      link_tag_q[j]  <= link_tag_q[j-1];
+    end
+    if (alloc) begin
+      tr_flow_q[alloc_q] <= head.flow;
+      tr_cls_q[alloc_q] <= head.cls;
+      tr_restart_at_q[alloc_q] <= head.restart_at;
+      tr_old_q[alloc_q] <= head.old;
+    end
+    if (place_pipe_q[ReadDelay-1]) begin
+      logic [TagW-1:0] t;
+      t = place_tag_q[ReadDelay-1];
+      tr_place_q[t].placed <= rd_data.placed;
+      tr_place_q[t].slot_time <= rd_data.slot_time;
+      tr_place_q[t].placed_at <= rd_data.placed_at;
+      tr_place_q[t].cls <= rd_data.cls;
+      if (!tr_prev_fixed_q[t]) begin
+        tr_place_q[t].prev_valid <= rd_data.prev_valid;
+        tr_place_q[t].prev <= rd_data.prev;
+      end
+    end
+    if (link_pipe_q[ReadDelay-1] && !tr_next_fixed_q[link_tag_q[ReadDelay-1]]) begin
+      tr_next_q[link_tag_q[ReadDelay-1]] <= probe_data_i;
+    end
+    for (int t = 0; t < Tags; t++) begin
+      if (place_hit[t]) begin
+        tr_place_q[t].prev_valid <= prev_valid_hit[t];
+        tr_place_q[t].prev <= prev_hit[t];
+      end
+      if (link_hit[t]) tr_next_q[t] <= next_hit[t];
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  property relist_room_p;
-    @(posedge clk) disable iff (!rst_n) relist_valid_o |-> (room_i[relist_cls_o] > DelayW'(1));
-  endproperty
-  assert property (relist_room_p)
-  else $error("rcc_wheel_l0_unlink: relist of flow %0d without level-0 room", relist_flow_o);
-
   property no_request_in_init_p;
     @(posedge clk) disable iff (!rst_n) !init_done_q |-> !req_valid_i;
   endproperty
@@ -365,18 +566,92 @@ module rcc_wheel_l0_unlink
 
   // An unlinked flow lies well ahead of its class's cursor, so its slot
   // cannot expire under the removal.
+  logic [PlaceTimeW-1:0] inject_ahead;
+  assign inject_ahead = tr_place_q[inject_q].slot_time
+      - (cursor_i[unlink_cls_o] + PlaceTimeW'(lag_i[unlink_cls_o]));
+
   property inject_ahead_p;
     @(posedge clk) disable iff (!rst_n)
-      unlink_valid_o |-> (ahead > PlaceTimeW'(Margin / 2)) && !ahead[PlaceTimeW-1];
+      unlink_valid_o |-> (inject_ahead > PlaceTimeW'(Margin / 2)) && !inject_ahead[PlaceTimeW-1];
   endproperty
   assert property (inject_ahead_p)
   else $error("rcc_wheel_l0_unlink: flow %0d came near its slot before the removal", unlink_flow_o);
 
-  property settle_count_p;
-    @(posedge clk) disable iff (!rst_n) (state_q == StSettle) |-> (settle_q != '0);
+  property queue_count_p;
+    @(posedge clk) disable iff (!rst_n)
+      (32'(q_count_q) <= QueueDepth)
+      && (q_tail_q == QueuePtrW'(q_head_q + QueuePtrW'(q_count_q)));
   endproperty
-  assert property (settle_count_p)
-  else $error("rcc_wheel_l0_unlink: settle count ran out");
+  assert property (queue_count_p)
+  else $error("rcc_wheel_l0_unlink: request queue count off its pointers");
+
+  property tracker_count_p;
+    @(posedge clk) disable iff (!rst_n)
+      (32'(tr_count_q) <= Tags) && (alloc_q == TagW'(retire_q + TagW'(tr_count_q)))
+      && ($countones(
+        tr_valid_q
+    ) == 32'(tr_count_q));
+  endproperty
+  assert property (tracker_count_p)
+  else $error("rcc_wheel_l0_unlink: tracker count off its pointers");
+
+  property place_return_p;
+    @(posedge clk) disable iff (!rst_n)
+      place_pipe_q[ReadDelay-1] |-> tr_valid_q[place_tag_q[ReadDelay-1]]
+          && !tr_place_in_q[place_tag_q[ReadDelay-1]];
+  endproperty
+  assert property (place_return_p)
+  else $error("rcc_wheel_l0_unlink: place read returned to a free tag");
+
+  property link_return_p;
+    @(posedge clk) disable iff (!rst_n)
+      link_pipe_q[ReadDelay-1] |-> tr_valid_q[link_tag_q[ReadDelay-1]]
+          && !tr_link_in_q[link_tag_q[ReadDelay-1]];
+  endproperty
+  assert property (link_return_p)
+  else $error("rcc_wheel_l0_unlink: link read returned to a free tag");
+
+  for (genvar b = 0; b < L0Banks; b++) begin : g_done_checks
+    property done_injected_p;
+      @(posedge clk) disable iff (!rst_n)
+        unlink_done_i[b] |-> tr_valid_q[unlink_done_tag_i[b]] && tr_passed_q[unlink_done_tag_i[b]]
+            && tr_far_q[unlink_done_tag_i[b]] && !tr_done_q[unlink_done_tag_i[b]];
+    endproperty
+    assert property (done_injected_p)
+    else
+      $error("rcc_wheel_l0_unlink: removal done for tag %0d not in flight", unlink_done_tag_i[b]);
+
+    property done_ok_p;
+      @(posedge clk) disable iff (!rst_n) unlink_done_i[b] |-> unlink_ok_i[b];
+    endproperty
+    assert property (done_ok_p)
+    else
+      $error("rcc_wheel_l0_unlink: removal of tag %0d did not find its flow", unlink_done_tag_i[b]);
+  end
+
+  // One live request per flow, and one removal per flow in flight
+  for (genvar i = 0; i < QueueDepth; i++) begin : g_queue_checks
+    for (genvar k = i + 1; k < QueueDepth; k++) begin : g_pair
+      property queue_once_p;
+        @(posedge clk) disable iff (!rst_n)
+          q_live_q[i] && q_live_q[k] |-> (q_req_q[i].flow != q_req_q[k].flow);
+      endproperty
+      assert property (queue_once_p)
+      else $error("rcc_wheel_l0_unlink: flow %0d queued twice", q_req_q[i].flow);
+    end
+  end
+
+  for (genvar i = 0; i < Tags; i++) begin : g_tracker_checks
+    for (genvar k = i + 1; k < Tags; k++) begin : g_pair
+      property removal_once_p;
+        @(posedge clk) disable iff (!rst_n)
+          tr_valid_q[i] && tr_valid_q[k] && (tr_flow_q[i] == tr_flow_q[k])
+          |-> !(tr_checked_q[i] && tr_far_q[i]) || !(tr_checked_q[k] && tr_far_q[k]);
+      endproperty
+      assert property (removal_once_p)
+      else $error("rcc_wheel_l0_unlink: two removals of flow %0d in flight", tr_flow_q[i]);
+    end
+  end
 `endif
 
 endmodule
