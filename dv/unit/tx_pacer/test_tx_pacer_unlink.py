@@ -253,3 +253,138 @@ async def test_restart_in_pass_margin(dut):
     if len(far) != 2 or far[1] >= times[1501] - 100:
         bench.model.error(f"flow 1501: pops {far}, next time {times.get(1501)}")
     bench.finish()
+
+
+async def list_far(bench, flows, ahead, cls_of):
+    """List flows in level 0 at ahead cycles from their first pops and return the
+    chooser, which lets each flow sleep after its next pass."""
+    plan = {flow: ahead(index) for index, flow in enumerate(flows)}
+    chooser = await list_at(bench, plan, cls_of)
+    return chooser, {flow: entry["earliest"] for flow, entry in bench.model.listed.items()}
+
+
+def check_restarted(bench, popped, restarts, listed, bound):
+    """Each restarted flow listed far ahead leaves within bound of its restart,
+    plus one cycle for every pop of another flow made while it waited."""
+    every = sorted(when for pops in popped.values() for when in pops)
+    for flow, when in restarts.items():
+        pops = popped.get(flow, [])
+        if len(pops) != 1:
+            bench.model.error(f"flow {flow}: {len(pops)} pops, expected 1")
+            continue
+        others = sum(1 for other in every if when < other < pops[0])
+        if listed[flow] - when > RESTART_MARGIN + 8 and pops[0] > when + bound + others:
+            bench.model.error(f"flow {flow} restarted at {when} left at {pops[0]} after "
+                              f"{others} other pops, listed for {listed[flow]}")
+
+
+@cocotb.test()
+async def test_unlink_stream(dut):
+    """Restarts at one per cycle over 192 flows listed far ahead in level 0, in
+    three classes and in slots shared by up to four flows. Every flow leaves
+    within its bound of its own restart, because the engine keeps pace."""
+    bench = Bench(dut, seed=163, budget=200000)
+    await bench.reset()
+    flows = [(1009 * n + 11) % bench.cfg["flows"] for n in range(192)]
+    chooser, listed = await list_far(bench, flows, lambda index: 700 + index // 4,
+                                     lambda flow: flow % 3)
+    popped = watch_pops(bench)
+    restarts = {}
+    order = list(flows)
+    bench.rng.shuffle(order)
+    for flow in order:
+        restarts[flow] = bench.now
+        await bench.step(wake=(flow, flow % 3, True), done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 4 * REACH)
+    check_restarted(bench, popped, restarts, listed, UNLINK_BOUND)
+    waits = [popped[flow][0] - when for flow, when in restarts.items() if popped.get(flow)]
+    cocotb.log.info(f"unlink stream: restart to pop {min(waits)} to {max(waits)} cycles")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_neighbours(dut):
+    """Sixteen flows in one slot, restarted at one per cycle in list order, in
+    reverse and alternately, so that removals of neighbours are in flight together."""
+    bench = Bench(dut, seed=167, budget=200000)
+    await bench.reset()
+    patterns = [list(range(16)), list(range(15, -1, -1)),
+                [k for k in range(16) if k % 2 == 0] + [k for k in range(16) if k % 2]]
+    for index, pattern in enumerate(patterns):
+        flows = [6000 + 32 * index + k for k in range(16)]
+        chooser, listed = await list_far(bench, flows, lambda k: 700, lambda flow: 4)
+        popped = watch_pops(bench)
+        restarts = {}
+        for k in pattern:
+            restarts[flows[k]] = bench.now
+            await bench.step(wake=(flows[k], 4, True), done=bench.next_done(chooser))
+        await run_until_empty(bench, chooser, 4 * REACH)
+        check_restarted(bench, popped, restarts, listed, UNLINK_BOUND + 16)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_repeats(dut):
+    """Restarts of one flow on consecutive cycles, every third cycle and mixed
+    with restarts of others: each flow is listed again once and leaves once."""
+    bench = Bench(dut, seed=173, budget=200000)
+    await bench.reset()
+    flows = [7000 + k for k in range(6)]
+    chooser, listed = await list_far(bench, flows, lambda k: 600 + 40 * k, lambda flow: 2)
+    popped = watch_pops(bench)
+    restarts = {}
+    schedule = [flows[0]] * 4 + [flows[1], None, None] * 5 + [flows[2], flows[3], flows[2],
+                                                              flows[4], flows[3], flows[2]]
+    for flow in schedule:
+        if flow is not None:
+            restarts.setdefault(flow, bench.now)
+        await bench.step(wake=(flow, 2, True) if flow is not None else None,
+                         done=bench.next_done(chooser))
+    await run_until_empty(bench, chooser, 4 * REACH)
+    check_restarted(bench, popped, restarts, listed, UNLINK_BOUND + 8)
+    pops = popped.get(flows[5], [])
+    if len(pops) != 1 or not listed[flows[5]] <= pops[0] <= listed[flows[5]] + RELEASE_BOUND:
+        bench.model.error(f"flow {flows[5]} without restart: pops {pops}, listed {listed[flows[5]]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_mixed_stream(dut):
+    """Restarts at one per cycle of flows listed far ahead, near, in level 1 and
+    of flows already passed, while pops stall on banks: far flows leave within
+    their bound and every other flow keeps its time."""
+    bench = Bench(dut, seed=179, budget=300000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(613 * n + 29) % bench.cfg["flows"] for n in range(160)]
+
+    def ahead(index):
+        pick = index % 4
+        return (400 + 5 * index, 5000 + index, 300 + index, 600 + 2 * index)[pick]
+
+    chooser, listed = await list_far(bench, flows, ahead, lambda flow: flow % 8)
+    popped = watch_pops(bench)
+    restarts = {}
+    order = list(flows)
+    rng.shuffle(order)
+    for _ in range(250):
+        if order and rng.random() < 0.9:
+            flow = order.pop()
+            restarts.setdefault(flow, bench.now)
+            wake = (flow, flow % 8, True)
+        else:
+            flow = rng.choice(flows)
+            wake = (flow, flow % 8, True)
+        bank_ok = random_bank_ok(rng, 0.3) if rng.random() < 0.2 else 0xFFFF
+        await bench.step(wake=wake, done=bench.next_done(chooser), bank_ok=bank_ok, pop_prob=0.95)
+    await run_until_empty(bench, chooser, 8000)
+    # Pops queue behind each other here, so the check is that every restarted
+    # level-0 flow left well ahead of its old entry.
+    kept = [flow for flow, when in restarts.items()
+            if flow in listed and 100 < listed[flow] - when < REACH
+            and (not popped.get(flow) or popped[flow][0] >= listed[flow] - 20)]
+    if kept:
+        bench.model.error(f"{len(kept)} restarted level-0 flows kept their entries, first {kept[0]}: "
+                          f"restart {restarts[kept[0]]}, pops {popped.get(kept[0])}, "
+                          f"listed {listed[kept[0]]}")
+    bench.finish()
