@@ -1455,7 +1455,9 @@ Timing bounds
   transfer while the queues are empty) stays. Level 0 releases it at most 3
   cycles after its time, so at most 31 cycles after T0, which lies at least
   16 cycles after the transfer, and L = 64 covers that with the pass (see
-  Service bound). Where a cascade took the
+  Service bound). A restart that waits behind others in the unlink
+  engine's queue is checked and listed again later by that wait, which the
+  service bound does not cover. Where a cascade took the
   entry before the wake, or level 0 of the class has no room (see Pacer
   levels), the next pass comes within 2^21 cycles. Where the restarts of
   listed flows in level 0 outrun the unlink engine (see Pacer levels), the
@@ -2768,30 +2770,43 @@ Otherwise level 0 takes the flow out of its slot and lists it again, due
 now, when the slot lies more than 32 cycles after now. We keep a place per
 flow for this, written by every level-0 append: the slot's time, the class,
 the flow before it in the slot's list and the time its insert was handed
-to level 0. A restart
-of a listed flow that is not relisted from level 1 is queued for the unlink
-engine (8 entries). The engine takes one restart at a time, as follows:
+to level 0. A restart of a listed flow that is not relisted from level 1
+is queued for the unlink engine. The queue holds 16 restarts, at most one
+per flow, and a restart of a flow that is already queued takes over that
+entry. The engine starts up to one restart per cycle and keeps up to 16 in
+flight, each in order through these steps:
 
-- It waits until every level-0 insert made before the restart has its place
-  written, then reads the flow's place and the flow's link, each from a
-  bank with no write waiting, and follows the link writes of level 0 from
-  then on.
+- It waits 5 cycles and then until every level-0 insert made before the
+  restart has its place written. It then reads the flow's place, which a
+  write still buffered in the place store passes on, and in a later cycle
+  the flow's link from a bank with no write waiting. From the place read
+  on it follows the place and link writes of level 0 to the flow.
 - It goes on only when the place is in a slot more than 32 cycles ahead and
   its insert was handed over before the restart. A later insert belongs to a
   pass that read the new interval or to a flow already listed again.
-- It hands a removal to the executor of the slot's bank, which performs it
-  in order with the appends of that slot. A head or tail moves in the slot
-  entry, a flow between two others is joined over by a link write, and a
-  slot left with no flow stays occupied, with no list to splice, until the
-  cursor passes it.
+- It hands a removal to the executor of the slot's bank, one per cycle. The
+  executor performs it in order with the other accesses of that slot and
+  takes the flow's neighbours from the engine in its write stage, so
+  removals of neighbours in one list can be in flight together. A head or
+  tail moves in the slot entry, a flow between two others is joined over by
+  a link write, and a slot left with no flow stays occupied, with no list to
+  splice, until the cursor passes it.
 - It lists the flow in level 0, due now, on an insert port that no pacer
   insert takes, ahead of the cascades.
 
+A queued restart waits while an earlier restart of its flow in the engine
+is not yet checked. It is dropped when that earlier restart will list the
+flow again, and when the flow is listed again while it waits, because the
+relist comes after the restart.
+
 While the queues are empty a restarted flow is popped about 30 cycles
-after its wake, and two restarts one cycle apart leave 17 cycles apart,
-because the engine takes about 16 cycles per restart (`make test`,
-test_tx_pacer_unlink and test_tx_pacer_modify.test_restart_level0_entry).
-Restarts of listed flows at a higher rate fill its queue, and a restart that
+after its wake. Restarts of 192 flows listed far ahead, at one per cycle,
+were popped 28 to 53 cycles after their wakes (`make test`,
+test_tx_pacer_unlink.test_unlink_stream). The engine starts no restart in
+a cycle in which the place bank of the queue head holds two or more
+buffered writes, the head's earlier inserts are not all placed, or 16
+restarts are in flight. Restarts of distinct listed flows at one per cycle
+over a long enough stretch can therefore fill the queue, and a restart that
 finds the queue full leaves its entry in place.
 A place whose slot time reads as ahead after 2^(stamp_w - 1) cycles in a
 ready list would be taken for a listed one, as stored times are.

@@ -187,7 +187,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 - A raised rate in sender or hybrid mode, from the additive increase on an ACK, does not move a listed flow, whose next packet leaves at the time it was listed at with the old rate, because only the wake of a flow command restarts a flow. The pacer relists a flow on any wake that carries the restart bit, in every level. This was found by reasoning and not measured.
-- The level-0 unlink engine takes one restart of a listed flow about every 16 cycles and queues 8. A restart that finds the queue full leaves the flow's level-0 entry in place, so the flow leaves at that entry's time, up to one level-0 span (1,020 cycles) after the restart. Restarts on every ACK of a rate ramp can reach that rate. No test measures how often it happens under load.
+- The level-0 unlink engine starts up to one restart of a listed flow per cycle, with 16 in flight and 16 queued, and kept pace with restarts of 192 distinct flows at one per cycle in test_tx_pacer_unlink.test_unlink_stream. It loses a cycle whenever the place bank of the next restart holds two or more buffered writes or that restart's earlier inserts are not yet placed, so a long enough run of restarts of distinct flows at one per cycle fills the queue. A restart that finds the queue full leaves the flow's level-0 entry in place, so the flow leaves at that entry's time, up to one level-0 span (1,020 cycles) after the restart. A restart that waits in the queue reaches its flow later by that wait, beyond the service bound. No test measures how often either happens under load.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - After a SETUP or MODIFY of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. While the level-0 cursor of the class is 957 or more slots behind, the flow takes its stale entry back instead, and can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
 - The pacer keeps two bits per flow for its level-1 entries in registers (32,768 in the full build, 2,048 in the layout build), each read and written through decoders of the full flow number. With them the pacer is the largest unit of the full build (557,558 cells and 100,465 registers, `make synth`), and the decode of the entry stage's flow holds the full build's worst end point.
