@@ -29,6 +29,10 @@ CORE_UTILIZATION_rcc_path_sel = 30
 # The grant pacer has 8,939 port bits, most of them configuration, so its die
 # is set by the pins. They take every track, and the core is left emptier.
 CORE_UTILIZATION_rcc_grant_pacer = 25
+
+# At 40% the context store's global route overflows beside the FB RAM
+# macros, where the write data of every bank crosses one edge.
+CORE_UTILIZATION_rcc_ctx_store = 34
 PLACE_PINS_ARGS_rcc_grant_pacer = -min_distance 1 -min_distance_in_tracks
 
 # The pacer's pop path runs from the bank and class inputs to pop_flow_o
