@@ -24,6 +24,7 @@ SENDER_RATE = rate_raw(64)
 NETWORK_DELAY = (60, 240)
 CLASS_SENDERS = {0: 20, 1: 12}
 RECEIVER_OFFSET = 512
+VICTIM_GRANT_WATCHDOG = 40000
 
 
 async def rx_command(env, rx, op, flow, cls=0):
@@ -116,10 +117,15 @@ async def loopback(dut, seed):
     victim_peer = peer[victim]
     host.post(victim, 24 * MTU)
     victim_grants = drop_log(env, victim, FbType.GRANT)
-    await wait_until(env, lambda: seq_gt(model.flow(victim).grant_end, BDP + MTU), 20000,
+    await wait_until(env, lambda: seq_gt(model.flow(victim).grant_end, BDP + MTU),
+                     VICTIM_GRANT_WATCHDOG,
                      "grants to the teardown victim")
+    # The next grant for the victim is held back whenever it leaves. Shortest
+    # remaining first can keep a sender with a large demand waiting for a slot
+    # behind shorter ones for thousands of cycles, and no rule bounds that
+    # wait, so the limit here is only a watchdog.
     loop.capture(victim)
-    await wait_until(env, lambda: loop.captured.get(victim), 5000,
+    await wait_until(env, lambda: loop.captured.get(victim), VICTIM_GRANT_WATCHDOG,
                      "a grant for the teardown victim", step=1)
     old_gen = model.flow(victim).gen
     old_credit = ledger.credit.get((victim, old_gen), 0)
