@@ -1330,12 +1330,11 @@ Cases at the ports
 ------------------
 
 These cases were run at the block's ports with legal input and judged
-against the specification and the requirements. Each of PT1 to PT12 has a
+against the specification and the requirements. Each of PT1 to PT12, PT14 and PT15 has a
 top-level test that failed on the RTL before its fix and passes after it in
 ``make test``, and most also have a unit test. PT13 was found in the
-constraints, and the layout sign-off of ``make pnr`` covers it. PT11 is
-fixed for entries in level 1 and the overflow list only, and the rest of it
-is open.
+constraints, and the layout sign-off of ``make pnr`` covers it. PT14 and
+PT15 extend PT11 to level 0 and to a rate raised by an ACK.
 
 .. list-table::
    :header-rows: 1
@@ -1452,9 +1451,7 @@ is open.
      - high
      - The wake of a SETUP or MODIFY lists a flow whose entry waits in
        level 1 or the overflow list again in level 0, due at once, and a
-       walk drops the stale entry. Open for an entry in level 0, which
-       stays, so a raised rate reaches the flow up to one level-0 span
-       late (README known issues).
+       walk drops the stale entry. Level 0 is repaired under PT14.
      - test_pacer_modify (three cases),
        test_send_rules.test_modify_raises_rate, test_tx_pacer_modify (three
        cases).
@@ -1470,6 +1467,38 @@ is open.
        test_class_share_while_unreachable,
        test_arbiter_corners.test_wakes_without_backlog,
        test_unreachable_passes.
+   * - PT14
+     - A MODIFY that raised the rate of a flow listed in level 0 left its
+       entry in place, so its next packet came at the time listed with the
+       old rate, 573 cycles after it was due for a flow at one packet per
+       666 cycles, and up to one level-0 span late.
+     - high
+     - Every level-0 append records the flow's place (slot time, class,
+       predecessor, insert time). An unlink engine takes a restart of a
+       flow listed more than 32 cycles ahead, removes the flow from its
+       slot through the slot's bank executor, in order with the appends,
+       and lists it again due now. It starts one restart per cycle with 16
+       in flight. A restart during a pass lists the flow due now only when
+       its next time lies more than 32 cycles ahead. A restart that finds
+       the engine's queue full keeps the old entry (README known issues).
+     - test_pacer_modify.test_modify_level0_issue, test_modify_level0_sweep,
+       test_modify_level0_twice, test_modify_level0_in_pass,
+       test_modify_level0_shared_slot (each failed before the fix on the
+       three builds), test_tx_pacer_unlink, test_rate_churn.
+   * - PT15
+     - An ACK whose additive increase raised R never restarted its flow, so
+       a listed sender or hybrid flow sent its next packet at the time
+       listed with the old rate, 3,667 cycles late for a flow at one packet
+       per 3,992 cycles.
+     - high
+     - The rate stage flags an increase that moved R, and the flag sets the
+       wake's restart bit, so the flow is relisted as after a MODIFY. A cut
+       or an R held at a bound sets nothing. Each raise can cost a pass
+       that finds the flow not yet eligible (README known issues).
+     - test_rate_raise (its level-0, level-1, two-raise and hybrid cases
+       failed before the fix on the three builds),
+       test_send_rules.test_ack_raises_rate,
+       test_ctx_store.test_raise_restarts, test_rate_churn.
    * - PT13
      - The constraints cut every path from rst_n, so recovery and removal
        into the registers with an asynchronous reset were never timed.

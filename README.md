@@ -102,6 +102,10 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
 | First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 52 and 52 cycles after the CMD_OP write | the service bound from 16 cycles after the CMD_OP write (2^21 cycles where a cascade took the entry first) | `make test`, test_pacer_rules.test_far_times |
 | Next packet after a MODIFY to one packet per 100 cycles, 300 cycles after the first packet, from one per 6,000, 12,000 and 20,000 cycles (level 1) and from beyond the level-1 span (overflow list; on the narrow build, whose spacing clamp of 2^18 cycles lies inside the level-1 span, from level 1 at that clamp) | 11 cycles after it was due, against service bounds of 67 to 84 cycles, on the layout, full and narrow builds | the service bound | `make test`, test_pacer_modify.test_modify_level1, test_modify_other_levels |
+| Next packet after a MODIFY that raises the rate of a flow listed in level 0 (one packet per 666 cycles to one per 100, written 83 cycles after the first packet; old spacings of 500 to 900 cycles; two raises 20 to 200 cycles apart; a raise during the relisted pass; the head, middle or tail of a shared slot) | at most 40 cycles after it was due, against service bounds of 83 cycles, on the layout, full and narrow builds; the other flows of a shared slot never later than without the MODIFY | the service bound | `make test`, test_pacer_modify.test_modify_level0_issue, test_modify_level0_sweep, test_modify_level0_twice, test_modify_level0_in_pass, test_modify_level0_shared_slot |
+| Next packet after an ACK whose additive increase raises R, from old spacings of 300 to 900 cycles (level 0), 2,000 to 8,000 cycles (level 1) and beyond the level-1 span, in sender and hybrid mode, one and two raises | at most 28 cycles after it was due, against service bounds of 67 to 99 cycles, on the layout, full and narrow builds; a cut or a held R keeps the listed time | the service bound | `make test`, test_rate_raise |
+| Random raises and cuts by MODIFY and ACK under load (164 flows, six classes, 3% stalls) | 26 MODIFY and 1,317 ACK raises checked on the layout build, worst 40 and 47 cycles after due against bounds of 146 and 144, no decision before its eligible time, rate error of the unchanged fast flows 0.011% | the service bound, 0.5% | `make test`, test_rate_churn.test_rate_churn |
+| Restarts of 192 flows listed far ahead in level 0, one per cycle | every flow popped 28 to 53 cycles after its wake | within the service bound | `make test`, test_tx_pacer_unlink.test_unlink_stream |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
 | Register writes under traffic (MTU, QUANTUM, MAX_LAG, HYSTERESIS, the rate-rule class registers, BDP, GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST), each judged against the cycle that the specification gives | every decision, grant and counter as the model gives | the rules of Writes under traffic | `make test`, test_register_load |
@@ -114,11 +118,11 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 217.15 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
 | Grant rate with grants looped back to the senders of the same engine | 132.57 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -115.3 ps, 160 failing end points, total -5.1 ns, in the pacer's time RAM queues, level-1 walker and level-0 lag, the grant units, the context store and the registers (see Known issues); the layout estimate meets the clock with 44 ps to spare | 0 | `make synth` |
-| Full build size | 1,299,498 cells, 241,866 registers, 394 macros, 1,269,147 um2 | | `make synth` |
-| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -110.4 ps, 46 failing end points, total -1.5 ns; the layout estimate meets the clock with 18 ps to spare | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
-| Layout build size | 1,059,776 cells, 227,019 registers, 114 macros, 297,580 um2 | | same run |
-| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 1.7 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -621.9 ps, 3,060 failing end points, total -225.9 ns, 3,020 of them in the pacer's level-0 unlink engine and place store (see Known issues); by the synthesis's layout estimate -79.2 ps | 0 | `make synth` |
+| Full build size | 1,397,539 cells, 257,093 registers, 410 macros, 1,337,169 um2 | | `make synth` |
+| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | not run on this tree. On the tree before the unlink engine -110.4 ps, 46 failing end points, total -1.5 ns, none of them in the pacer's level 0 | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
+| Layout build size | on the tree before the unlink engine 1,059,776 cells, 227,019 registers, 114 macros, 297,580 um2 | | same run |
+| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed, with every control output known in all 4,470 cycles after reset (11,024 ns of simulated time in 31 minutes of simulation), on the tree before this round's timing changes, which holds every repair of the port rules | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
@@ -140,57 +144,59 @@ Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on t
 | rcc_csr | 82,874 | 0 | +443.6 | +54.6 | +688.1 | +118.0 | +999.6 | +15.0 | +1023.1 | +111.3 | proved |
 | rcc_grant_sched | 154,429 | 12 | +172.3 | +38.7 | +665.0 | +111.2 | +448.4 | +11.0 | +1025.8 | +89.0 | proved |
 | rcc_timer | 174,181 | 0 | +116.1 | +44.5 | +635.6 | +179.7 | +437.1 | +8.7 | +995.7 | +134.1 | proved |
-| rcc_ctx_store | 330,640 | 48 | +1.7 | +24.3 | +372.1 | +284.6 | +378.5 | +6.4 | +859.5 | +183.1 | proved |
+| rcc_ctx_store | 332,254 | 48 | +5.5 | +40.6 | +98.0 | +218.8 | +350.2 | +6.1 | +771.5 | +104.4 | proved |
 | rcc_tx_pacer | 406,404 | 44 | +75.9 | +42.0 | +161.5 | +266.9 | +396.3 | +9.1 | +794.0 | +175.0 | proved |
 
 ### Synthesis by unit
 
-Cells, registers and memory macros of each unit in the two synthesis runs of this tree (`make synth` for the full build, and the layout build as given in the results table), and the worst end points of the full build by register.
+Cells, registers and memory macros of each unit in the full build's synthesis of this tree (`make synth`) and in the layout build's synthesis of the tree before the level-0 unlink engine (as given in the results table), and the worst end points of the full build by register.
 
 | Unit | Full build cells | Registers | Macros | Layout build cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| rcc_csr | 73,967 | 19,383 | 0 | 74,529 | 19,383 | 0 |
-| rcc_ingress | 13,306 | 3,938 | 0 | 14,636 | 3,850 | 0 |
-| rcc_ctx_store | 205,814 | 38,914 | 192 | 193,452 | 38,810 | 48 |
-| rcc_tx_pacer | 616,119 | 100,465 | 64 | 358,222 | 71,049 | 44 |
-| rcc_tx_arbiter | 56,543 | 15,549 | 0 | 56,288 | 15,273 | 0 |
-| rcc_grant_sched | 143,095 | 29,482 | 40 | 131,319 | 26,978 | 12 |
-| rcc_grant_pacer | 32,863 | 3,562 | 0 | 32,290 | 3,534 | 0 |
-| rcc_path_sel | 80,934 | 16,929 | 82 | 36,594 | 9,292 | 10 |
-| rcc_timer | 76,623 | 13,644 | 16 | 162,195 | 38,850 | 0 |
+| rcc_csr | 73,526 | 19,383 | 0 | 74,529 | 19,383 | 0 |
+| rcc_ingress | 14,916 | 3,938 | 0 | 14,636 | 3,850 | 0 |
+| rcc_ctx_store | 205,995 | 38,920 | 192 | 193,452 | 38,810 | 48 |
+| rcc_tx_pacer | 713,610 | 115,686 | 80 | 358,222 | 71,049 | 44 |
+| rcc_tx_arbiter | 57,330 | 15,549 | 0 | 56,288 | 15,273 | 0 |
+| rcc_grant_sched | 142,381 | 29,482 | 40 | 131,319 | 26,978 | 12 |
+| rcc_grant_pacer | 32,626 | 3,562 | 0 | 32,290 | 3,534 | 0 |
+| rcc_path_sel | 80,158 | 16,929 | 82 | 36,594 | 9,292 | 10 |
+| rcc_timer | 76,768 | 13,644 | 16 | 162,195 | 38,850 | 0 |
 
 The layout build's timer is larger because its tables fall below the size that the RAM wrapper maps to macros, so they are built in flops.
 
 | Worst end points of the full build (register, failing bits) | Slack | Start |
 |---|---|---|
-| pacer time RAM queue entries (56) | -115.3 ps | pacer done-time difference |
-| pacer level-1 walker head fit (2) | -113.4 ps | pacer next-cycle time |
-| level-0 lag (17) | -106.1 ps | level-0 cursor |
-| grant scheduler bucket tail (9) | -56.1 ps | demand table stage-3 entry |
-| context store FB reservations (12) | -38.9 ps | context store port flow |
-| grant pacer deficit (10) | -35.4 ps | grant pacer stage-4 slot |
-| delay estimator sum chunks (2) | -33.0 ps | arbiter pipeline read, through ingress |
-| register read data (6) | -28.8 ps | AXI4-Lite read address |
-| pacer time RAM head op (5) | -24.3 ps | pacer time |
-| context store result (3) | -22.6 ps | context store result |
+| unlink engine place forwarding (62) | -621.9 ps | unlink engine queue head |
+| unlink engine next-flow tracks (224) | -266.9 ps | unlink engine queue head |
+| unlink engine place tracks (240) | -255.2 ps | unlink engine queue head |
+| place store write buffer data (1,090) | -204.5 ps | level-0 executor recent-write match |
+| place store write buffer flows (146) | -182.6 ps | level-0 executor recent-write match |
+| unlink engine queue settle marks (38) | -168.7 ps | unlink engine queue head |
+| grant scheduler bucket tail (14) | -167.5 ps | demand table stage-3 entry |
+| unlink engine queue requests (368) | -158.0 ps | unlink engine queue head |
+| place store hold (1) | -149.8 ps | unlink engine queue head |
+| ready list segment banks (116) | -137.1 ps | arbiter pipeline read |
 
 ## Known issues
 
-Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists one on this tree.
+Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists two on this tree.
 
 - test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The case fails the same way on the layout, full and narrow builds. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
+- test_rate_churn.test_lone_fast_flows fails on the layout, full and narrow builds. A flow is passed at most once per about 25 cycles (its 14-cycle pass, the reinsert and the pop of its slot), so a flow paced faster than that falls behind its rate: alone at one 4,096-byte packet per 20 cycles (204.8 bytes per cycle, below the line rate) it sends one per 25.15 cycles, and at one per 25 cycles it sends one per 25.16, 0.6% slow against the 0.5% of Timing bounds. This is not caused by the rate-raise repairs: the case fails the same way on the tree before them. The pacing figures above use slower flows.
 - Two parts of the port-rule repairs are caught by unit cases alone. With the RTO check's window floor of one MTU taken out of a copy of the RTL, test_timer_check.test_check_hybrid_window_below_mtu fails and every top-level case passes, and with a SETUP's skip of TX's generation taken out, test_ctx_store.test_setup_skips_tx_generation fails and every passing top-level case still passes. Every other repair of the port rules was taken out of a copy of the RTL alone, and its top-level cases failed on the layout, full and narrow builds (the grant scheduler's repairs for shortest-first and for a receive entry set up again could only be taken out together with the later grant repairs that touch the same lines).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 115.3 ps (160 failing end points, total -5.1 ns, `make synth`), and the layout build by 110.4 ps (46 failing end points, total -1.5 ns). These figures are taken before any buffering, with wires by fan-out alone. The worst paths of the full build run from the pacer's done-time difference into its time RAM queues (-115.3 ps), from the next cycle's time through the level-1 walker's subtract into its head fit (-113.4 ps, -97.8 ps in the layout build) and from the level-0 cursor into the lag (-106.1 ps). The grant scheduler's bucket tail misses by 56.1 ps in the full build and holds the layout build's worst end point (-110.4 ps). The grant pacer misses by up to 35.4 ps in the full build and 69.2 ps in the layout build, and meets in its own layout. The pacer's level-1 marks and the context store's FB RAM write data meet in both builds. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum misses by 33.0 ps in the full build. No unit layout sees it, because each times its ports against a third of the cycle. By the synthesis's estimate of the layout, the full build meets the clock with 44 ps to spare and the layout build with 18 ps. Synthesized alone at the full configuration, the transmit pacer meets (+5.0 ps) and the context store misses by 181.6 ps on its result register and by 88.5 ps on the FB RAM write data (`make synth SYNTH_TOP=<unit>`). On earlier trees the registers met alone (+168.7 ps), the transmit arbiter met (+43.7 ps) and the grant scheduler missed by 187.7 ps on the slots' granted-end compares, which its own layout estimate meets by 66 ps. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 621.9 ps (3,060 failing end points, total -225.9 ns, `make synth`), and 3,020 of those end points lie in the pacer's level-0 unlink engine and place store, whose queue-head selects, place forwarding and write-buffer selects are too deep at 16,384 flows (worst end points under Synthesis by unit). The same pacer lays out at the layout configuration with 44.1 ps of setup slack (Layout by unit), so the miss is in the width of the full configuration. Before the unlink engine was added, the full build missed by 115.3 ps (160 failing end points, total -5.1 ns) on the pacer's time RAM queues, the level-1 walker's head fit and the level-0 lag, and the layout build by 110.4 ps (46 failing end points), mostly the grant scheduler's bucket tail. The layout build was not synthesized whole with the unlink engine. These figures are taken before any buffering, with wires by fan-out alone. The pacer's level-1 marks and the context store's FB RAM write data meet in the full build. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum misses by 78.0 ps in the full build. No unit layout sees it, because each times its ports against a third of the cycle. By the synthesis's estimate of the layout, the full build misses by 79.2 ps, on the context store's read port select into its idle time. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
-- A raised rate in sender or hybrid mode, from the additive increase on an ACK, does not move a listed flow, whose next packet leaves at the time it was listed at with the old rate, because only the wake of a flow command restarts a flow. The pacer relists a flow on any wake that carries the restart bit, in every level. This was found by reasoning and not measured.
+- An ACK whose additive increase raises R restarts its flow, so while the rate of a listed sender or hybrid flow climbs, each such ACK can cost a pass that finds the flow not yet eligible, and its class pays a whole MTU for that pass. In test_rate_churn.test_raise_pass_cost, 307 raises by one unit of R over 20,000 cycles cost the raised class 682 passes without a decision (about 7% of its decisions) on the layout, full and narrow builds, where an ACK that leaves R as it was costs nothing. A restart of a flow listed at most 32 cycles ahead, or between pop and done with its next time at most 32 cycles ahead, costs nothing either.
+- A restart of a flow whose level-1 entry a cascade has already taken (the flow is between the walk and its level-0 insert) leaves it at its old time, as the specification states under Timing bounds, within 2^21 cycles.
 - The level-0 unlink engine starts up to one restart of a listed flow per cycle, with 16 in flight and 16 queued, and kept pace with restarts of 192 distinct flows at one per cycle in test_tx_pacer_unlink.test_unlink_stream. It loses a cycle whenever the place bank of the next restart holds two or more buffered writes or that restart's earlier inserts are not yet placed, so a long enough run of restarts of distinct flows at one per cycle fills the queue. A restart that finds the queue full leaves the flow's level-0 entry in place, so the flow leaves at that entry's time, up to one level-0 span (1,020 cycles) after the restart. A restart that waits in the queue reaches its flow later by that wait, beyond the service bound. No test measures how often either happens under load.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
-- After a SETUP or MODIFY of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. While the level-0 cursor of the class is 957 or more slots behind, the flow takes its stale entry back instead, and can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
-- The pacer keeps two bits per flow for its level-1 entries in registers (32,768 in the full build, 2,048 in the layout build), each read and written through decoders of the full flow number. With them the pacer is the largest unit of the full build (557,558 cells and 100,465 registers, `make synth`), and the decode of the entry stage's flow holds the full build's worst end point.
+- After a restart (SETUP, MODIFY or an ACK that raised R) of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. Such a parked flow passes at most once per 255 cycles, by the cursor's step of at most 4 slots per cycle (reasoned from the RTL, not measured). Only while the level-0 cursor of the class is 1,018 or more slots behind, where no delay fits, does the flow take its stale entry back, and it can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
+- The pacer keeps two bits per flow for its level-1 entries in registers (32,768 in the full build, 2,048 in the layout build), each written from one-hot decodes of the two halves of the flow numbers and read through selects of the full flow number.
 - The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23). Both were checked with the fix taken out on the tree before a SETUP or MODIFY took a flow in level 1 to level 0 at once, and not again since.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over about 250,000 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile, which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
