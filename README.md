@@ -133,7 +133,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 ### Layout by unit
 
-Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc), and recovery and removal are checked at every register with an asynchronous reset, none of which is left untimed. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and every routed netlist was proved equal to its RTL. The ingress, grant pacer, path selector and timer RTL did not change in this round's timing work, and their rows are from their layouts on the port-rule repairs. The other five were laid out again on their final RTL. Their runs predate only the shared functions that the package gained in the same round, which those units do not use. The pacer's pop interface pins are placed together on one edge (syn/pacer_pins.tcl) and its ports take no buffers (syn/layout.mk).
+Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc), and recovery and removal are checked at every register with an asynchronous reset, none of which is left untimed. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and every routed netlist was proved equal to its RTL. The context store and the transmit pacer were laid out again on this tree's RTL, after the rate-raise repairs (the context store's core at 34% utilization, syn/layout.mk, because at 40% its global route overflowed beside the FB RAMs). The other seven units' RTL is the same as at their last layouts, which are the rows given: the ingress, grant pacer, path selector and timer from the port-rule repairs, and the arbiter, registers and grant scheduler from the timing work after them, whose runs predate only shared package functions that those units do not use. No ECO or metal change was made, so no such script is kept. The pacer's pop interface pins are placed together on one edge (syn/pacer_pins.tcl) and its ports take no buffers (syn/layout.mk).
 
 | Unit | Cells after layout | Macros | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Routed netlist |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -145,7 +145,7 @@ Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on t
 | rcc_grant_sched | 154,429 | 12 | +172.3 | +38.7 | +665.0 | +111.2 | +448.4 | +11.0 | +1025.8 | +89.0 | proved |
 | rcc_timer | 174,181 | 0 | +116.1 | +44.5 | +635.6 | +179.7 | +437.1 | +8.7 | +995.7 | +134.1 | proved |
 | rcc_ctx_store | 332,254 | 48 | +5.5 | +40.6 | +98.0 | +218.8 | +350.2 | +6.1 | +771.5 | +104.4 | proved |
-| rcc_tx_pacer | 406,404 | 44 | +75.9 | +42.0 | +161.5 | +266.9 | +396.3 | +9.1 | +794.0 | +175.0 | proved |
+| rcc_tx_pacer | 496,926 | 52 | +44.1 | +8.7 | +194.8 | +234.8 | +390.1 | +8.4 | +815.3 | +144.8 | proved |
 
 ### Synthesis by unit
 
