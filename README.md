@@ -67,7 +67,7 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores and an empty HOME, the whole CI run (.ci/run) on this tree's RTL and tests took 89 minutes beside the helpers' equivalence runs: lint, elab, every proof (26 tasks), make test with 313 passed and the one listed known issue failing on each of its three builds, and coverage (99.4% of lines, 98.2% of branches, 19 of 19 cover points) passed. The mutant table failed on one row whose line a timing change had reformatted (row 30, `line-gone`); the row was moved to the new text and, run alone, is killed. CI was not run again after that fix.
+On a clean clone with 8 cores and an empty HOME, the whole CI run (.ci/run) on this tree's RTL and tests took about 140 minutes beside two unit layouts and the gate-level run: lint, elab, every proof, the mutant table (28 killed, row 13 proved equivalent, row 18 waived), make test with 372 passed and the two listed known issues failing on each of their three builds, and coverage (99.4% of lines, 98.3% of branches, 19 of 19 cover points).
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
