@@ -1,6 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb import cover
 from tb.bench import bench, calibrate_time, rate_raw
 from tb.desc import DecKind, Drop, FbType, Mode, pack_fb
 from tb.env import figure
@@ -16,6 +17,8 @@ SCRATCH_CLASS = 6
 POSTED = 3 * MTU
 RTT_SAMPLES = (50, 360)  # below TARGET_DELAY at reset
 OLD_SPACINGS = (850, 930)  # cycles per packet at SETUP, listed in level 0
+UNLINK_QUEUE = 16  # restarts the unlink engine queues (Pacer levels)
+RELIST_AHEAD = 32  # a level-0 entry further ahead than this is relisted on a restart
 SMALL_QUANTUM = MTU
 LARGE_QUANTUM = 15 * MTU
 RATE_MAX = 0xDE000000  # reset value
@@ -334,7 +337,33 @@ async def issue_run(dut, seed, second_sweep=False, modify=0):
     if not await wait_decisions(env, ledger, ids, 3, 40000):
         env.scoreboard.error("not every flow sent its three packets")
     ledger.judge()
+    if longest_restart_run(ledger) > UNLINK_QUEUE:
+        cover.hit("level0_restarts_beyond_unlink_queue")
     return env, ledger, flows
+
+
+def longest_restart_run(ledger):
+    """Most raises on consecutive cycles of flows listed more than 32 cycles ahead in level 0."""
+    raises = []
+    for tracked in ledger.flows.values():
+        if not tracked.decisions:
+            continue
+        first_ts = tracked.decisions[0][0]
+        listed = ceil_div(first_ts * FRAC + MTU * highest_interval(tracked.rates[0][1]), FRAC)
+        for time, _, _ in tracked.rates[1:]:
+            if len(tracked.decisions) > 1 and tracked.decisions[1][0] <= time:
+                break
+            if RELIST_AHEAD < listed - time <= LEVEL0_AHEAD:
+                raises.append(time)
+            break
+    longest = run = 0
+    last = None
+    for time in sorted(raises):
+        run = run + 1 if last is not None and time == last + 1 else 1
+        longest = max(longest, run)
+        last = time
+    figure("level0_restarts_in_a_row", longest)
+    return longest
 
 
 async def modify_targets(env, ledger, targets):
@@ -380,59 +409,84 @@ async def test_ack_flood_twice(dut):
 
 
 # LONG FLOOD
-# Flows of four classes, POSTed one per cycle in one order and raised in
-# another, one ACK per cycle. Each flow's old spacing puts its second packet
-# 100 to 900 cycles after its first planned ACK, so that most first raises
-# find it listed in level 0 well ahead, and the rest in level 1. Three
-# classes hold 16 flows each and a quantum of 15 packets, so that their
-# bound is a few hundred cycles, and their flows are listed at least 500
-# cycles past the raise.
+# Flows of four classes raised by one ACK per cycle in random order. Class 0
+# holds most of them, POSTed one per cycle before the ACKs in another
+# order, each with an old spacing that puts its second packet 100 to 900
+# cycles after its first planned ACK, so that its first raise finds it
+# listed in level 0 or still in level 1. Classes 1, 2 and 7 hold 16 flows
+# each and a quantum of 15 packets, so that their bound is a few hundred
+# cycles. Each of their flows is POSTed in a cycle of the ACK stream, listed
+# in level 0 by its first pass, and raised 250 to 450 cycles after the POST,
+# 400 to 700 cycles ahead of its listed time.
 LONG_CLASSES = {0: SMALL_QUANTUM, 1: LARGE_QUANTUM, 2: LARGE_QUANTUM, 7: LARGE_QUANTUM}
 LONG_FEW_FLOWS = 16
 LONG_ACK_CYCLES = 3000
 LONG_REPEAT = 0.10
-LONG_IDLE = 0.03
+LONG_IDLE = 0.03  # cycles without an ACK, the POSTs of the small classes included
 LONG_ACK_STEP = MTU // 4
-LONG_LEAD = 200  # cycles from the last POST to the first ACK
-LONG_AHEAD = {0: (100, 900), 1: (500, 900), 2: (500, 900), 7: (500, 900)}
+LONG_LEAD = 200  # cycles from the last POST of class 0 to the first ACK
+LONG_AHEAD = (250, 350)  # cascaded into level 0 by the raise
+LONG_RAISE_AFTER = (250, 450)
 
 
 def long_plan(env, count):
-    """Flows with their classes, POST order, ACK slots (a flow or None) and spacings."""
-    model = env.model
-    ids = env.rng.sample([flow for flow in range(model.build.num_flows) if flow != SCRATCH_FLOW],
-                         count)
+    """Flows with their classes, the POST order of class 0, the action of each
+    cycle of the ACK stream, and the old spacings."""
+    rng = env.rng
+    ids = rng.sample([flow for flow in range(env.model.build.num_flows) if flow != SCRATCH_FLOW],
+                     count)
     few = [1, 2, 7]
     classes = {flow: few[index // LONG_FEW_FLOWS] if index < len(few) * LONG_FEW_FLOWS else 0
                for index, flow in enumerate(ids)}
-    posts = list(ids)
-    env.rng.shuffle(posts)
-    slots = []
-    queue = []
-    previous = None
-    for _ in range(LONG_ACK_CYCLES):
-        draw = env.rng.random()
-        if draw < LONG_IDLE:
-            slots.append(None)
+    bulk = [flow for flow in ids if classes[flow] == 0]
+    posts = list(bulk)
+    rng.shuffle(posts)
+    actions = [None] * LONG_ACK_CYCLES
+    spacings = {}
+    # The first round of ACKs over class 0, in which every ACK finds its
+    # flow listed ahead, takes about this many cycles
+    first_round = int(len(bulk) / (1 - LONG_IDLE - LONG_REPEAT))
+    for flow in ids:
+        if classes[flow] == 0:
             continue
-        if previous is not None and draw < LONG_IDLE + LONG_REPEAT:
-            slots.append(previous)
+        while True:
+            post = rng.randrange(min(first_round, LONG_ACK_CYCLES) - LONG_RAISE_AFTER[1])
+            ack = post + rng.randint(*LONG_RAISE_AFTER)
+            if actions[post] is None and actions[ack] is None:
+                break
+        actions[post] = ("post", flow)
+        actions[ack] = ("ack", flow)
+        spacings[flow] = rng.randint(*OLD_SPACINGS)
+    idle = max(0.0, LONG_IDLE - len(few) * LONG_FEW_FLOWS / LONG_ACK_CYCLES)
+    queue = []
+    rounds = 0
+    previous = None
+    for slot in range(LONG_ACK_CYCLES):
+        if actions[slot] is not None:
+            previous = actions[slot][1] if actions[slot][0] == "ack" else previous
+            continue
+        draw = rng.random()
+        if draw < idle:
+            actions[slot] = ("idle", None)
+            continue
+        if previous is not None and draw < idle + LONG_REPEAT:
+            actions[slot] = ("ack", previous)
             continue
         if not queue:
-            queue = [flow for flow in ids if flow != previous]
-            env.rng.shuffle(queue)
+            queue = [flow for flow in (bulk if rounds == 0 else ids) if flow != previous]
+            rng.shuffle(queue)
+            rounds += 1
         previous = queue.pop()
-        slots.append(previous)
+        actions[slot] = ("ack", previous)
     first_slot = {}
-    for slot, flow in enumerate(slots):
-        if flow is not None:
+    for slot, (kind, flow) in enumerate(actions):
+        if kind == "ack":
             first_slot.setdefault(flow, slot)
-    spacings = {}
     for place, flow in enumerate(posts):
-        ahead = env.rng.randint(*LONG_AHEAD[classes[flow]])
+        ahead = rng.randint(*LONG_AHEAD)
         slot = first_slot.get(flow, LONG_ACK_CYCLES)
-        spacings[flow] = count + LONG_LEAD + slot - place + ahead
-    return [(flow, classes[flow]) for flow in ids], posts, slots, spacings
+        spacings[flow] = len(posts) + LONG_LEAD + slot - place + ahead
+    return [(flow, classes[flow]) for flow in ids], posts, actions, spacings
 
 
 def ackable(env, ledger, flow):
@@ -447,19 +501,22 @@ async def test_long_flood(dut):
     judged against its Service bound and its eligible time."""
     env, host, ledger = await flood_bench(dut, 2104, 400000, LONG_CLASSES)
     count = 2000 if env.model.build.num_flows >= 2048 else 1000
-    flows, posts, slots, spacings = long_plan(env, count)
+    flows, posts, actions, spacings = long_plan(env, count)
     posted = 2 if count >= 2000 else 3
     await setup_flows(env, ledger, flows, spacings)
     for flow in posts:
         host.post(flow, posted * MTU)
-    await ClockCycles(env.dut.clk, count + LONG_LEAD)
+    await ClockCycles(env.dut.clk, len(posts) + LONG_LEAD)
 
     # One ACK a cycle. A flow that has not sent the bytes of its next step
     # yet is replaced by one that has.
     replaced = 0
     missing = 0
     ids = [flow for flow, _ in flows]
-    for flow in slots:
+    for kind, flow in actions:
+        if kind == "post":
+            host.post(flow, posted * MTU)
+            flow = None
         if flow is not None and not ackable(env, ledger, flow):
             ready = [other for other in ids if ackable(env, ledger, other)]
             replaced += 1
@@ -476,18 +533,22 @@ async def test_long_flood(dut):
 
     raises = sum(len(tracked.rates) - 1 for tracked in ledger.flows.values())
     judged = [result for result in ledger.results if result["cause"] == "ACK"]
-    at_old = sum(1 for result in judged if result["ts"] >= result["listed"])
-    ahead = sum(1 for result in judged if result["listed"] - result["raised_at"] > LEVEL0_AHEAD)
+    # A lost restart leaves its flow at the time listed before, as level 0
+    # releases it, while a raised flow kept waiting by its class leaves later
+    lost = [result for result in judged
+            if result["listed"] <= result["ts"] <= result["listed"] + LATENCY]
+    ahead = [result["listed"] - result["raised_at"] for result in judged]
     late = [result for result in ledger.results if result["ts"] > result["due"] + result["bound"]]
-    figure("long_flood_raises", raises, f"ACKs {sum(1 for flow in slots if flow is not None)}, "
+    figure("long_flood_raises", raises, f"ACKs {sum(1 for kind, _ in actions if kind == 'ack')}, "
            f"{replaced} replaced, {missing} not sent")
     figure("long_flood_decisions", len(ledger.results), "judged")
-    figure("long_flood_raised_packets", len(judged), f"{ahead} listed beyond level 0 at the raise")
-    figure("long_flood_at_old_time", at_old, "raised packets that left at the time listed before")
+    figure("long_flood_raised_packets", len(judged),
+           f"listed {min(ahead, default=0)} to {max(ahead, default=0)} cycles past the raise")
+    figure("long_flood_at_old_time", len(lost), "raised packets that left within L of the time "
+           "listed before")
     figure("long_flood_past_bound", len(late), "0")
     for cls in LONG_CLASSES:
-        lost = [result for result in judged if result["cls"] == cls and result["ts"] >= result["listed"]]
-        figure(f"long_flood_class{cls}_at_old_time", len(lost),
+        figure(f"long_flood_class{cls}_at_old_time", sum(1 for result in lost if result["cls"] == cls),
                f"of {sum(1 for result in judged if result['cls'] == cls)} raised packets")
     for cls in LONG_CLASSES:
         waits = [result for result in ledger.results if result["cls"] == cls]
