@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, Lock
 from tb import cover
 from tb.bench import adopt_intervals, rate_raw
 from tb.desc import Mode
-from tb.env import figure, stimulus_seed
+from tb.env import build_config, figure, stimulus_seed
 from test_pacer_modify import Commands
 from test_rate_raise import (AI_RATE, EVENT_LEAD, MTU, Feedback, class_setup, finish_flow,
                              send_feedback, sender_setup, spacing_of, upper_interval,
@@ -29,8 +29,8 @@ MODIFY_FLOWS = 12
 L1_SLOT = 512
 CASCADE_LEAD = 64
 L1_SPAN = 1 << 20
-# Raises land this many cycles either side of the cascade start, at least
-# ACK_GAP cycles apart on the feedback port
+# Raises land this many cycles either side of the start of the walk that
+# takes the flow's entry, at least ACK_GAP cycles apart on the feedback port
 OFFSETS = range(-16, 17)
 ACK_GAP = 3
 # Offsets are taken in this stride through OFFSETS, so that neighbours in a
@@ -43,6 +43,23 @@ OFFSET_STRIDE = 10
 BOUND_L = 64 + 16
 STRIPES = 4
 
+# OVERFLOW LIST
+# Spacings that list a flow posted OVERFLOW_POST_LEAD cycles before a
+# revolution beyond the level-1 span, and within it from the revolution on
+OVERFLOW_SPACING = (L1_SPAN + 600, L1_SPAN + 1400)
+OVERFLOW_POST_LEAD = 2000
+OVERFLOW_FLOWS = 4
+# The specification does not say when in a revolution the overflow list is
+# walked. A raise was lost 420 cycles before a revolution started, which
+# puts the walk with the cascade of slot 0, and the entries are read in
+# turn from there.
+OVERFLOW_WALK = CASCADE_LEAD - L1_SLOT
+# TIME is written this long before the revolution, and the sweep after the
+# write takes about two cycles per empty level-1 slot (Pacer levels)
+TIME_LEAD = 12000
+SWEEP_WAIT = 5000
+BENCH_TIME = 1 << 20  # TIME written by the bench at its start
+
 # About the cycles from a POST to the first packet, and the distance kept from
 # the slot edges where a test places a listed time
 FIRST_LATENCY = 20
@@ -51,6 +68,11 @@ SLOT_MARGIN = 96
 # A second packet that has not come by then is missing. A lost raise shows
 # as a packet at the time listed before it.
 MISSING_AFTER = 3000
+LATE_WAIT_MAX = 4000
+# Cycles of a round beside its spacings
+ROUND_CYCLES = 30000
+# Flow IDs of the layout and narrow builds, less the time calibration's flow
+FLOW_IDS = 1023
 
 
 def service_bound(listed):
@@ -62,7 +84,7 @@ class Plan:
     flow: int
     spacing: int
     post_at: int = 0  # value of now at which the POST goes out
-    offset: int = 0  # wanted cycles from the cascade start to the raise
+    offset: int = 0  # wanted cycles from the walk start to the raise
     old_interval: int = 0
     old_rate: int = 0
     first: tuple = None  # (ts, len)
@@ -86,11 +108,12 @@ class Judged:
 class RaiseSlots:
     """Raise times kept ACK_GAP cycles apart, each as near its wanted offset as it can be."""
 
-    def __init__(self):
+    def __init__(self, offsets):
+        self.offsets = offsets
         self.taken = []
 
     def place(self, walk, offset):
-        order = sorted(OFFSETS, key=lambda value: (abs(value - offset), value))
+        order = sorted(self.offsets, key=lambda value: (abs(value - offset), value))
         for value in order:
             when = walk + value
             if all(abs(when - other) >= ACK_GAP for other in self.taken):
@@ -138,8 +161,21 @@ class ModifySender:
         return written.write
 
 
-def offset_of(round_index, index, count):
-    return OFFSETS[(round_index * count + index) * OFFSET_STRIDE % len(OFFSETS)]
+@dataclass
+class Scheme:
+    label: str
+    rounds: int
+    flows: int  # per round
+    mode: int
+    sender: str  # "ack" or "modify"
+    spacing: tuple  # cycles per MTU packet at SETUP
+    post_times: object  # sets post_at of each plan of a round
+    prepare: object = None  # coroutine run before each round
+    offsets: range = OFFSETS
+
+
+def offset_of(offsets, round_index, index, count):
+    return offsets[(round_index * count + index) * OFFSET_STRIDE % len(offsets)]
 
 
 async def flow_run(env, host, plan, slots, sender):
@@ -156,8 +192,8 @@ async def flow_run(env, host, plan, slots, sender):
     plan.walk = walk_start(env, ts, plan.old_time)
     when = slots.place(plan.walk, plan.offset)
     if when is None:
-        env.scoreboard.error(f"flow {plan.flow}: no raise time free within {OFFSETS[0]} to "
-                             f"{OFFSETS[-1]} cycles of {plan.walk}")
+        env.scoreboard.error(f"flow {plan.flow}: no raise time free within {slots.offsets[0]} "
+                             f"to {slots.offsets[-1]} cycles of {plan.walk}")
         return
     plan.raised_at = await sender.raise_at(plan, state, when)
     if plan.raised_at is None:
@@ -168,17 +204,22 @@ async def flow_run(env, host, plan, slots, sender):
         cover.hit("raise_at_level1_cascade")
     if state.rate <= plan.old_rate:
         env.scoreboard.error(f"flow {plan.flow}: the raise left R at {state.rate:#x}")
-    # A lost raise leaves the packet at its old time
-    limit = max(plan.old_time, plan.raised_at) + MISSING_AFTER - env.now()
-    if await wait_records(env, state, 2, limit):
+    # A lost raise leaves the packet at its old time, which is waited for
+    # unless it lies far ahead
+    limit = min(max(plan.old_time, plan.raised_at), plan.raised_at + LATE_WAIT_MAX)
+    if await wait_records(env, state, 2, limit + MISSING_AFTER - env.now()):
         plan.second = state.record[1][0]
-    await wait_records(env, state, 3, 4000)
+        await wait_records(env, state, 3, 4000)
 
 
 def walk_start(env, ts, old_time):
-    """Start of the cascade of the level-1 slot that the flow is listed in."""
+    """Start of the walk that takes the flow's entry toward level 0: the cascade of its
+    level-1 slot, or for an entry beyond the level-1 span when it was listed, the walk
+    of the overflow list in the revolution that holds its time."""
     slot = old_time // L1_SLOT
-    return (slot - 1) * L1_SLOT + CASCADE_LEAD
+    if slot - ts // L1_SLOT < L1_SPAN // L1_SLOT:
+        return (slot - 1) * L1_SLOT + CASCADE_LEAD
+    return old_time // L1_SPAN * L1_SPAN + OVERFLOW_WALK
 
 
 def judge(env, plan, state, listed):
@@ -192,7 +233,7 @@ def judge(env, plan, state, listed):
     offset = plan.raised_at - plan.walk
     if plan.second is None:
         env.scoreboard.error(f"flow {plan.flow}: second packet, due from {due}, not sent by "
-                             f"{env.now()} (raise {offset:+d} cycles from the cascade start, "
+                             f"{env.now()} (raise {offset:+d} cycles from the walk start, "
                              f"listed for {plan.old_time})")
         return Judged(offset, None, bound)
     if plan.second < eligible:
@@ -203,21 +244,24 @@ def judge(env, plan, state, listed):
         env.scoreboard.error(f"flow {plan.flow}: second packet at {plan.second}, due from {due} "
                              f"(the later of {eligible} and the raise at {plan.raised_at} + "
                              f"{EVENT_LEAD}), bound {bound}, {late} cycles late; raise "
-                             f"{offset:+d} cycles from the cascade start at {plan.walk}, "
+                             f"{offset:+d} cycles from the walk start at {plan.walk}, "
                              f"listed for {plan.old_time}")
     return Judged(offset, plan.second - due, bound)
 
 
-async def round_run(env, host, rng, round_index, flows, mode, sender, post_times):
+async def round_run(env, host, rng, round_index, flows, scheme, sender):
     """One round: SETUP, POSTs at the planned times, a raise per flow, and the judgement."""
+    if scheme.prepare is not None:
+        await scheme.prepare(env)
     # Spacings spread evenly over the range, so that each slot lists about as
     # many flows of a wave as the next
-    step = (SPACING[1] - SPACING[0]) // WAVE
-    plans = [Plan(flow, SPACING[0] + step * (index % WAVE) + rng.randrange(step))
+    low, high = scheme.spacing
+    step = (high - low) // WAVE
+    plans = [Plan(flow, low + step * (index % WAVE) + rng.randrange(step))
              for index, flow in enumerate(flows)]
     for index, plan in enumerate(plans):
-        plan.offset = offset_of(round_index, index, len(plans))
-        await env.regs.setup(plan.flow, mode=mode, cls=CLS, dest=CLS, path=CLS,
+        plan.offset = offset_of(scheme.offsets, round_index, index, len(plans))
+        await env.regs.setup(plan.flow, mode=scheme.mode, cls=CLS, dest=CLS, path=CLS,
                              rate=rate_raw(MTU / plan.spacing))
         state = env.model.flow(plan.flow)
         state.record = []
@@ -225,9 +269,9 @@ async def round_run(env, host, rng, round_index, flows, mode, sender, post_times
     await adopt_intervals(env, flows)
     for plan in plans:
         plan.old_interval = env.model.flow(plan.flow).interval_raw
-    post_times(env, plans)
+    scheme.post_times(env, plans)
 
-    slots = RaiseSlots()
+    slots = RaiseSlots(scheme.offsets)
     runs = [cocotb.start_soon(flow_run(env, host, plan, slots, sender)) for plan in plans]
     for run in runs:
         await run
@@ -254,7 +298,8 @@ def slot_apart(slots):
     """POSTs that list each flow `slots` level-1 slots after the one before, away from
     the slot edges, in the order of their POSTs."""
     def place(env, plans):
-        first = env.now() // L1_SLOT + (SPACING[1] + FIRST_LATENCY) // L1_SLOT + 2
+        longest = max(plan.spacing for plan in plans)
+        first = env.now() // L1_SLOT + (longest + FIRST_LATENCY) // L1_SLOT + 2
         for index, plan in enumerate(plans):
             phase = SLOT_MARGIN + index * 149 % (L1_SLOT - 2 * SLOT_MARGIN)
             listed = (first + slots * index) * L1_SLOT + phase
@@ -262,19 +307,45 @@ def slot_apart(slots):
     return place
 
 
-async def cascade_run(dut, seed, rounds, flows_per_round, mode, sender_kind, post_times, label):
-    env, host, transfers = await sender_setup(dut, seed, budget=rounds * 30000 + 20000)
+def next_revolution():
+    """Before each round, TIME written some way before the start of a level-1 revolution,
+    once no flow is set up, and the sweep that follows the write left to end."""
+    calibration = {}
+
+    async def prepare(env):
+        time = env.model.time
+        # The engine's offset from the written value, as the time calibration found it
+        calibration.setdefault("delta", time.base_value - BENCH_TIME)
+        start = (env.now() // L1_SPAN + 2) * L1_SPAN
+        await env.regs.set_time(start - TIME_LEAD)
+        time.adjust(calibration["delta"])
+        await ClockCycles(env.dut.clk, SWEEP_WAIT)
+    return prepare
+
+
+def before_revolution(env, plans):
+    """Every POST some way before the next revolution starts."""
+    start = (env.now() // L1_SPAN + 1) * L1_SPAN
+    for plan in plans:
+        plan.post_at = start - OVERFLOW_POST_LEAD
+
+
+async def cascade_run(dut, seed, scheme):
+    spacing = min(scheme.spacing[1], 1 << (build_config().stamp_w - 2))
+    env, host, transfers = await sender_setup(dut, seed,
+                                              budget=scheme.rounds * (ROUND_CYCLES + spacing))
     await class_setup(env, CLS, quantum=MTU, ai_rate=AI_RATE)
     rng = random.Random(stimulus_seed(seed))
-    pool = [flow for flow in range(1023)]
+    pool = list(range(FLOW_IDS))
     rng.shuffle(pool)
-    sender = AckSender(env, transfers) if sender_kind == "ack" else ModifySender(env)
+    sender = AckSender(env, transfers) if scheme.sender == "ack" else ModifySender(env)
     results = []
-    for round_index in range(rounds):
-        flows = pool[round_index * flows_per_round:(round_index + 1) * flows_per_round]
-        results += await round_run(env, host, rng, round_index, flows, mode, sender, post_times)
+    for round_index in range(scheme.rounds):
+        flows = pool[round_index * scheme.flows:(round_index + 1) * scheme.flows]
+        results += await round_run(env, host, rng, round_index, flows, scheme, sender)
+    label = scheme.label
     lost = [result for result in results if result.lost]
-    figure(f"{label}_raises", len(results), f"{rounds} rounds")
+    figure(f"{label}_raises", len(results), f"{scheme.rounds} rounds")
     figure(f"{label}_lost", len(lost), "0")
     offsets = sorted(result.offset for result in lost)
     figure(f"{label}_lost_offsets", " ".join(f"{value:+d}" for value in offsets) or "none")
@@ -289,13 +360,27 @@ async def test_ack_at_cascade(dut):
     """24 sender flows listed in level 1, each raised by an ACK 16 cycles before to 16
     after the start of the cascade of its slot, over 16 rounds: every second packet
     within the service bound from the ACK."""
-    await cascade_run(dut, 2201, 16, FLOWS, Mode.SENDER, "ack", waves(WAVE, L1_SLOT),
-                      "ack_at_cascade")
+    await cascade_run(dut, 2201, Scheme("ack_at_cascade", 16, FLOWS, Mode.SENDER, "ack",
+                                        SPACING, waves(WAVE, L1_SLOT)))
+
+
+@cocotb.test()
+async def test_ack_at_overflow_walk(dut):
+    """Four sender flows per round whose next time lies beyond the level-1 span when
+    listed, so that they wait in the overflow list, each raised by an ACK 16 cycles
+    before to 16 after the start of the walk that moves that list into level 1, over
+    16 rounds. On the narrow build the spacing clamp lists them in level 1, 2^18 cycles
+    ahead, and two rounds raise them around the cascade of that slot."""
+    narrow = build_config().stamp_w < 32
+    await cascade_run(dut, 2203, Scheme("ack_at_overflow_walk", 2 if narrow else 16,
+                                        OVERFLOW_FLOWS, Mode.SENDER, "ack", OVERFLOW_SPACING,
+                                        waves(1, L1_SLOT) if narrow else before_revolution,
+                                        None if narrow else next_revolution()))
 
 
 @cocotb.test()
 async def test_modify_at_cascade(dut):
     """The same with MODIFYs of 12 pull flows per round, listed two level-1 slots apart
     so that one MODIFY completes before the next, over 12 rounds."""
-    await cascade_run(dut, 2202, 12, MODIFY_FLOWS, Mode.PULL, "modify", slot_apart(2),
-                      "modify_at_cascade")
+    await cascade_run(dut, 2202, Scheme("modify_at_cascade", 12, MODIFY_FLOWS, Mode.PULL,
+                                        "modify", SPACING, slot_apart(2)))
