@@ -50,9 +50,8 @@ OVERFLOW_SPACING = (L1_SPAN + 600, L1_SPAN + 1400)
 OVERFLOW_POST_LEAD = 2000
 OVERFLOW_FLOWS = 4
 # The specification does not say when in a revolution the overflow list is
-# walked. A raise was lost 420 cycles before a revolution started, which
-# puts the walk with the cascade of slot 0, and the entries are read in
-# turn from there.
+# walked. The walk is taken to start with the cascade of slot 0, where raises
+# of such flows were seen lost.
 OVERFLOW_WALK = CASCADE_LEAD - L1_SLOT
 # TIME is written this long before the revolution, and the sweep after the
 # write takes about two cycles per empty level-1 slot (Pacer levels)
@@ -189,7 +188,7 @@ async def flow_run(env, host, plan, slots, sender):
     ts, length, _ = state.record[0]
     plan.first = (ts, length)
     plan.old_time = ts + spacing_of(env, length, plan.old_interval)
-    plan.walk = walk_start(env, ts, plan.old_time)
+    plan.walk = walk_start(ts, plan.old_time)
     when = slots.place(plan.walk, plan.offset)
     if when is None:
         env.scoreboard.error(f"flow {plan.flow}: no raise time free within {slots.offsets[0]} "
@@ -201,7 +200,8 @@ async def flow_run(env, host, plan, slots, sender):
                              f"(now {env.now()})")
         return
     if abs(plan.raised_at - plan.walk) <= OFFSETS[-1] and plan.old_time > env.now():
-        cover.hit("raise_at_level1_cascade")
+        overflow = beyond_level1(ts, plan.old_time)
+        cover.hit("raise_at_overflow_walk" if overflow else "raise_at_level1_cascade")
     if state.rate <= plan.old_rate:
         env.scoreboard.error(f"flow {plan.flow}: the raise left R at {state.rate:#x}")
     # A lost raise leaves the packet at its old time, which is waited for
@@ -212,14 +212,18 @@ async def flow_run(env, host, plan, slots, sender):
         await wait_records(env, state, 3, 4000)
 
 
-def walk_start(env, ts, old_time):
+def walk_start(ts, old_time):
     """Start of the walk that takes the flow's entry toward level 0: the cascade of its
     level-1 slot, or for an entry beyond the level-1 span when it was listed, the walk
     of the overflow list in the revolution that holds its time."""
-    slot = old_time // L1_SLOT
-    if slot - ts // L1_SLOT < L1_SPAN // L1_SLOT:
-        return (slot - 1) * L1_SLOT + CASCADE_LEAD
+    if not beyond_level1(ts, old_time):
+        return (old_time // L1_SLOT - 1) * L1_SLOT + CASCADE_LEAD
     return old_time // L1_SPAN * L1_SPAN + OVERFLOW_WALK
+
+
+def beyond_level1(ts, old_time):
+    """A time listed at pass time ts lies beyond the level-1 span, in the overflow list."""
+    return old_time // L1_SLOT - ts // L1_SLOT >= L1_SPAN // L1_SLOT
 
 
 def judge(env, plan, state, listed):
@@ -234,7 +238,7 @@ def judge(env, plan, state, listed):
     if plan.second is None:
         env.scoreboard.error(f"flow {plan.flow}: second packet, due from {due}, not sent by "
                              f"{env.now()} (raise {offset:+d} cycles from the walk start, "
-                             f"listed for {plan.old_time})")
+                             f"first packet at {ts}, listed for {plan.old_time})")
         return Judged(offset, None, bound)
     if plan.second < eligible:
         env.scoreboard.error(f"flow {plan.flow}: second packet at {plan.second} before its "
@@ -245,7 +249,7 @@ def judge(env, plan, state, listed):
                              f"(the later of {eligible} and the raise at {plan.raised_at} + "
                              f"{EVENT_LEAD}), bound {bound}, {late} cycles late; raise "
                              f"{offset:+d} cycles from the walk start at {plan.walk}, "
-                             f"listed for {plan.old_time}")
+                             f"first packet at {ts}, listed for {plan.old_time}")
     return Judged(offset, plan.second - due, bound)
 
 
@@ -370,12 +374,15 @@ async def test_ack_at_overflow_walk(dut):
     listed, so that they wait in the overflow list, each raised by an ACK 16 cycles
     before to 16 after the start of the walk that moves that list into level 1, over
     16 rounds. On the narrow build the spacing clamp lists them in level 1, 2^18 cycles
-    ahead, and two rounds raise them around the cascade of that slot."""
-    narrow = build_config().stamp_w < 32
-    await cascade_run(dut, 2203, Scheme("ack_at_overflow_walk", 2 if narrow else 16,
-                                        OVERFLOW_FLOWS, Mode.SENDER, "ack", OVERFLOW_SPACING,
-                                        waves(1, L1_SLOT) if narrow else before_revolution,
-                                        None if narrow else next_revolution()))
+    ahead, and one round raises eight flows, each listed in a slot of its own, around
+    the cascade of that slot."""
+    if build_config().stamp_w < 32:
+        scheme = Scheme("ack_at_overflow_walk", 1, 2 * OVERFLOW_FLOWS, Mode.SENDER, "ack",
+                        OVERFLOW_SPACING, waves(1, L1_SLOT))
+    else:
+        scheme = Scheme("ack_at_overflow_walk", 16, OVERFLOW_FLOWS, Mode.SENDER, "ack",
+                        OVERFLOW_SPACING, before_revolution, next_revolution())
+    await cascade_run(dut, 2203, scheme)
 
 
 @cocotb.test()
