@@ -23,7 +23,7 @@ REFUND_DELAY = TX_PIPE_DEPTH - 2  # passes refunded in X[k], Service bound
 # adds them and the decisions the output queue holds.
 DECISION_QUEUE = 32
 LEVEL0_SPAN = 1020  # idle past half the stamp range, Timing bounds
-LEVEL1_FIRST_PASS = 1 << 21  # first pass after a SETUP, Timing bounds
+LEVEL1_FIRST_PASS = 1 << 21  # first pass after a SETUP where level 0 has no room, Timing bounds
 # Events this long before the due time can still cost a pass inside the wait
 SILENT_PASS_LEAD = 64
 
@@ -60,6 +60,9 @@ class Scoreboard:
         self.first_ts = None
         self.last_ts = None
         self.listeners = []
+        # Classes whose level-0 cursor a test may run so far behind that level 0
+        # has no room for a restart. The ports do not show the room.
+        self.roomless_classes = set()
         self.drr_enabled = False
         self.drr_since = {}
         self.drr_worst = {}
@@ -438,7 +441,8 @@ class Scoreboard:
         if state.last_ts is None or end - state.last_ts > period // 2:
             # An aliased eligible time can read as recent and hold the flow one spacing
             bound += LEVEL0_SPAN + ceil_div(model.spacing_bounds(state)[1], FRAC)
-        if not state.tx_written and state.old_gen is not None:
+        if not state.tx_written and state.old_gen is not None and \
+                state.cls in self.roomless_classes:
             bound += LEVEL1_FIRST_PASS
         self.held = 0
         if bank_of(state.flow) in self.flooded_banks:
