@@ -123,6 +123,7 @@ TEST_PARTS_test_pacer_rules := test_far_times test_lag_boundary
 TEST_PARTS_test_rate_churn := test_steady_rates+test_lone_fast_flows
 TEST_PARTS_test_probe := test_post_behind_receive_burst
 TEST_PARTS_test_rate_raise := test_high_rate_raises
+TEST_PARTS_test_lone_rate := test_rate_sweep test_short_packets+test_shared_line_rate
 TEST_PARTS_test_receive_load := test_probe_ack_burst_latency
 TEST_PARTS_test_register_load := test_mtu_under_grants test_quantum_under_load test_hysteresis_under_load \
 	test_sender_class_under_load test_bdp_write_against_posts test_grant_registers_under_load \
