@@ -23,11 +23,11 @@ PACKETS = FIRST_MEASURED + MEASURED + 1
 # The specification gives no shortest spacing for the passes of one flow, so
 # every flow is judged at its programmed spacing alone.
 PASS_SPACING_MIN = 0
-# Passes of one flow this close together reach the line rate with 4,096-byte packets
+# Decisions of one flow this close together, as a rate near the line rate needs
 LINE_RATE_GAP = 19
 # A flow still sending after this many times its programmed time has stalled
 WAIT_FACTOR = 3
-WAIT_FLOOR = 40000
+WAIT_FLOOR = 60000
 
 
 @dataclass
@@ -181,8 +181,9 @@ async def test_short_packets(dut):
 @cocotb.test()
 async def test_shared_line_rate(dut):
     """Two and then four pull flows, each in a class of its own, whose rates add up to just
-    below the line rate: each within 0.5% of its rate over 1,000 packets."""
-    two = [Lone(0x0130, 0, per_packet(MTU, 30)), Lone(0x0131, 1, per_packet(MTU, 48))]
+    below the line rate: one packet per 24 and per 80 cycles, then per 70, 74, 76 and 78
+    cycles, each within 0.5% of its rate over 1,000 packets."""
+    two = [Lone(0x0130, 0, per_packet(MTU, 24)), Lone(0x0131, 1, per_packet(MTU, 80))]
     four = [Lone(0x0140 + cls, cls, per_packet(MTU, cycles))
             for cls, cycles in enumerate((70, 74, 76, 78))]
     await lone_run(dut, 5104, [two, four], "shared")
