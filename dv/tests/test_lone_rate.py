@@ -149,14 +149,22 @@ async def test_one_per_19_cycles(dut):
 
 
 @cocotb.test()
-async def test_rate_sweep(dut):
+async def test_line_rate(dut):
     """One pull flow alone at a time, at RATE_MAX (one 4,096-byte packet per 18.4 cycles) and
-    at one per 20, 21, 22, 24, 25, 26, 30 and 40 cycles, each within 0.5% over 1,000
-    packets."""
+    at one per 20, 21 and 22 cycles, each within 0.5% over 1,000 packets."""
     groups = [[Lone(0x0110, 0, RATE_MAX)]]
-    for index, cycles in enumerate((20, 21, 22, 24, 25, 26, 30, 40)):
-        groups.append([Lone(0x0111 + index, index % 8, per_packet(MTU, cycles))])
-    await lone_run(dut, 5102, groups, "sweep")
+    for index, cycles in enumerate((20, 21, 22)):
+        groups.append([Lone(0x0111 + index, index + 1, per_packet(MTU, cycles))])
+    await lone_run(dut, 5102, groups, "line")
+
+
+@cocotb.test()
+async def test_rate_sweep(dut):
+    """One pull flow alone at a time, at one 4,096-byte packet per 24, 25, 26, 30 and 40
+    cycles, each within 0.5% over 1,000 packets."""
+    groups = [[Lone(0x0118 + index, index, per_packet(MTU, cycles))]
+              for index, cycles in enumerate((24, 25, 26, 30, 40))]
+    await lone_run(dut, 5105, groups, "sweep")
 
 
 @cocotb.test()
