@@ -72,6 +72,14 @@ async def wait_for(env, predicate, limit, step=16):
     return True
 
 
+async def transferred(env, log, count, limit):
+    """Wait cycle by cycle until log.events holds count beats; a shortfall is an error."""
+    if await wait_for(env, lambda: len(log.events) >= count, limit, step=1):
+        return True
+    env.scoreboard.error(f"{len(log.events)} of {count} beats taken in {limit} cycles")
+    return False
+
+
 def checks_of(env, flow):
     state = env.model.flow(flow)
     timer = TimerModel.flow_timer(state)

@@ -8,6 +8,7 @@ from tb.desc import CmdOp, Drop, FbType, Mode, Policy, cmd_args_word, pack_fb, p
 from tb.env import figure
 from tb.readback import ReadbackStats, check_readback, quiesce, read_clear_of_passes
 from tb.regs import COMMAND_CYCLES
+from tb.timeouts import transferred
 
 MTU = 4096
 STAMP_MASK = 0xFFFFFFFF
@@ -15,6 +16,8 @@ RUN = 20
 # A MODIFY run outlasts the 256 cycles in which the command must complete,
 # so the command lands inside it even at one beat per cycle
 MODIFY_RUN = 300
+# Cycles in which a run's beats must all be taken
+BEATS_LIMIT = 2000
 SCRATCH_FLOW = 0x3FFF
 SENDER_CLASS = dict(target_delay=600, md_shift=3, ai_rate=rate_raw(0.5), ai_window=512,
                     rate_max=rate_raw(200), rate_min=rate_raw(6), window_max=96 * MTU,
@@ -133,16 +136,6 @@ def offer(env, words):
             env.send_req(word)
 
 
-async def transferred(env, log, count, limit=2000):
-    start = env.cycle
-    while len(log.events) < count:
-        if env.cycle - start > limit:
-            env.scoreboard.error(f"{len(log.events)} of {count} beats taken in {limit} cycles")
-            return False
-        await ClockCycles(env.dut.clk, 1)
-    return True
-
-
 def replay(snapshot, flow, events, command, place):
     """The model with the command applied after the first place events."""
     model = copy.deepcopy(snapshot)
@@ -204,7 +197,7 @@ async def test_same_flow_runs(dut):
         log.start(flow)
         words = run_words(env, state, kind, index)
         offer(env, words)
-        if await transferred(env, log, len(words)):
+        if await transferred(env, log, len(words), BEATS_LIMIT):
             spans.append(log.events[-1][2] - log.events[0][2] + 1)
         drops = [reason for _, _, _, reason in log.events if reason != Drop.NONE]
         if drops:
@@ -267,7 +260,7 @@ async def runs_with_modify(dut, seed):
         result = await regs.modify(flow, mode=new_mode, cls=state.cls, policy=Policy.FIXED,
                                    path=state.path, dest=state.dest, rate=rate)
         state.settle_time = env.now() + (1 << 20)
-        await transferred(env, log, len(words), limit=4000)
+        await transferred(env, log, len(words), 2 * BEATS_LIMIT)
         await ClockCycles(dut.clk, 40)
         read = await regs.read_flow(flow)
         if read.fb is None:
@@ -352,7 +345,7 @@ async def test_event_time_in_run(dut):
         state = await prepare(env, host, flow, Mode.SENDER, "ack")
         log.start(flow)
         offer(env, run_words(env, state, "ack", index, count))
-        await transferred(env, log, count)
+        await transferred(env, log, count, BEATS_LIMIT)
         await ClockCycles(dut.clk, 40)
         result = await env.regs.read_flow(flow)
         if result.fb is None or not log.events:

@@ -6,6 +6,7 @@ from tb.counters import CounterModel
 from tb.desc import FbType, Mode, Policy, pack_fb, pack_req, seq_add
 from tb.env import figure
 from tb.readback import quiesce
+from tb.timeouts import transferred
 
 RCC_BUILDS = "layout full narrow"
 
@@ -14,6 +15,8 @@ MTU = 4096
 # command lands inside it even at one beat per cycle
 RUN = 300
 NEW_CLASS = 1
+# Cycles in which a run's beats must all be taken
+BEATS_LIMIT = 4000
 
 
 class FlowLog:
@@ -33,16 +36,6 @@ class FlowLog:
     def start(self, flow):
         self.flow = flow
         self.events = []
-
-
-async def transferred(env, log, count, limit=4000):
-    start = env.cycle
-    while len(log.events) < count:
-        if env.cycle - start > limit:
-            env.scoreboard.error(f"{len(log.events)} of {count} beats taken in {limit} cycles")
-            return False
-        await ClockCycles(env.dut.clk, 1)
-    return True
 
 
 def run_words(env, state, kind):
@@ -106,9 +99,9 @@ async def teardown_in_run(env, host, log, flow, kind):
             env.scoreboard.error(f"flow {flow}: {state.decisions} of 12 decisions")
     log.start(flow)
     offer(env, run_words(env, state, kind))
-    await transferred(env, log, 24)
+    await transferred(env, log, 24, BEATS_LIMIT)
     result = await regs.teardown(flow)
-    await transferred(env, log, RUN)
+    await transferred(env, log, RUN, BEATS_LIMIT)
     inside(env, log, result, kind)
     await quiesce(env, limit=20000)
     read = await regs.check_flow(flow)
@@ -126,10 +119,10 @@ async def setup_in_run(env, log, flow):
     offer(env, [("fb", pack_fb(FbType.GRANT, flow, gen=state.gen,
                                offset=seq_add(state.grant_end, (k + 1) * 97)))
                 for k in range(RUN)])
-    await transferred(env, log, 24)
+    await transferred(env, log, 24, BEATS_LIMIT)
     result = await regs.setup(flow, mode=Mode.PULL, cls=NEW_CLASS, dest=flow & 0xFF,
                               policy=Policy.FIXED, path=flow & 0xF, rate=rate_raw(150))
-    await transferred(env, log, RUN)
+    await transferred(env, log, RUN, BEATS_LIMIT)
     inside(env, log, result, "setup")
     await quiesce(env, limit=20000)
     read = await regs.check_flow(flow)
