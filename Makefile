@@ -124,6 +124,7 @@ TEST_PARTS_test_rate_churn := test_steady_rates+test_lone_fast_flows
 TEST_PARTS_test_probe := test_post_behind_receive_burst
 TEST_PARTS_test_rate_raise := test_high_rate_raises
 TEST_PARTS_test_receive_load := test_probe_ack_burst_latency
+TEST_PARTS_test_restart_mix := test_raise_mix_at_cascades
 TEST_PARTS_test_register_load := test_mtu_under_grants test_quantum_under_load test_hysteresis_under_load \
 	test_sender_class_under_load test_bdp_write_against_posts test_grant_registers_under_load \
 	test_max_lag_under_load
@@ -157,7 +158,8 @@ TEST_LONG := tests/test_throughput tests/test_throughput.test_throughput_one_cla
 	tests/test_alias.test_spacing_clamp unit/tx_pacer/test_tx_pacer_long.test_level1_span tests/test_timeout \
 	tests/test_pull unit/timer/test_timer tests/test_send_rules@full tests/test_send_rules@narrow tests/test_send_rules \
 	tests/test_arbiter_corners@full tests/test_rate_churn@full tests/test_rate_churn@narrow tests/test_rate_churn \
-	tests/test_rate_churn@full.test_steady_rates+test_lone_fast_flows tests/test_rate_churn@narrow.test_steady_rates+test_lone_fast_flows
+	tests/test_rate_churn@full.test_steady_rates+test_lone_fast_flows tests/test_rate_churn@narrow.test_steady_rates+test_lone_fast_flows \
+	tests/test_restart_mix@full tests/test_restart_mix tests/test_restart_mix@narrow
 # $(1) runs, $(2) output folder
 long_first = $(foreach run,$(TEST_LONG),$(filter $(2)/$(run),$(1))) $(filter-out $(addprefix $(2)/,$(TEST_LONG)),$(1))
 TEST_RUNS := $(call long_first,$(foreach file,$(TEST_FILES),\
