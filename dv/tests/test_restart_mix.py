@@ -9,7 +9,8 @@ from tb.bench import bench, calibrate_time, rate_raw
 from tb.desc import CmdOp, DecKind, FbType, Mode, Policy, bank_of
 from tb.env import figure
 from tb.flow_setup import setup_flows
-from tb.scoreboard import LEVEL0_TAKE
+from tb.scoreboard import (LEVEL0_TAKE, PACER_PASSES_OPEN, PACER_QUEUE_MAX, WAKE_AFTER,
+                           count_between)
 
 from test_rate_raise import AI_RATE, LEVEL1_SPAN, MTU, Feedback, class_setup, send_feedback
 
@@ -34,6 +35,8 @@ CASCADE_AIM = (-14, 10)
 RAISED_RATE = rate_raw(MTU / 90)
 # Cuts follow their raise after this many cycles
 CUT_AFTER = (60, 150)
+# A decision this close to the time listed before the raise kept that time
+OLD_TIME_NEAR = 16
 # A round waits this long after its last raise for the second packets
 ROUND_TAIL = 4000
 CROWD_PACKETS = 2
@@ -83,6 +86,8 @@ class Tally:
     judged: int = 0
     lost: int = 0
     worst: int = None
+    worst_held: int = None  # with every pacer hold that the ports allow
+    at_old_time: int = 0
     near_cascade: int = 0
     offsets: list = field(default_factory=list)
 
@@ -97,6 +102,7 @@ class RaiseJudge:
         self.rates = {}
         self.probes = set()
         self.pending = {}
+        self.due = {}  # T0 as the flow's last event left it
         self.verdict = {}
         self.tally = {level: Tally() for level in LEVELS + ("crowd",)}
         self.cut_checks = 0
@@ -154,11 +160,14 @@ class RaiseJudge:
         elif flow in self.probes and state.rate < self.rates.get(flow, state.rate):
             self.cut_checks += 1
         self.rates[flow] = state.rate
+        # The scoreboard moves T0 on once it has reported a flow waiting too long
+        if flow in self.pending:
+            self.due[flow] = self.env.scoreboard._due_from(state)
 
     def _judge(self, state, ts):
         """Wait and service bound of this decision, or why the scoreboard cannot judge it."""
         scoreboard = self.env.scoreboard
-        start = scoreboard._due_from(state)
+        start = self.due.get(state.flow)
         if start is None:
             return "no T0"
         if state.settle_time is not None:
@@ -172,6 +181,7 @@ class RaiseJudge:
 
     def _decision(self, dec, ts, state):
         raises = self.pending.pop(dec.flow, None)
+        self.due.pop(dec.flow, None)
         if raises is None:
             return
         verdict = self.verdict.pop(dec.flow, "not judged")
@@ -183,21 +193,41 @@ class RaiseJudge:
                                       f"{raises[0].time} not judged ({verdict})")
             return
         start, wait, bound = verdict
+        held = self.pacer_holds(start, ts)
         if wait > bound:
             for item in raises:
                 offset = item.time - cascade_start(item.listed)
                 self.env.log.info(
                     "flow %d (class %d, mode %d): raised by %s at %d in %s, listed by its "
                     "decision at %d for %d (cascade of that slot from %d, %+d), due from %d, "
-                    "decided at %d, bound %d, %d feedback beats in the wait", dec.flow,
-                    state.cls, self.model.flow_mode(state), item.kind, item.time, item.level,
-                    item.last, item.listed, cascade_start(item.listed), offset, start, ts, bound,
-                    len(self.beats) - bisect_left(self.beats, start))
+                    "decided at %d, bound %d, %d feedback beats in the wait, at most %d cycles "
+                    "of pacer holds", dec.flow, state.cls, self.model.flow_mode(state),
+                    item.kind, item.time, item.level, item.last, item.listed,
+                    cascade_start(item.listed), offset, start, ts, bound,
+                    len(self.beats) - bisect_left(self.beats, start), held)
+        lateness = wait - bound
         for item in raises:
             tally = self.tally[item.level if item.probe else "crowd"]
             tally.judged += 1
-            lateness = wait - bound
-            tally.worst = lateness if tally.worst is None else max(tally.worst, lateness)
+            if tally.worst is None or lateness > tally.worst:
+                tally.worst = lateness
+            if tally.worst_held is None or lateness - held > tally.worst_held:
+                tally.worst_held = lateness - held
+            if lateness > 0 and abs(ts - item.listed) <= OLD_TIME_NEAR:
+                tally.at_old_time += 1
+
+    def pacer_holds(self, start, end):
+        """Most cycles in which the pacer can hold pops from start to end.
+
+        The service bound is judged with H = 0, which the ports cannot confirm.
+        As the scoreboard does for a flooded bank, the holds are bounded by the
+        pacer's 42 queued ops, its 20 open passes and one op for every wake
+        and every done in the wait, here the feedback beats and data
+        decisions.
+        """
+        wakes = count_between(self.beats, start - WAKE_AFTER - 1, end + 1)
+        dones = count_between(self.model.decision_times, start, end)
+        return PACER_QUEUE_MAX + PACER_PASSES_OPEN + wakes + dones
 
     def close_round(self):
         """A raise whose flow made no decision by the end of its round is lost."""
@@ -213,14 +243,19 @@ class RaiseJudge:
                 f"{self.model.flow_mode(state)}, sendable {self.model.sendable(state)}, R known "
                 f"{state.arith_known}, due from {self.env.scoreboard._due_from(state)})")
         self.pending.clear()
+        self.due.clear()
         self.verdict.clear()
 
     def report(self, name):
         for level, tally in self.tally.items():
-            worst = "none" if tally.worst is None else tally.worst
             figure(f"{name}_{level}_raises", tally.raises,
-                   f"judged {tally.judged}, lost {tally.lost}")
-            figure(f"{name}_{level}_worst_lateness", worst, "<=0 (ts - T0 - service bound)")
+                   f"judged {tally.judged}, {tally.at_old_time} late at the time listed before "
+                   f"the raise, lost {tally.lost}")
+            if tally.worst is not None:
+                figure(f"{name}_{level}_worst_lateness", tally.worst,
+                       "<=0 (ts - T0 - service bound)")
+                figure(f"{name}_{level}_worst_lateness_with_holds", tally.worst_held,
+                       "with H at the pacer holds that the ports allow")
             if tally.offsets:
                 span = f"{min(tally.offsets)}..{max(tally.offsets)}"
                 figure(f"{name}_{level}_cascade_offsets", span,
@@ -409,7 +444,7 @@ class Round:
         await self.run_commands()
 
         # Second packets, each within its bound of the last raise or at the eligible time
-        deadline = env.now() + max(0, self.last_event - env.now()) + ROUND_TAIL
+        deadline = max(env.now(), self.last_event) + ROUND_TAIL
         probe_flows = [probe.flow for probe in self.probes]
         while env.now() < deadline and (
                 self.judge.pending or
