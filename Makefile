@@ -167,7 +167,7 @@ TEST_LONG := tests/test_throughput tests/test_throughput.test_throughput_one_cla
 	tests/test_lone_rate@narrow.test_shared_line_rate tests/test_lone_rate.test_shared_line_rate \
 	tests/test_lone_rate@narrow.test_rate_sweep tests/test_lone_rate.test_rate_sweep \
 	tests/test_lone_rate@narrow.test_short_packets tests/test_lone_rate.test_short_packets \
-	tests/test_lone_rate@narrow.test_line_rate tests/test_lone_rate.test_line_rate
+	tests/test_lone_rate@narrow.test_line_rate tests/test_lone_rate.test_line_rate \
 	tests/test_restart_mix@full tests/test_restart_mix tests/test_restart_mix@narrow
 # $(1) runs, $(2) output folder
 long_first = $(foreach run,$(TEST_LONG),$(filter $(2)/$(run),$(1))) $(filter-out $(addprefix $(2)/,$(TEST_LONG)),$(1))
