@@ -388,3 +388,71 @@ async def test_unlink_mixed_stream(dut):
                           f"restart {restarts[kept[0]]}, pops {popped.get(kept[0])}, "
                           f"listed {listed[kept[0]]}")
     bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_flood(dut):
+    """Restarts at one per cycle for 340 cycles, each of a distinct flow listed
+    850 to 950 cycles ahead in level 0, while the restarted flows are popped,
+    passed and listed far ahead again and the other flows keep their passes.
+    Every restarted flow leaves within its bound of its restart, and no
+    restart is lost when the engine falls behind."""
+    bench = Bench(dut, seed=181, budget=400000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(733 * n + 17) % bench.cfg["flows"] for n in range(400)]
+    restarted = flows[:340]
+    plan = {flow: 850 + rng.randint(0, 100) for flow in flows}
+    listed_once = set()
+    passes = {}
+
+    def chooser(flow, cls):
+        # First pass lists the flow far ahead, and every later pass of a
+        # restarted flow lists it far ahead again, so that the relisted
+        # flows' own passes and inserts run beside the restarts.
+        passes[flow] = passes.get(flow, 0) + 1
+        if flow not in listed_once:
+            listed_once.add(flow)
+            return REINSERT, bench.now + plan[flow]
+        if passes[flow] <= 2:
+            return REINSERT, bench.now + 700 + rng.randint(0, 200)
+        return SLEEP, bench.now + 50
+
+    for flow in flows:
+        await bench.step(wake=(flow, flow % 4, True), done=bench.next_done(chooser))
+    while len(listed_once) < len(flows) or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+    listed = {flow: entry["earliest"] for flow, entry in bench.model.listed.items()}
+    popped = watch_pops(bench)
+    restarts = {}
+    pending = list(restarted)
+    while pending:
+        # The pacer closes the ports while its restart room is short, and
+        # ingress sees that a cycle late.
+        open_ = int(dut.restart_room_o.value) if hasattr(dut, "restart_room_o") else 1
+        wake = None
+        if open_:
+            flow = pending.pop(0)
+            restarts[flow] = bench.now
+            wake = (flow, flow % 4, True)
+        await bench.step(wake=wake, done=bench.next_done(chooser))
+    span = bench.now - min(restarts.values())
+    await run_until_empty(bench, chooser, 8 * REACH)
+    late = []
+    waits = []
+    every = sorted(when for pops in popped.values() for when in pops)
+    for flow, when in restarts.items():
+        pops = popped.get(flow, [])
+        if not pops:
+            bench.model.error(f"flow {flow} restarted at {when} never left")
+            continue
+        others = sum(1 for other in every if when < other < pops[0])
+        waits.append(pops[0] - when)
+        if pops[0] > when + UNLINK_BOUND + others:
+            late.append((flow, when, pops[0], others, listed.get(flow)))
+    cocotb.log.info(f"unlink flood: {len(restarts)} restarts in {span} cycles, restart to pop "
+                    f"{min(waits)} to {max(waits)} cycles, {len(late)} late")
+    if late:
+        bench.model.error(f"{len(late)} restarted flows left late, first (flow, restart, pop, "
+                          f"other pops, listed) {late[0]}")
+    bench.finish()
