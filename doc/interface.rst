@@ -1108,8 +1108,9 @@ An event of a flow with no buffered FB write takes two cycles of
 its bank, one for the read and one for the RAM write. A bank therefore keeps
 up with at most one such event every two cycles, and more than that must be
 refused at the ports. The first two rules below keep every event that
-ingress has taken within its 6 cycles, and the third keeps a share of each
-bank for the transmit pops:
+ingress has taken within its 6 cycles, the third keeps a share of each
+bank for the transmit pops, and the fourth keeps room in the pacer for
+every restart:
 
 - Room. Both ports take a beat, and a command or RTO check joins, only if
   every bank had at least 7 free FB write reservations in the cycle
@@ -1137,6 +1138,13 @@ bank for the transmit pops:
   of three, with a cycle between for the write buffers. Held by events, a
   bank is therefore kept from waiting pops for 8 cycles before the spacing
   starts, and the events already taken then issue within their 6 cycles.
+- Restart room. Both ports take a beat, and a command or RTO check joins,
+  only if in the cycle before fewer than 24 restarts of listed flows waited
+  in the pacer (in its time RAM queues or the unlink queue, see Pacer
+  levels). An event's wake reaches the pacer at most 17 cycles after its
+  transfer or join and the pacer takes at most one wake per cycle, so at
+  most 22 more restarts arrive once the count reaches 24, and the unlink
+  queue of 48 entries never overflows.
 
 The argument for the room rule is a count. Let R be the reservations held
 in a bank and H the events held in ingress (queued or in the skid
@@ -1455,14 +1463,9 @@ Timing bounds
   transfer while the queues are empty) stays. Level 0 releases it at most 3
   cycles after its time, so at most 31 cycles after T0, which lies at least
   16 cycles after the transfer, and L = 64 covers that with the pass (see
-  Service bound). A restart that waits behind others in the unlink
-  engine's queue is checked and listed again later by that wait, which the
-  service bound does not cover. Where a cascade took the
+  Service bound). Where a cascade took the
   entry before the wake, or level 0 of the class has no room (see Pacer
-  levels), the next pass comes within 2^21 cycles. Where the restarts of
-  listed flows in level 0 outrun the unlink engine (see Pacer levels), the
-  next pass comes at the old entry's time, within one level-0 span of the
-  restart.
+  levels), the next pass comes within 2^21 cycles.
 - A flow listed in level 0 for a time at least 4 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 7 cycles
@@ -2774,19 +2777,25 @@ restart's store passes it on).
 
 Otherwise level 0 takes the flow out of its slot and lists it again, due
 now, when the slot lies more than 32 cycles after now. We keep a place per
-flow for this, written by every level-0 append: the slot's time, the class,
-the flow before it in the slot's list and the time its insert was handed
-to level 0. A restart of a listed flow that is not relisted from level 1
-is queued for the unlink engine. The queue holds 16 restarts, at most one
-per flow, and a restart of a flow that is already queued takes over that
-entry. The engine starts up to one restart per cycle and keeps up to 16 in
-flight, each in order through these steps:
+flow for this. Every level-0 append writes the slot's time, the class, the
+time the insert was handed to level 0 and the flow before it in the slot's
+list. A removal from the middle of a list writes only the predecessor of
+the flow after it, which keeps its own slot time and insert time. A
+restart of a listed flow that is not relisted from level 1 is queued for
+the unlink engine. The queue holds 48 restarts, at most one per flow, and
+a restart of a flow that is already queued takes over that entry. The
+Restart room rule (see Admission) keeps an entry free for every restart.
+The engine starts up to one restart per cycle, the oldest queued one that
+is ready, and keeps up to 16 in flight, each through these steps in the
+order in which they started:
 
 - It waits 5 cycles and then until every level-0 insert made before the
-  restart has its place written. It then reads the flow's place, which a
-  write still buffered in the place store passes on, and in a later cycle
-  the flow's link from a bank with no write waiting. From the place read
-  on it follows the place and link writes of level 0 to the flow.
+  restart has its place written. It starts when the place bank of the
+  flow holds at most one buffered write in the next cycle, and reads the
+  flow's place there, which a write still buffered in the place store
+  passes on. In a later cycle it reads the flow's link from a bank with no
+  write waiting. From the place read on it follows the place and link
+  writes of level 0 to the flow.
 - It goes on only when the place is in a slot more than 32 cycles ahead and
   its insert was handed over before the restart. A later insert belongs to a
   pass that read the new interval or to a flow already listed again.
@@ -2801,19 +2810,21 @@ flight, each in order through these steps:
   insert takes, ahead of the cascades.
 
 A queued restart waits while an earlier restart of its flow in the engine
-is not yet checked. It is dropped when that earlier restart will list the
-flow again, and when the flow is listed again while it waits, because the
-relist comes after the restart.
+is not yet checked, and restarts behind it that are ready start first. It
+is dropped when that earlier restart will list the flow again, and when
+the flow is listed again while it waits, because the relist comes after
+the restart.
 
 While the queues are empty a restarted flow is popped about 30 cycles
 after its wake. Restarts of 192 flows listed far ahead, at one per cycle,
 were popped 28 to 53 cycles after their wakes (`make test`,
-test_tx_pacer_unlink.test_unlink_stream). The engine starts no restart in
-a cycle in which the place bank of the queue head holds two or more
-buffered writes, the head's earlier inserts are not all placed, or 16
-restarts are in flight. Restarts of distinct listed flows at one per cycle
-over a long enough stretch can therefore fill the queue, and a restart that
-finds the queue full leaves its entry in place.
+test_tx_pacer_unlink.test_unlink_stream). Where every pop goes to the
+relisted flows and their passes list them far ahead again, the removals,
+relists and reinserts need more slot read-modify-writes than level 0
+performs, and the engine takes about nine restarts in ten cycles. In
+test_tx_pacer_unlink.test_unlink_flood (`make test`), 340 such restarts
+offered at one per cycle while the pacer's restart room allowed were taken
+in 383 cycles and popped 30 to 68 cycles after their wakes.
 A place whose slot time reads as ahead after 2^(stamp_w - 1) cycles in a
 ready list would be taken for a listed one, as stored times are.
 

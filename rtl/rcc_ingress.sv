@@ -40,6 +40,7 @@ module rcc_ingress
     // Feedback pipeline issue
     input  logic [CtxBanks-1:0]            bank_block_i,
     input  logic [CtxBanks-1:0][RoomW-1:0] fb_room_i,
+    input  logic                           restart_room_i,  // the pacer has room for restarts
     input  logic [CtxBanks-1:0]            drain_hold_i,
     input  logic                           pop_wait_i,
     output logic [CtxBanks-1:0]            tx_bank_hold_o,
@@ -294,7 +295,8 @@ module rcc_ingress
 
   // BANK ROOM
   // Checked on registered room counts, so the check lags a cycle, and
-  // RoomNeed covers that cycle's issue and arrivals.
+  // RoomNeed covers that cycle's issue and arrivals. The pacer's restart
+  // room is registered too, and counts the events in flight behind ingress.
   logic room_ok;
   logic room_ok_q;
   logic fb_spaced_next;  // the feedback port may take a beat next cycle
@@ -303,7 +305,7 @@ module rcc_ingress
   logic int_lost_slot;  // a port beat took a spaced cycle while an internal event waited
 
   always_comb begin
-    room_ok = 1'b1;
+    room_ok = restart_room_i;
     for (int b = 0; b < CtxBanks; b++) begin
       if (fb_room_i[b] < RoomW'(RoomNeed)) begin
         room_ok = 1'b0;

@@ -109,6 +109,7 @@ module rcc_top
   logic            [     CtxBanks-1:0]              bank_block;
   logic            [     CtxBanks-1:0]              drain_hold;
   logic            [     CtxBanks-1:0][FbRoomW-1:0] fb_room;
+  logic                                             restart_room;
   logic            [     CtxBanks-1:0]              tx_bank_hold;
   logic                                             pop_wait;
 
@@ -296,6 +297,7 @@ module rcc_top
       .rto_deadline_i   (rto_deadline),
       .bank_block_i     (bank_block),
       .fb_room_i        (fb_room),
+      .restart_room_i   (restart_room),
       .drain_hold_i     (drain_hold),
       .pop_wait_i       (pop_wait),
       .tx_bank_hold_o   (tx_bank_hold),
@@ -380,21 +382,22 @@ module rcc_top
       .wake_t(rcc_wake_t),
       .done_t(rcc_tx_done_t)
   ) u_tx_pacer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .now_i       (now),
-      .init_done_o (pacer_init_done),
-      .wake_valid_i(wake_valid),
-      .wake_i      (wake),
-      .wake_cmd_i  (cmd_rsp_valid),
-      .bank_ok_i   (bank_ok),
-      .cls_ready_o (cls_ready),
-      .cls_listed_o(cls_listed),
-      .pop_valid_i (pop_valid),
-      .pop_cls_i   (pop_cls),
-      .pop_flow_o  (pop_flow),
-      .done_valid_i(done_valid),
-      .done_i      (done)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_i         (now),
+      .init_done_o   (pacer_init_done),
+      .restart_room_o(restart_room),
+      .wake_valid_i  (wake_valid),
+      .wake_i        (wake),
+      .wake_cmd_i    (cmd_rsp_valid),
+      .bank_ok_i     (bank_ok),
+      .cls_ready_o   (cls_ready),
+      .cls_listed_o  (cls_listed),
+      .pop_valid_i   (pop_valid),
+      .pop_cls_i     (pop_cls),
+      .pop_flow_o    (pop_flow),
+      .done_valid_i  (done_valid),
+      .done_i        (done)
   );
 
   // TRANSMIT ARBITER

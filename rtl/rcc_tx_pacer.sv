@@ -10,6 +10,7 @@ module rcc_tx_pacer
     input  logic                      rst_n,
     input  logic  [        TimeW-1:0] now_i,
     output logic                      init_done_o,
+    output logic                      restart_room_o,
     input  logic                      wake_valid_i,
     input  wake_t                     wake_i,
     input  logic                      wake_cmd_i,
@@ -62,6 +63,22 @@ module rcc_tx_pacer
   // is. The flow is then released in time for the service bound, and a pass
   // made before its time would cost its class a whole MTU.
   localparam int unsigned RestartMargin = 32;
+  // Restarts of listed flows wait for the unlink engine in a queue of
+  // UnlinkQueue entries. Ingress takes events only while fewer than
+  // RestartOpen restarts are queued there or wait in the time RAM queues.
+  // A wake comes at most 17 cycles after its event's transfer or join and
+  // is counted 2 cycles later, ingress sees the count 2 cycles after that,
+  // and the pacer takes one wake per cycle, so at most 22 more restarts can
+  // arrive once the count reaches RestartOpen.
+  localparam int unsigned UnlinkQueue = 48;
+  localparam int unsigned UnlinkUsedW = $clog2(UnlinkQueue + 1);
+  localparam int unsigned RestartOpen = 24;
+  localparam int unsigned RestartLate = 22;
+  localparam int unsigned RestartCountW = 8;
+
+  if (RestartOpen + RestartLate > UnlinkQueue) begin : g_restart_room_check
+    $error("rcc_tx_pacer: unlink queue too short for the restarts in flight");
+  end
 
 
   // Delay of a stored or next time that lies diff cycles after now, at least
@@ -492,7 +509,7 @@ module rcc_tx_pacer
   logic express_valid;
   logic unlink_req_valid;
   logic [10:0] unlink_req_age;
-  logic unlink_drop;
+  logic [UnlinkUsedW-1:0] unlink_used;
   logic wake_near_q;
   logic [FlowW-1:0] wake_near_flow_q;
   logic [ClassW-1:0] wake_near_cls_q;
@@ -689,12 +706,13 @@ module rcc_tx_pacer
   logic [FlowW-1:0] probe_data;
 
   rcc_wheel_l0 #(
-      .Cfg      (Cfg),
-      .FlowW    (FlowW),
-      .DelayW   (DelayW),
-      .StripeW  (StripeW),
-      .SegCountW(SegCountW),
-      .Margin   (RestartMargin)
+      .Cfg        (Cfg),
+      .FlowW      (FlowW),
+      .DelayW     (DelayW),
+      .StripeW    (StripeW),
+      .SegCountW  (SegCountW),
+      .Margin     (RestartMargin),
+      .UnlinkQueue(UnlinkQueue)
   ) u_wheel_l0 (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -710,7 +728,7 @@ module rcc_tx_pacer
       .unlink_req_flow_i (wake_ins_flow),
       .unlink_req_cls_i  (wake_ins_cls),
       .unlink_req_age_i  (unlink_req_age),
-      .unlink_drop_o     (unlink_drop),
+      .unlink_used_o     (unlink_used),
       .relist_valid_o    (relist_valid),
       .relist_flow_o     (relist_flow),
       .relist_cls_o      (relist_cls),
@@ -774,9 +792,29 @@ module rcc_tx_pacer
   logic unused_now;
   assign unused_now = ^now_i[TimeW-1:StampW];
 
-  // A restart that finds the unlink queue full keeps its entry.
-  logic unused_drop;
-  assign unused_drop = unlink_drop;
+  // RESTART ROOM
+  // Restarts of listed flows queued in the time RAM, counted from their op
+  // until they leave it for the unlink engine or level 0.
+  logic [RestartCountW-1:0] restart_ops_q;
+  logic restart_op_in;
+  logic restart_op_out;
+  logic restart_room_q;
+
+  assign restart_op_in  = op_valid[1] && wake_listed && wake_restart;
+  assign restart_op_out = wake_ins_valid && wake_ins_listed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_ops_q  <= '0;
+      restart_room_q <= 1'b0;
+    end else begin
+      restart_ops_q <= restart_ops_q + RestartCountW'(restart_op_in)
+          - RestartCountW'(restart_op_out);
+      restart_room_q <= (32'(restart_ops_q) + 32'(unlink_used)) < RestartOpen;
+    end
+  end
+
+  assign restart_room_o = restart_room_q;
 
   // A done needs only the stale mark of its flow.
   logic unused_look;
@@ -784,6 +822,14 @@ module rcc_tx_pacer
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  property restart_ops_p;
+    @(posedge clk) disable iff (!rst_n)
+      !(restart_op_out && (restart_ops_q == '0) && !restart_op_in)
+      && !(restart_op_in && !restart_op_out && (restart_ops_q == '1));
+  endproperty
+  assert property (restart_ops_p)
+  else $error("rcc_tx_pacer: count of queued restarts off its ops");
+
   property pipe_room_p;
     @(posedge clk) disable iff (!rst_n) pop_valid_i |-> pop_slot_free;
   endproperty

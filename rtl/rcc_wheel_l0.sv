@@ -7,7 +7,9 @@ module rcc_wheel_l0
     parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
     parameter int unsigned StripeW = $clog2(Cfg.ready_stripes),
     parameter int unsigned SegCountW = 3,
-    parameter int unsigned Margin = 32
+    parameter int unsigned Margin = 32,
+    parameter int unsigned UnlinkQueue = 48,  // restarts waiting for the unlink engine
+    parameter int unsigned UnlinkUsedW = $clog2(UnlinkQueue + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,11 +25,11 @@ module rcc_wheel_l0
     output logic                                   init_done_o,
 
     // Restarts of listed flows, to be taken out of their slots
-    input  logic              unlink_req_valid_i,
-    input  logic [ FlowW-1:0] unlink_req_flow_i,
-    input  logic [ClassW-1:0] unlink_req_cls_i,
-    input  logic [      10:0] unlink_req_age_i,    // cycles since the restart, saturated
-    output logic              unlink_drop_o,
+    input  logic                   unlink_req_valid_i,
+    input  logic [      FlowW-1:0] unlink_req_flow_i,
+    input  logic [     ClassW-1:0] unlink_req_cls_i,
+    input  logic [           10:0] unlink_req_age_i,    // cycles since the restart, saturated
+    output logic [UnlinkUsedW-1:0] unlink_used_o,       // entries taken in the unlink queue
 
     // Flows taken out of their slots, listed again due now
     output logic              relist_valid_o,
@@ -568,14 +570,13 @@ module rcc_wheel_l0
   logic [L0Banks-1:0][FlowW-1:0] w_link_addr;
   logic [L0Banks-1:0][FlowW-1:0] w_link_data;
   logic [L0Banks-1:0] place_valid;
+  logic [L0Banks-1:0] place_relink;  // the predecessor of the flow alone
   logic [L0Banks-1:0][FlowW-1:0] place_flow;
   place_t [L0Banks-1:0] place_data;
   logic [L0Banks-1:0] placed;
   logic [UnlinkTags-1:0] unlink_prev_valid;
   logic [UnlinkTags-1:0][FlowW-1:0] unlink_prev;
   logic [UnlinkTags-1:0][FlowW-1:0] unlink_next;
-  logic [UnlinkTags-1:0][PlaceTimeW-1:0] unlink_time;
-  logic [UnlinkTags-1:0][PlacedW-1:0] unlink_placed_at;
   logic [L0Banks-1:0][UnlinkTagW-1:0] w_tag;
   logic [L0Banks-1:0] w_prev_valid;
   logic [L0Banks-1:0][FlowW-1:0] w_prev;
@@ -606,6 +607,7 @@ module rcc_wheel_l0
       w_link_addr[b] = w_current[b].tail;
       w_link_data[b] = w_flow[b];
       place_valid[b] = 1'b0;
+      place_relink[b] = 1'b0;
       place_flow[b] = w_flow[b];
       place_data[b].placed = 1'b1;
       place_data[b].slot_time = ex_time_q[b][ReadDelay-1];
@@ -634,9 +636,8 @@ module rcc_wheel_l0
             w_link_addr[b] = w_prev[b];
             w_link_data[b] = w_next[b];
             place_valid[b] = w_valid[b];
+            place_relink[b] = 1'b1;
             place_flow[b] = w_next[b];
-            place_data[b].slot_time = unlink_time[w_tag[b]];
-            place_data[b].placed_at = unlink_placed_at[w_tag[b]];
             place_data[b].prev_valid = 1'b1;
             place_data[b].prev = w_prev[b];
           end
@@ -649,6 +650,7 @@ module rcc_wheel_l0
       placed[b] = (w_valid[b] && !w_remove[b]) || empty_valid_q[b][ReadDelay-1];
       if (empty_valid_q[b][ReadDelay-1]) begin
         place_valid[b] = 1'b1;
+        place_relink[b] = 1'b0;
         place_flow[b] = empty_flow_q[b][ReadDelay-1];
         place_data[b].slot_time = empty_time_q[b][ReadDelay-1];
         place_data[b].placed_at = empty_now_q[b][ReadDelay-1];
@@ -714,7 +716,8 @@ module rcc_wheel_l0
       .PlacedW   (PlacedW),
       .LagW      (LagW),
       .Margin    (Margin),
-      .Tags      (UnlinkTags)
+      .Tags      (UnlinkTags),
+      .QueueDepth(UnlinkQueue)
   ) u_unlink (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -723,10 +726,11 @@ module rcc_wheel_l0
       .req_flow_i         (unlink_req_flow_i),
       .req_cls_i          (unlink_req_cls_i),
       .req_age_i          (unlink_req_age_i),
-      .req_drop_o         (unlink_drop_o),
+      .queue_used_o       (unlink_used_o),
       .entered_i          (entered),
       .placed_i           (placed),
       .place_wr_valid_i   (place_valid),
+      .place_wr_relink_i  (place_relink),
       .place_wr_flow_i    (place_flow),
       .place_wr_data_i    (place_wdata),
       .place_hold_o       (place_hold),
@@ -749,8 +753,6 @@ module rcc_wheel_l0
       .unlink_prev_valid_o(unlink_prev_valid),
       .unlink_prev_o      (unlink_prev),
       .unlink_next_o      (unlink_next),
-      .unlink_time_o      (unlink_time),
-      .unlink_placed_at_o (unlink_placed_at),
       .unlink_done_i      (unlink_done),
       .unlink_done_tag_i  (unlink_done_tag),
       .unlink_ok_i        (unlink_ok),

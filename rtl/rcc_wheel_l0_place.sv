@@ -1,4 +1,4 @@
-// Level-0 place store: the slot and list predecessor of each flow, banked with write buffers.
+// Level-0 place store: one record per flow, banked, with a write stage and write buffers.
 module rcc_wheel_l0_place
   import rcc_pkg::*;
 #(
@@ -6,7 +6,9 @@ module rcc_wheel_l0_place
     parameter int unsigned FlowW = $clog2(Cfg.num_flows),
     parameter int unsigned Width = 32,
     parameter int unsigned Ports = 4,
-    parameter int unsigned InitW = $clog2(Cfg.num_flows / 8)
+    parameter int unsigned Banks = 8,
+    parameter int unsigned BankW = $clog2(Banks),
+    parameter int unsigned InitW = $clog2(Cfg.num_flows / Banks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,29 +25,37 @@ module rcc_wheel_l0_place
     // Holds the writers while a bank has a backlog
     output logic hold_o,
 
-    // One read at a time, from a bank with at most ReadLevel buffered writes
+    // Banks that can take a read in the next cycle
+    output logic [Banks-1:0] open_o,
+
+    // One read per cycle, of a bank that was open in the cycle before
     input  logic             rd_valid_i,
     input  logic [FlowW-1:0] rd_flow_i,
-    output logic             rd_ready_o,
+    input  logic [BankW-1:0] rd_bank_i,
     output logic [Width-1:0] rd_data_o
 );
 
   // PARAMETERS
-  localparam int unsigned Banks = 8;
-  localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned Rows = Cfg.num_flows / Banks;
   localparam int unsigned RowW = FlowW - BankW;
-  // Writes reach a buffer two cycles after the writer was held, so a bank
-  // takes up to HoldLevel plus three cycles of writes less their drains.
+  // The writers are held from the cycle after a bank's count passes this,
+  // when it holds at most HoldLevel + Ports writes. Three more cycles of
+  // writes, at most one per port and cycle, are then in the writers'
+  // pipelines and the write stage, and the bank drains in each of those
+  // cycles, because it is not open for reads.
   localparam int unsigned HoldLevel = 3;
   localparam int unsigned WriteDepth = 16;
   localparam int unsigned WritePtrW = $clog2(WriteDepth);
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned ReadDelay = RamLatency;
-  // A read goes ahead of the drain of its bank and takes the newest
-  // buffered write of its flow. It is refused while the bank holds more
-  // writes than this, so that reads never keep a backlog from draining.
+  // A bank is open for a read while it will hold at most this many
+  // buffered writes, so a read only looks at the front of the buffer and
+  // the write stage, and reads never keep a backlog from draining.
   localparam int unsigned ReadLevel = 1;
+
+  if (HoldLevel + 4 * Ports - 3 > WriteDepth) begin : g_depth_check
+    $error("rcc_wheel_l0_place: write buffers too shallow for the hold level");
+  end
 
   function automatic logic [BankW-1:0] place_bank(logic [FlowW-1:0] flow);
     logic [BankW-1:0] fold;
@@ -53,6 +63,27 @@ module rcc_wheel_l0_place
     for (int i = 0; i < FlowW; i += BankW) fold = fold ^ BankW'(flow >> i);
     return fold;
   endfunction
+
+  // WRITE STAGE
+  // Writes are registered with their bank and enter the buffers a cycle
+  // later. A read meets them here and takes the data of its flow.
+  logic [Ports-1:0] stage_valid_q;
+  logic [Ports-1:0][FlowW-1:0] stage_flow_q;
+  logic [Ports-1:0][Width-1:0] stage_data_q;
+  logic [Ports-1:0][BankW-1:0] stage_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid_q <= '0;
+    else stage_valid_q <= wr_valid_i;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      stage_flow_q[p] <= wr_flow_i[p];
+      stage_data_q[p] <= wr_data_i[p];
+      stage_bank_q[p] <= place_bank(wr_flow_i[p]);
+    end
+  end
 
   // STATE
   logic [Banks-1:0][WriteDepth-1:0][FlowW-1:0] wbuf_flow_q;
@@ -86,41 +117,18 @@ module rcc_wheel_l0_place
     );
   end
 
-  // PORTS
-  logic [BankW-1:0] read_bank;
+  // BUFFER ENTRY
+  // Stage writes of one bank enter in port order.
   logic [Banks-1:0] drain;
-  logic [Ports-1:0][BankW-1:0] write_bank;
   logic [Banks-1:0][WriteCountW-1:0] added;
   logic [Ports-1:0][Banks-1:0][WritePtrW-1:0] write_entry;
 
-  logic forward;
-  logic [Width-1:0] forward_data;
-
-  assign read_bank  = place_bank(rd_flow_i);
-  assign rd_ready_o = (wbuf_count_q[read_bank] <= WriteCountW'(ReadLevel));
-
-  // Newest buffered write of the read flow
   always_comb begin
-    forward = 1'b0;
-    forward_data = wbuf_data_q[read_bank][wbuf_front_q[read_bank]];
-    for (int o = 0; o < WriteDepth; o++) begin
-      logic [WritePtrW-1:0] entry;
-      entry = wbuf_front_q[read_bank] + WritePtrW'(o);
-      if ((o < 32'(wbuf_count_q[read_bank])) && (wbuf_flow_q[read_bank][entry] == rd_flow_i)) begin
-        forward = 1'b1;
-        forward_data = wbuf_data_q[read_bank][entry];
-      end
-    end
-  end
-
-  // Writes of one cycle to one bank enter in port order.
-  always_comb begin
-    for (int p = 0; p < Ports; p++) write_bank[p] = place_bank(wr_flow_i[p]);
     for (int k = 0; k < Banks; k++) begin
       added[k] = '0;
       for (int p = 0; p < Ports; p++) begin
         write_entry[p][k] = WritePtrW'(wbuf_back_q[k] + WritePtrW'(added[k]));
-        if (wr_valid_i[p] && (write_bank[p] == BankW'(k))) added[k] = added[k] + 1'b1;
+        if (stage_valid_q[p] && (stage_bank_q[p] == BankW'(k))) added[k] = added[k] + 1'b1;
       end
     end
   end
@@ -129,7 +137,7 @@ module rcc_wheel_l0_place
   always_comb begin
     for (int k = 0; k < Banks; k++) begin
       logic reading;
-      reading = rd_valid_i && rd_ready_o && (read_bank == BankW'(k));
+      reading = rd_valid_i && (rd_bank_i == BankW'(k));
       drain[k] = (wbuf_count_q[k] != '0) && !reading;
       ram_req[k] = drain[k] || reading || init_i;
       ram_we[k] = drain[k] || init_i;
@@ -137,6 +145,36 @@ module rcc_wheel_l0_place
                   : drain[k] ? wbuf_flow_q[k][wbuf_front_q[k]][FlowW-1:BankW]
                   : rd_flow_i[FlowW-1:BankW];
       ram_wdata[k] = init_i ? '0 : wbuf_data_q[k][wbuf_front_q[k]];
+    end
+  end
+
+  // OPEN BANKS
+  // The count of the next cycle, formed from registers alone
+  logic [Banks-1:0][WriteCountW-1:0] count_next;
+
+  always_comb begin
+    for (int k = 0; k < Banks; k++) begin
+      count_next[k] = wbuf_count_q[k] + added[k] - WriteCountW'(drain[k]);
+      open_o[k] = (count_next[k] <= WriteCountW'(ReadLevel));
+    end
+  end
+
+  // READ FORWARDING
+  // An open bank holds at most its front write, and a write in the stage is
+  // newer than any buffered one. Stage writes of one cycle are of distinct
+  // flows.
+  logic forward;
+  logic [Width-1:0] forward_data;
+
+  always_comb begin
+    forward = (wbuf_count_q[rd_bank_i] != '0)
+        && (wbuf_flow_q[rd_bank_i][wbuf_front_q[rd_bank_i]] == rd_flow_i);
+    forward_data = wbuf_data_q[rd_bank_i][wbuf_front_q[rd_bank_i]];
+    for (int p = 0; p < Ports; p++) begin
+      if (stage_valid_q[p] && (stage_flow_q[p] == rd_flow_i)) begin
+        forward = 1'b1;
+        forward_data = stage_data_q[p];
+      end
     end
   end
 
@@ -155,19 +193,17 @@ module rcc_wheel_l0_place
       logic hold;
       hold = 1'b0;
       for (int k = 0; k < Banks; k++) begin
-        logic [WriteCountW-1:0] count;
-        count = wbuf_count_q[k] + added[k] - WriteCountW'(drain[k]);
         if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
         wbuf_back_q[k]  <= wbuf_back_q[k] + WritePtrW'(added[k]);
-        wbuf_count_q[k] <= count;
-        if (count > WriteCountW'(HoldLevel)) hold = 1'b1;
+        wbuf_count_q[k] <= count_next[k];
+        if (count_next[k] > WriteCountW'(HoldLevel)) hold = 1'b1;
       end
       hold_q <= hold;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_bank_q[0] <= read_bank;
+    read_bank_q[0] <= rd_bank_i;
     forward_q[0] <= forward;
     forward_data_q[0] <= forward_data;
     for (int j = 1; j < ReadDelay; j++) begin
@@ -176,15 +212,22 @@ module rcc_wheel_l0_place
       forward_data_q[j] <= forward_data_q[j-1];
     end
     for (int p = 0; p < Ports; p++) begin
-      if (wr_valid_i[p]) begin
-        wbuf_flow_q[write_bank[p]][write_entry[p][write_bank[p]]] <= wr_flow_i[p];
-        wbuf_data_q[write_bank[p]][write_entry[p][write_bank[p]]] <= wr_data_i[p];
+      if (stage_valid_q[p]) begin
+        wbuf_flow_q[stage_bank_q[p]][write_entry[p][stage_bank_q[p]]] <= stage_flow_q[p];
+        wbuf_data_q[stage_bank_q[p]][write_entry[p][stage_bank_q[p]]] <= stage_data_q[p];
       end
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [Banks-1:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= '0;
+    else open_q <= open_o;
+  end
+
   for (genvar k = 0; k < Banks; k++) begin : g_bank_checks
     property wbuf_room_p;
       @(posedge clk) disable iff (!rst_n)
@@ -207,14 +250,23 @@ module rcc_wheel_l0_place
   assert property (init_quiet_p)
   else $error("rcc_wheel_l0_place: access while the store is cleared");
 
-  property read_first_p;
-    @(posedge clk) disable iff (!rst_n) rd_valid_i && rd_ready_o |-> !drain[read_bank];
+  property read_open_p;
+    @(posedge clk) disable iff (!rst_n)
+      rd_valid_i |-> open_q[rd_bank_i] && (32'(wbuf_count_q[rd_bank_i]) <= ReadLevel);
   endproperty
-  assert property (read_first_p)
-  else $error("rcc_wheel_l0_place: read of a bank that drains");
+  assert property (read_open_p)
+  else $error("rcc_wheel_l0_place: read of bank %0d that was not open", rd_bank_i);
+
+  property read_bank_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid_i |-> (rd_bank_i == place_bank(
+        rd_flow_i
+    ));
+  endproperty
+  assert property (read_bank_p)
+  else $error("rcc_wheel_l0_place: read of flow %0d from another bank", rd_flow_i);
 
   // Two writes of one flow in a cycle would land in port order, which no
-  // writer relies on.
+  // writer relies on and the read forwarding does not handle.
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
     for (genvar q = p + 1; q < Ports; q++) begin : g_pair
       property distinct_p;

@@ -10,25 +10,28 @@ module rcc_wheel_l0_unlink
     parameter int unsigned LagW = $clog2(Cfg.l0_slots) + 2,
     parameter int unsigned Margin = 32,
     parameter int unsigned Tags = 8,
-    parameter int unsigned TagW = $clog2(Tags)
+    parameter int unsigned TagW = $clog2(Tags),
+    parameter int unsigned QueueDepth = 48,
+    parameter int unsigned QueueCountW = $clog2(QueueDepth + 1)
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic init_done_o,
 
     // Restarts of listed flows, with the class to list them in
-    input  logic              req_valid_i,
-    input  logic [ FlowW-1:0] req_flow_i,
-    input  logic [ClassW-1:0] req_cls_i,
-    input  logic [      10:0] req_age_i,
-    output logic              req_drop_o,
+    input  logic                   req_valid_i,
+    input  logic [      FlowW-1:0] req_flow_i,
+    input  logic [     ClassW-1:0] req_cls_i,
+    input  logic [           10:0] req_age_i,
+    output logic [QueueCountW-1:0] queue_used_o, // entries taken in the request queue
 
     // Inserts entering each bank queue, and inserts whose place is written
     input logic [Cfg.l0_banks-1:0][1:0] entered_i,
     input logic [Cfg.l0_banks-1:0]      placed_i,
 
-    // Place writes of the executors
+    // Place writes of the executors. A relink writes only the predecessor.
     input  logic [Cfg.l0_banks-1:0]                                      place_wr_valid_i,
+    input  logic [Cfg.l0_banks-1:0]                                      place_wr_relink_i,
     input  logic [Cfg.l0_banks-1:0][                          FlowW-1:0] place_wr_flow_i,
     input  logic [Cfg.l0_banks-1:0][PlaceTimeW+PlacedW+ClassW+FlowW+1:0] place_wr_data_i,
     output logic                                                         place_hold_o,
@@ -56,11 +59,9 @@ module rcc_wheel_l0_unlink
     input  logic                            unlink_taken_i,
 
     // Neighbours and place of every removal in flight, by tag
-    output logic [Tags-1:0]                 unlink_prev_valid_o,
-    output logic [Tags-1:0][     FlowW-1:0] unlink_prev_o,
-    output logic [Tags-1:0][     FlowW-1:0] unlink_next_o,
-    output logic [Tags-1:0][PlaceTimeW-1:0] unlink_time_o,
-    output logic [Tags-1:0][   PlacedW-1:0] unlink_placed_at_o,
+    output logic [Tags-1:0]            unlink_prev_valid_o,
+    output logic [Tags-1:0][FlowW-1:0] unlink_prev_o,
+    output logic [Tags-1:0][FlowW-1:0] unlink_next_o,
 
     // Removals performed, at most one per executor and cycle
     input logic [Cfg.l0_banks-1:0]           unlink_done_i,
@@ -77,14 +78,13 @@ module rcc_wheel_l0_unlink
   // PARAMETERS
   localparam int unsigned L0Banks = Cfg.l0_banks;
   localparam int unsigned SlotW = $clog2(Cfg.l0_slots);
-  localparam int unsigned PlaceW = PlaceTimeW + PlacedW + ClassW + FlowW + 2;
+  localparam int unsigned WhereW = PlaceTimeW + PlacedW + ClassW + 1;
+  localparam int unsigned PrevW = FlowW + 1;
   // A restart older than this is not compared with place times. It keeps
   // its entry, which can only happen with the time RAM queues far beyond
   // their usual fill.
   localparam int unsigned AgeLimit = 1024;
-  localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned TagCountW = $clog2(Tags + 1);
   localparam int unsigned ReadDelay = RamLatency;
   // An insert handed to level 0 reaches its bank queue within 4 cycles. A
@@ -96,12 +96,30 @@ module rcc_wheel_l0_unlink
   // A flow is taken out only while its class has this much level-0 room,
   // and its relist waits while the room is 1 or less.
   localparam int unsigned RelistRoom = 16;
-  localparam int unsigned PlaceRows = Cfg.num_flows / 8;
+  localparam int unsigned PlaceBanks = 8;
+  localparam int unsigned PlaceBankW = $clog2(PlaceBanks);
+  localparam int unsigned PlaceRows = Cfg.num_flows / PlaceBanks;
   localparam int unsigned InitW = $clog2(PlaceRows);
 
   if (Tags != (1 << TagW)) begin : g_tags_check
     $error("rcc_wheel_l0_unlink: Tags must be a power of two");
   end
+
+  function automatic logic [QueuePtrW-1:0] queue_next(logic [QueuePtrW-1:0] index);
+    return (32'(index) == QueueDepth - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  typedef struct packed {
+    logic placed;
+    logic [PlaceTimeW-1:0] slot_time;
+    logic [PlacedW-1:0] placed_at;
+    logic [ClassW-1:0] cls;
+  } where_t;
+
+  typedef struct packed {
+    logic prev_valid;
+    logic [FlowW-1:0] prev;
+  } prev_t;
 
   typedef struct packed {
     logic placed;
@@ -117,7 +135,15 @@ module rcc_wheel_l0_unlink
     logic [ClassW-1:0] cls;
     logic [PlacedW-1:0] restart_at;
     logic old;
+    logic [PlaceBankW-1:0] bank;
   } req_t;
+
+  function automatic logic [PlaceBankW-1:0] place_bank(logic [FlowW-1:0] flow);
+    logic [PlaceBankW-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < FlowW; i += PlaceBankW) fold = fold ^ PlaceBankW'(flow >> i);
+    return fold;
+  endfunction
 
   // TICKETS
   logic [L0Banks-1:0][TicketW-1:0] entered_q;
@@ -149,136 +175,10 @@ module rcc_wheel_l0_unlink
     in_req_q.cls <= req_cls_i;
     in_req_q.restart_at <= PlacedW'(cursor_i[0] + PlaceTimeW'(lag_i[0])) - PlacedW'(req_age_i);
     in_req_q.old <= (32'(req_age_i) >= AgeLimit);
+    in_req_q.bank <= place_bank(req_flow_i);
   end
 
-  // REQUEST QUEUE
-  // One live entry per flow. A restart of a queued flow replaces that
-  // entry's restart time and takes a new fence, because a place read for the
-  // later restart serves the earlier one too. Entries die when their flow
-  // is listed again, and dead entries leave from the head.
-  logic [QueueDepth-1:0] q_live_q;
-  req_t [QueueDepth-1:0] q_req_q;
-  logic [QueueDepth-1:0][SettleW-1:0] q_settle_q;
-  logic [QueueDepth-1:0][L0Banks-1:0][TicketW-1:0] q_fence_q;
-  logic [QueuePtrW-1:0] q_head_q;
-  logic [QueuePtrW-1:0] q_tail_q;
-  logic [QueueCountW-1:0] q_count_q;
-
-  logic relist_fire;
-  logic q_pop;
-  logic q_push;
-  logic in_kill;
-  logic [QueueDepth-1:0] in_match;
-  logic [QueueDepth-1:0] q_kill;
-  req_t head;
-  logic head_live;
-  logic head_fenced;
-
-  assign head = q_req_q[q_head_q];
-  assign head_live = (q_count_q != '0) && q_live_q[q_head_q];
-
-  always_comb begin
-    in_kill = relist_fire && (relist_flow_o == in_req_q.flow);
-    for (int i = 0; i < QueueDepth; i++) begin
-      in_match[i] = q_live_q[i] && (q_req_q[i].flow == in_req_q.flow)
-          && !(q_pop && (QueuePtrW'(i) == q_head_q));
-      q_kill[i] = relist_fire && q_live_q[i] && (q_req_q[i].flow == relist_flow_o);
-    end
-    q_push = in_valid_q && !in_kill && (in_match == '0) && (q_count_q != QueueCountW'(QueueDepth));
-    req_drop_o = in_valid_q && !in_kill && (in_match == '0)
-        && (q_count_q == QueueCountW'(QueueDepth));
-  end
-
-  always_comb begin
-    head_fenced = 1'b1;
-    for (int b = 0; b < L0Banks; b++) begin
-      logic [TicketW-1:0] owed;
-      owed = q_fence_q[q_head_q][b] - placed_q[b];
-      if (owed[TicketW-1] == 1'b0 && owed != '0) head_fenced = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_live_q   <= '0;
-      q_settle_q <= '0;
-      q_head_q   <= '0;
-      q_tail_q   <= '0;
-      q_count_q  <= '0;
-    end else begin
-      for (int i = 0; i < QueueDepth; i++) begin
-        if (q_settle_q[i] != '0) q_settle_q[i] <= q_settle_q[i] - 1'b1;
-        if (in_valid_q && !in_kill && in_match[i]) q_settle_q[i] <= SettleW'(SettleCycles);
-        if (q_kill[i]) q_live_q[i] <= 1'b0;
-      end
-      if (q_pop) begin
-        q_live_q[q_head_q] <= 1'b0;
-        q_head_q <= q_head_q + 1'b1;
-      end
-      if (q_push) begin
-        q_live_q[q_tail_q] <= 1'b1;
-        q_settle_q[q_tail_q] <= SettleW'(SettleCycles);
-        q_tail_q <= q_tail_q + 1'b1;
-      end
-      q_count_q <= q_count_q + QueueCountW'(q_push) - QueueCountW'(q_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < QueueDepth; i++) begin
-      if (q_settle_q[i] == SettleW'(1)) q_fence_q[i] <= entered_q;
-      if (in_valid_q && !in_kill && in_match[i]) begin
-        q_req_q[i].cls <= in_req_q.cls;
-        q_req_q[i].restart_at <= in_req_q.restart_at;
-        q_req_q[i].old <= in_req_q.old;
-      end
-    end
-    if (q_push) q_req_q[q_tail_q] <= in_req_q;
-  end
-
-  // PLACE STORE
-  // Every record is written not placed after reset, before the pacer takes
-  // its first wake.
-  logic init_done_q;
-  logic [InitW-1:0] init_row_q;
-  logic rd_valid;
-  logic rd_ready;
-  place_t rd_data;
-
-  rcc_wheel_l0_place #(
-      .Cfg  (Cfg),
-      .FlowW(FlowW),
-      .Width(PlaceW),
-      .Ports(L0Banks),
-      .InitW(InitW)
-  ) u_place (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_i    (!init_done_q),
-      .init_row_i(init_row_q),
-      .wr_valid_i(place_wr_valid_i),
-      .wr_flow_i (place_wr_flow_i),
-      .wr_data_i (place_wr_data_i),
-      .hold_o    (place_hold_o),
-      .rd_valid_i(rd_valid),
-      .rd_flow_i (head.flow),
-      .rd_ready_o(rd_ready),
-      .rd_data_o (rd_data)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (!init_done_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == InitW'(PlaceRows - 1)) init_done_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // TRACKER
+  // TRACKER STATE
   // Restarts whose reads are issued, in order. Pointers follow each other
   // around the ring: retire, inject, check, probe, allocate.
   logic [Tags-1:0] tr_valid_q;
@@ -304,38 +204,277 @@ module rcc_wheel_l0_unlink
   logic [TagW-1:0] inject_q;
   logic [TagW-1:0] retire_q;
   logic [TagCountW-1:0] tr_count_q;
+  logic retire_free;
+  logic relist_fire;
+
+  // REQUEST QUEUE
+  // One live entry per flow, in arrival order with gaps. A restart of a
+  // queued flow replaces that entry's restart time and takes a new fence,
+  // because a place read for the later restart serves the earlier one too.
+  // Any entry whose fence is met and whose place bank is open can start,
+  // oldest first, so a restart never waits behind one held by its bank or
+  // by an earlier restart of its own flow. Entries die when they start,
+  // when their flow is listed again, or when an earlier restart of their
+  // flow will list it again, and dead entries leave from the head.
+  logic [QueueDepth-1:0] q_live_q;
+  req_t [QueueDepth-1:0] q_req_q;
+  logic [QueueDepth-1:0][SettleW-1:0] q_settle_q;
+  logic [QueueDepth-1:0][L0Banks-1:0][TicketW-1:0] q_fence_q;
+  logic [QueueDepth-1:0] q_fenced_q;
+  // Restarts of the same flow in the tracker or the launch stage, by tag
+  logic [QueueDepth-1:0][Tags-1:0] q_dep_q;
+  logic [QueuePtrW-1:0] q_head_q;
+  logic [QueuePtrW-1:0] q_tail_q;
+  logic [QueueCountW-1:0] q_count_q;
+
+  logic launch_valid_q;
+  req_t launch_q;
+  logic [PlaceBanks-1:0] bank_open;
+
+  logic q_pop;
+  logic q_push;
+  logic in_kill;
+  logic [QueueDepth-1:0] in_match;
+  logic [QueueDepth-1:0] q_kill;
+  logic [QueueDepth-1:0] q_waits;
+  logic [QueueDepth-1:0] q_covered;
+  logic [QueueDepth-1:0] q_ready;
+  logic [Tags-1:0] in_dep;
+  logic [Tags-1:0] dep_clear;
+  logic select_valid;
+  logic [QueueDepth-1:0] select_onehot;
+  req_t select_req;
+  logic [QueueDepth-1:0] q_older_q;  // entries from the head to the end of the ring
+  logic tr_room;
+
+  always_comb begin
+    in_kill = relist_fire && (relist_flow_o == in_req_q.flow);
+    for (int i = 0; i < QueueDepth; i++) begin
+      in_match[i] = q_live_q[i] && (q_req_q[i].flow == in_req_q.flow);
+      q_kill[i]   = relist_fire && q_live_q[i] && (q_req_q[i].flow == relist_flow_o);
+    end
+    q_push = in_valid_q && !in_kill && (in_match == '0) && (q_count_q != QueueCountW'(QueueDepth));
+
+    // A new entry depends on the tracked restarts of its flow, and on the
+    // one in the launch stage, which takes tag alloc_q in this cycle.
+    for (int t = 0; t < Tags; t++) begin
+      in_dep[t] = (tr_valid_q[t] && (tr_flow_q[t] == in_req_q.flow))
+          || (launch_valid_q && (launch_q.flow == in_req_q.flow) && (alloc_q == TagW'(t)));
+      dep_clear[t] = retire_free && (retire_q == TagW'(t));
+    end
+  end
+
+  // Readiness, from registers. An entry that meets a restart of its flow
+  // at the intake takes it over instead.
+  always_comb begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      q_waits[i]   = 1'b0;
+      q_covered[i] = 1'b0;
+      for (int t = 0; t < Tags; t++) begin
+        if (q_dep_q[i][t] && !tr_checked_q[t]) q_waits[i] = 1'b1;
+        if (q_dep_q[i][t] && tr_checked_q[t] && tr_far_q[t] && !(tr_done_q[t] && !tr_ok_q[t])) begin
+          q_covered[i] = 1'b1;
+        end
+      end
+      q_ready[i] = q_live_q[i] && (q_settle_q[i] == '0) && q_fenced_q[i] && !q_waits[i]
+          && !q_covered[i] && bank_open[q_req_q[i].bank] && !(in_valid_q && in_match[i]);
+    end
+  end
+
+  // Oldest ready entry: the first from the head to the end of the ring,
+  // else the first from its start. The pick is one-hot, so the launch stage
+  // takes it through an and-or mux.
+  assign tr_room = (32'(tr_count_q) + 32'(launch_valid_q)) < Tags;
+
+  always_comb begin
+    logic [QueueDepth-1:0] older;
+    logic [QueueDepth-1:0] source;
+    older = q_ready & q_older_q;
+    source = (older != '0) ? older : q_ready;
+    select_onehot = source & (~source + 1'b1);
+    select_valid = (q_ready != '0) && tr_room && init_done_o;
+    select_req = '0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      select_req = select_req | (q_req_q[i] & {$bits(req_t) {select_onehot[i]}});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) launch_valid_q <= 1'b0;
+    else launch_valid_q <= select_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid) launch_q <= select_req;
+  end
+
+  assign q_pop = (q_count_q != '0) && !q_live_q[q_head_q];
+  assign queue_used_o = q_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_live_q   <= '0;
+      q_settle_q <= '0;
+      q_fenced_q <= '0;
+      q_dep_q    <= '0;
+      q_head_q   <= '0;
+      q_older_q  <= '1;
+      q_tail_q   <= '0;
+      q_count_q  <= '0;
+    end else begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        logic fenced;
+        fenced = (q_settle_q[i] == '0);
+        for (int b = 0; b < L0Banks; b++) begin
+          logic [TicketW-1:0] owed;
+          owed = q_fence_q[i][b] - placed_q[b];
+          if (owed[TicketW-1] == 1'b0 && owed != '0) fenced = 1'b0;
+        end
+        q_fenced_q[i] <= fenced;
+        if (q_settle_q[i] != '0) q_settle_q[i] <= q_settle_q[i] - 1'b1;
+        if (in_valid_q && !in_kill && in_match[i]) q_settle_q[i] <= SettleW'(SettleCycles);
+        if (q_kill[i] || q_covered[i] || (select_valid && select_onehot[i])) q_live_q[i] <= 1'b0;
+        q_dep_q[i] <= q_dep_q[i] & ~dep_clear;
+      end
+      if (q_pop) begin
+        q_head_q <= queue_next(q_head_q);
+        if (32'(q_head_q) == QueueDepth - 1) q_older_q <= '1;
+        else q_older_q[q_head_q] <= 1'b0;
+      end
+      if (q_push) begin
+        q_live_q[q_tail_q] <= 1'b1;
+        q_settle_q[q_tail_q] <= SettleW'(SettleCycles);
+        q_dep_q[q_tail_q] <= in_dep & ~dep_clear;
+        q_tail_q <= queue_next(q_tail_q);
+      end
+      q_count_q <= q_count_q + QueueCountW'(q_push) - QueueCountW'(q_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (q_settle_q[i] == SettleW'(1)) q_fence_q[i] <= entered_q;
+      if (in_valid_q && !in_kill && in_match[i]) begin
+        q_req_q[i].cls <= in_req_q.cls;
+        q_req_q[i].restart_at <= in_req_q.restart_at;
+        q_req_q[i].old <= in_req_q.old;
+      end
+    end
+    if (q_push) q_req_q[q_tail_q] <= in_req_q;
+  end
+
+  // PLACE STORES
+  // The slot, class and insert time of each flow are written by appends
+  // alone, and its predecessor by appends and by the removal of the flow
+  // before it. Every record is written not placed after reset, before the
+  // pacer takes its first wake.
+  logic init_done_q;
+  logic [InitW-1:0] init_row_q;
+  logic [L0Banks-1:0] where_wr_valid;
+  where_t [L0Banks-1:0] where_wr_data;
+  prev_t [L0Banks-1:0] prev_wr_data;
+  place_t [L0Banks-1:0] place_wr;
+  logic [PlaceBanks-1:0] where_open;
+  logic [PlaceBanks-1:0] prev_open;
+  logic where_hold;
+  logic prev_hold;
+  where_t rd_where;
+  prev_t rd_prev;
+  place_t rd_data;
+
+  assign place_wr = place_wr_data_i;
+
+  always_comb begin
+    for (int p = 0; p < L0Banks; p++) begin
+      where_wr_valid[p] = place_wr_valid_i[p] && !place_wr_relink_i[p];
+      where_wr_data[p].placed = place_wr[p].placed;
+      where_wr_data[p].slot_time = place_wr[p].slot_time;
+      where_wr_data[p].placed_at = place_wr[p].placed_at;
+      where_wr_data[p].cls = place_wr[p].cls;
+      prev_wr_data[p].prev_valid = place_wr[p].prev_valid;
+      prev_wr_data[p].prev = place_wr[p].prev;
+    end
+  end
+
+  rcc_wheel_l0_place #(
+      .Cfg  (Cfg),
+      .FlowW(FlowW),
+      .Width(WhereW),
+      .Ports(L0Banks),
+      .Banks(PlaceBanks),
+      .InitW(InitW)
+  ) u_where (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (!init_done_q),
+      .init_row_i(init_row_q),
+      .wr_valid_i(where_wr_valid),
+      .wr_flow_i (place_wr_flow_i),
+      .wr_data_i (where_wr_data),
+      .hold_o    (where_hold),
+      .open_o    (where_open),
+      .rd_valid_i(launch_valid_q),
+      .rd_flow_i (launch_q.flow),
+      .rd_bank_i (launch_q.bank),
+      .rd_data_o (rd_where)
+  );
+
+  rcc_wheel_l0_place #(
+      .Cfg  (Cfg),
+      .FlowW(FlowW),
+      .Width(PrevW),
+      .Ports(L0Banks),
+      .Banks(PlaceBanks),
+      .InitW(InitW)
+  ) u_prev (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (!init_done_q),
+      .init_row_i(init_row_q),
+      .wr_valid_i(place_wr_valid_i),
+      .wr_flow_i (place_wr_flow_i),
+      .wr_data_i (prev_wr_data),
+      .hold_o    (prev_hold),
+      .open_o    (prev_open),
+      .rd_valid_i(launch_valid_q),
+      .rd_flow_i (launch_q.flow),
+      .rd_bank_i (launch_q.bank),
+      .rd_data_o (rd_prev)
+  );
+
+  assign place_hold_o = where_hold || prev_hold;
+  assign bank_open = where_open & prev_open;
+
+  always_comb begin
+    rd_data.placed = rd_where.placed;
+    rd_data.slot_time = rd_where.slot_time;
+    rd_data.placed_at = rd_where.placed_at;
+    rd_data.cls = rd_where.cls;
+    rd_data.prev_valid = rd_prev.prev_valid;
+    rd_data.prev = rd_prev.prev;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_row_q  <= '0;
+    end else if (!init_done_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == InitW'(PlaceRows - 1)) init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // TRACKER
   logic [ReadDelay-1:0] place_pipe_q;
   logic [ReadDelay-1:0][TagW-1:0] place_tag_q;
   logic [ReadDelay-1:0] link_pipe_q;
   logic [ReadDelay-1:0][TagW-1:0] link_tag_q;
-
-  // Same-flow restarts in flight. A restart at the queue head waits while
-  // an earlier one of its flow is not yet checked. It is dropped when the
-  // earlier one will list the flow again, because that comes after it.
-  logic [Tags-1:0] same_flow;
-  logic head_waits;
-  logic head_covered;
-  logic tr_full;
   logic alloc;
 
-  always_comb begin
-    for (int t = 0; t < Tags; t++) begin
-      same_flow[t] = tr_valid_q[t] && (tr_flow_q[t] == head.flow);
-    end
-    head_waits   = 1'b0;
-    head_covered = 1'b0;
-    for (int t = 0; t < Tags; t++) begin
-      if (same_flow[t] && !tr_checked_q[t]) head_waits = 1'b1;
-      if (same_flow[t] && tr_checked_q[t] && tr_far_q[t] && !(tr_done_q[t] && !tr_ok_q[t])) begin
-        head_covered = 1'b1;
-      end
-    end
-    tr_full = (tr_count_q == TagCountW'(Tags));
-    rd_valid = head_live && (q_settle_q[q_head_q] == '0) && head_fenced && !head_waits
-        && !head_covered && !tr_full;
-    alloc = rd_valid && rd_ready;
-    q_pop = (q_count_q != '0) && (!q_live_q[q_head_q] || alloc || head_covered);
-  end
+  // The launch stage takes a tag and issues the place read.
+  assign alloc = launch_valid_q;
 
   // Snoops of the writes to each tracked flow's place and link. The write
   // of a cycle in which the read issues is not in the RAM yet.
@@ -344,9 +483,6 @@ module rcc_wheel_l0_unlink
   logic [Tags-1:0][FlowW-1:0] prev_hit;
   logic [Tags-1:0] link_hit;
   logic [Tags-1:0][FlowW-1:0] next_hit;
-  place_t [L0Banks-1:0] place_wr;
-
-  assign place_wr = place_wr_data_i;
 
   always_comb begin
     for (int t = 0; t < Tags; t++) begin
@@ -354,7 +490,7 @@ module rcc_wheel_l0_unlink
       logic active;
       logic allocating;
       allocating = alloc && (alloc_q == TagW'(t));
-      flow = allocating ? head.flow : tr_flow_q[t];
+      flow = allocating ? launch_q.flow : tr_flow_q[t];
       active = tr_valid_q[t] || allocating;
       place_hit[t] = 1'b0;
       prev_valid_hit[t] = 1'b0;
@@ -427,14 +563,11 @@ module rcc_wheel_l0_unlink
       unlink_prev_valid_o[t] = tr_place_q[t].prev_valid;
       unlink_prev_o[t] = tr_place_q[t].prev;
       unlink_next_o[t] = tr_next_q[t];
-      unlink_time_o[t] = tr_place_q[t].slot_time;
-      unlink_placed_at_o[t] = tr_place_q[t].placed_at;
     end
   end
 
   // Retire, in order. The relist waits for level-0 room, so that it never
   // goes beyond the span.
-  logic retire_free;
   logic retire_settled;
 
   assign retire_settled = tr_valid_q[retire_q] && tr_checked_q[retire_q] && tr_passed_q[retire_q];
@@ -527,10 +660,10 @@ module rcc_wheel_l0_unlink
       link_tag_q[j]  <= link_tag_q[j-1];
     end
     if (alloc) begin
-      tr_flow_q[alloc_q] <= head.flow;
-      tr_cls_q[alloc_q] <= head.cls;
-      tr_restart_at_q[alloc_q] <= head.restart_at;
-      tr_old_q[alloc_q] <= head.old;
+      tr_flow_q[alloc_q] <= launch_q.flow;
+      tr_cls_q[alloc_q] <= launch_q.cls;
+      tr_restart_at_q[alloc_q] <= launch_q.restart_at;
+      tr_old_q[alloc_q] <= launch_q.old;
     end
     if (place_pipe_q[ReadDelay-1]) begin
       logic [TagW-1:0] t;
@@ -577,13 +710,39 @@ module rcc_wheel_l0_unlink
   assert property (inject_ahead_p)
   else $error("rcc_wheel_l0_unlink: flow %0d came near its slot before the removal", unlink_flow_o);
 
+  property queue_older_p;
+    @(posedge clk) disable iff (!rst_n)
+      q_older_q == ~((QueueDepth'(1) << q_head_q) - QueueDepth'(1));
+  endproperty
+  assert property (queue_older_p)
+  else $error("rcc_wheel_l0_unlink: age mask off the queue head");
+
   property queue_count_p;
     @(posedge clk) disable iff (!rst_n)
       (32'(q_count_q) <= QueueDepth)
-      && (q_tail_q == QueuePtrW'(q_head_q + QueuePtrW'(q_count_q)));
+      && (32'(q_tail_q) == (32'(q_head_q) + 32'(q_count_q)) % QueueDepth);
   endproperty
   assert property (queue_count_p)
   else $error("rcc_wheel_l0_unlink: request queue count off its pointers");
+
+  // Admission keeps a free entry for every restart (see the pacer's restart
+  // room), so no restart is ever lost.
+  property queue_room_p;
+    @(posedge clk) disable iff (!rst_n)
+      in_valid_q && !in_kill && (in_match == '0) |-> (q_count_q != QueueCountW'(QueueDepth));
+  endproperty
+  assert property (queue_room_p)
+  else $error("rcc_wheel_l0_unlink: restart of flow %0d found the queue full", in_req_q.flow);
+
+  // A started restart has no earlier restart of its flow still unchecked,
+  // and none that will list the flow again.
+  property launch_alone_p;
+    @(posedge clk) disable iff (!rst_n) select_valid |-> $onehot(
+        select_onehot
+    ) && ((select_onehot & (q_waits | q_covered)) == '0);
+  endproperty
+  assert property (launch_alone_p)
+  else $error("rcc_wheel_l0_unlink: restart started beside an earlier one of its flow");
 
   property tracker_count_p;
     @(posedge clk) disable iff (!rst_n)

@@ -85,6 +85,7 @@ module tb_ingress
       .rto_deadline_i   (rto_deadline_i),
       .bank_block_i     (bank_block_i),
       .fb_room_i        (fb_room_i),
+      .restart_room_i   (1'b1),
       .drain_hold_i     (drain_hold_i),
       .pop_wait_i       (pop_wait_i),
       .tx_bank_hold_o   (tx_bank_hold_o),

@@ -456,3 +456,68 @@ async def test_unlink_flood(dut):
         bench.model.error(f"{len(late)} restarted flows left late, first (flow, restart, pop, "
                           f"other pops, listed) {late[0]}")
     bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_successor_time(dut):
+    """A flow N restarted in the cycle of its pop goes to the unlink engine and
+    is listed again by its pass, behind M in a slot headed by A. M is then
+    restarted at offsets around N's check. Taking M out of the middle of the
+    list must leave N's own insert time in its place, so N keeps the entry
+    made after its restart and leaves at that entry's time, once."""
+    bench = Bench(dut, seed=191, budget=400000)
+    await bench.reset()
+    for trial, offset in enumerate(range(0, 28)):
+        cls = trial % 8
+        head, middle, last = (9000 + 8 * trial + k for k in range(3))
+        slot = bench.now + 700
+        second = set()
+
+        def chooser(flow, cls_, slot=slot, last=last, second=second):
+            if flow in second:
+                return SLEEP, bench.now + 50
+            second.add(flow)
+            if flow == last:
+                return REINSERT, bench.now + 40
+            return REINSERT, slot
+
+        for flow in (head, middle, last):
+            await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
+        while len(second) < 3 or bench.in_flight:
+            await bench.step(done=bench.next_done(chooser))
+        popped = watch_pops(bench)
+        second.discard(last)
+
+        def chooser_after(flow, cls_, slot=slot, last=last, second=second):
+            if flow == last and flow not in second:
+                second.add(flow)
+                return REINSERT, slot
+            return SLEEP, bench.now + 50
+
+        # Restart the last flow in every cycle from just before its time, so
+        # that one restart meets its pop.
+        due = bench.model.listed[last]["earliest"]
+        while bench.now < due - 2:
+            await bench.step(done=bench.next_done(chooser_after))
+        pop_cycle = None
+        for _ in range(64):
+            await bench.step(wake=(last, cls, True), done=bench.next_done(chooser_after))
+            if popped.get(last):
+                pop_cycle = popped[last][0]
+                break
+        if pop_cycle is None:
+            bench.model.error(f"trial {trial}: flow {last} never popped")
+            continue
+        restart_at = pop_cycle + offset
+        while bench.now < restart_at:
+            await bench.step(done=bench.next_done(chooser_after))
+        await bench.step(wake=(middle, cls, True), done=bench.next_done(chooser_after))
+        await run_until_empty(bench, chooser_after, 4 * REACH)
+        pops = popped.get(last, [])
+        if len(pops) != 2 or pops[1] < slot:
+            bench.model.error(f"trial {trial}: flow {last} popped at {pops}, listed again for {slot}, "
+                              f"restart of {middle} {offset} cycles after the pop")
+        pops = popped.get(middle, [])
+        if len(pops) != 1 or (offset >= 0 and pops[0] >= slot - 100):
+            bench.model.error(f"trial {trial}: restarted flow {middle} popped at {pops}, slot {slot}")
+    bench.finish()
