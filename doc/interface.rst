@@ -1195,8 +1195,8 @@ waits for at most 5 slots, and a command or check takes at most one slot
 in 8 while the ports have events waiting, so at most one joins ahead of it,
 which gives the 6 cycles. A command or check has at most three events ahead
 of it and can meet one transmit read, which also gives 6 cycles from
-joining. Spacing only delays events at the ports, so it costs no event its
-bound.
+joining. Spacing and the restart room only delay events at the ports, so they
+cost no event its bound.
 
 Receive and probe places
 ~~~~~~~~~~~~~~~~~~~~~~~~
