@@ -2817,14 +2817,14 @@ the restart.
 
 While the queues are empty a restarted flow is popped about 30 cycles
 after its wake. Restarts of 192 flows listed far ahead, at one per cycle,
-were popped 28 to 53 cycles after their wakes (`make test`,
+were popped 30 to 54 cycles after their wakes (`make test`,
 test_tx_pacer_unlink.test_unlink_stream). Where every pop goes to the
 relisted flows and their passes list them far ahead again, the removals,
 relists and reinserts need more slot read-modify-writes than level 0
 performs, and the engine takes about nine restarts in ten cycles. In
 test_tx_pacer_unlink.test_unlink_flood (`make test`), 340 such restarts
 offered at one per cycle while the pacer's restart room allowed were taken
-in 383 cycles and popped 30 to 68 cycles after their wakes.
+in 385 cycles and popped 30 to 69 cycles after their wakes.
 A place whose slot time reads as ahead after 2^(stamp_w - 1) cycles in a
 ready list would be taken for a listed one, as stored times are.
 
