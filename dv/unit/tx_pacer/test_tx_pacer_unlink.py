@@ -388,3 +388,136 @@ async def test_unlink_mixed_stream(dut):
                           f"restart {restarts[kept[0]]}, pops {popped.get(kept[0])}, "
                           f"listed {listed[kept[0]]}")
     bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_flood(dut):
+    """Restarts at one per cycle for 340 cycles, each of a distinct flow listed
+    850 to 950 cycles ahead in level 0, while the restarted flows are popped,
+    passed and listed far ahead again and the other flows keep their passes.
+    Every restarted flow leaves within its bound of its restart, and no
+    restart is lost when the engine falls behind."""
+    bench = Bench(dut, seed=181, budget=400000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(733 * n + 17) % bench.cfg["flows"] for n in range(400)]
+    restarted = flows[:340]
+    plan = {flow: 850 + rng.randint(0, 100) for flow in flows}
+    listed_once = set()
+    passes = {}
+
+    def chooser(flow, cls):
+        # First pass lists the flow far ahead, and every later pass of a
+        # restarted flow lists it far ahead again, so that the relisted
+        # flows' own passes and inserts run beside the restarts.
+        passes[flow] = passes.get(flow, 0) + 1
+        if flow not in listed_once:
+            listed_once.add(flow)
+            return REINSERT, bench.now + plan[flow]
+        if passes[flow] <= 2:
+            return REINSERT, bench.now + 700 + rng.randint(0, 200)
+        return SLEEP, bench.now + 50
+
+    for flow in flows:
+        await bench.step(wake=(flow, flow % 4, True), done=bench.next_done(chooser))
+    while len(listed_once) < len(flows) or bench.in_flight:
+        await bench.step(done=bench.next_done(chooser))
+    listed = {flow: entry["earliest"] for flow, entry in bench.model.listed.items()}
+    popped = watch_pops(bench)
+    restarts = {}
+    pending = list(restarted)
+    while pending:
+        # The pacer closes the ports while its restart room is short, and
+        # ingress sees that a cycle late.
+        open_ = int(dut.restart_room_o.value) if hasattr(dut, "restart_room_o") else 1
+        wake = None
+        if open_:
+            flow = pending.pop(0)
+            restarts[flow] = bench.now
+            wake = (flow, flow % 4, True)
+        await bench.step(wake=wake, done=bench.next_done(chooser))
+    span = bench.now - min(restarts.values())
+    await run_until_empty(bench, chooser, 8 * REACH)
+    late = []
+    waits = []
+    every = sorted(when for pops in popped.values() for when in pops)
+    for flow, when in restarts.items():
+        pops = popped.get(flow, [])
+        if not pops:
+            bench.model.error(f"flow {flow} restarted at {when} never left")
+            continue
+        others = sum(1 for other in every if when < other < pops[0])
+        waits.append(pops[0] - when)
+        if pops[0] > when + UNLINK_BOUND + others:
+            late.append((flow, when, pops[0], others, listed.get(flow)))
+    cocotb.log.info(f"unlink flood: {len(restarts)} restarts in {span} cycles, restart to pop "
+                    f"{min(waits)} to {max(waits)} cycles, {len(late)} late")
+    if late:
+        bench.model.error(f"{len(late)} restarted flows left late, first (flow, restart, pop, "
+                          f"other pops, listed) {late[0]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unlink_successor_time(dut):
+    """A flow N restarted in the cycle of its pop goes to the unlink engine and
+    is listed again by its pass, behind M in a slot headed by A. M is then
+    restarted at offsets around N's check. Taking M out of the middle of the
+    list must leave N's own insert time in its place, so N keeps the entry
+    made after its restart and leaves at that entry's time, once."""
+    bench = Bench(dut, seed=191, budget=400000)
+    await bench.reset()
+    for trial, offset in enumerate(range(0, 28)):
+        cls = trial % 8
+        head, middle, last = (9000 + 8 * trial + k for k in range(3))
+        slot = bench.now + 700
+        second = set()
+
+        def chooser(flow, cls_, slot=slot, last=last, second=second):
+            if flow in second:
+                return SLEEP, bench.now + 50
+            second.add(flow)
+            if flow == last:
+                return REINSERT, bench.now + 40
+            return REINSERT, slot
+
+        for flow in (head, middle, last):
+            await bench.step(wake=(flow, cls, True), done=bench.next_done(chooser))
+        while len(second) < 3 or bench.in_flight:
+            await bench.step(done=bench.next_done(chooser))
+        popped = watch_pops(bench)
+        second.discard(last)
+
+        def chooser_after(flow, cls_, slot=slot, last=last, second=second):
+            if flow == last and flow not in second:
+                second.add(flow)
+                return REINSERT, slot
+            return SLEEP, bench.now + 50
+
+        # Restart the last flow in every cycle from just before its time, so
+        # that one restart meets its pop.
+        due = bench.model.listed[last]["earliest"]
+        while bench.now < due - 2:
+            await bench.step(done=bench.next_done(chooser_after))
+        pop_cycle = None
+        for _ in range(64):
+            await bench.step(wake=(last, cls, True), done=bench.next_done(chooser_after))
+            if popped.get(last):
+                pop_cycle = popped[last][0]
+                break
+        if pop_cycle is None:
+            bench.model.error(f"trial {trial}: flow {last} never popped")
+            continue
+        restart_at = pop_cycle + offset
+        while bench.now < restart_at:
+            await bench.step(done=bench.next_done(chooser_after))
+        await bench.step(wake=(middle, cls, True), done=bench.next_done(chooser_after))
+        await run_until_empty(bench, chooser_after, 4 * REACH)
+        pops = popped.get(last, [])
+        if len(pops) != 2 or pops[1] < slot:
+            bench.model.error(f"trial {trial}: flow {last} popped at {pops}, listed again for {slot}, "
+                              f"restart of {middle} {offset} cycles after the pop")
+        pops = popped.get(middle, [])
+        if len(pops) != 1 or (offset >= 0 and pops[0] >= slot - 100):
+            bench.model.error(f"trial {trial}: restarted flow {middle} popped at {pops}, slot {slot}")
+    bench.finish()
