@@ -27,6 +27,7 @@ rtl/rcc_ctx_store.sv
 rtl/rcc_wheel_l0_insert.sv
 rtl/rcc_wheel_l0_place.sv
 rtl/rcc_wheel_l0_unlink.sv
+rtl/rcc_wheel_l0_near.sv
 rtl/rcc_wheel_l0.sv
 rtl/rcc_wheel_l1_walk.sv
 rtl/rcc_wheel_l1.sv

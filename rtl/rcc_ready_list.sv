@@ -18,6 +18,11 @@ module rcc_ready_list
     input  logic [Cfg.num_classes-1:0][            FlowW-1:0]                splice_tail_i,
     output logic [Cfg.num_classes-1:0][Cfg.ready_stripes-1:0][SegCountW-1:0] stripe_free_o,
 
+    // One-flow lists from the near store, each in a stripe of its own
+    input logic [Cfg.num_classes-1:0]              near_valid_i,
+    input logic [Cfg.num_classes-1:0][StripeW-1:0] near_stripe_i,
+    input logic [Cfg.num_classes-1:0][  FlowW-1:0] near_flow_i,
+
     // Appends from the wheel, never refused
     output logic                  link_hold_o,
     input  logic [1:0]            link_wr_valid_i,
@@ -468,8 +473,9 @@ module rcc_ready_list
       for (int s = 0; s < Stripes; s++) begin
         stripe_popped[c][s] = pop_valid_i && (pop_cls_i == ClassW'(c)) && chosen[c][s];
         seg_popped[c][s] = stripe_popped[c][s] && last_in_segment[c][s];
-        seg_pushed[c][s] = splice_valid_i[c] && !join_list[c]
-            && (splice_stripe_i[c] == StripeW'(s));
+        seg_pushed[c][s] = (splice_valid_i[c] && !join_list[c]
+            && (splice_stripe_i[c] == StripeW'(s)))
+            || (near_valid_i[c] && (near_stripe_i[c] == StripeW'(s)));
       end
     end
 
@@ -590,6 +596,8 @@ module rcc_ready_list
       for (int s = 0; s < Stripes; s++) begin
         logic [SegPtrW-1:0] next_front;
         logic arrive_known;
+        logic near_here;
+        logic spliced_single;  // the pushed list holds one flow
         known_t spliced;
         known_t next_head;
         next_front = seg_front_q[c][s] + 1'b1;
@@ -597,9 +605,11 @@ module rcc_ready_list
         arrived[c][s].flow = arriving_data[c][s];
         arrived[c][s].ctx_bank = ctx_bank(arriving_data[c][s]);
         arrived[c][s].link_bank = link_bank(arriving_data[c][s]);
-        spliced.flow = splice_head_i[c];
-        spliced.ctx_bank = ctx_bank(splice_head_i[c]);
-        spliced.link_bank = link_bank(splice_head_i[c]);
+        near_here = near_valid_i[c] && (near_stripe_i[c] == StripeW'(s));
+        spliced.flow = near_here ? near_flow_i[c] : splice_head_i[c];
+        spliced.ctx_bank = ctx_bank(spliced.flow);
+        spliced.link_bank = link_bank(spliced.flow);
+        spliced_single = near_here || (splice_head_i[c] == splice_tail_i[c]);
         next_head.flow = seg_head_q[c][s][next_front];
         next_head.ctx_bank = seg_ctx_bank_q[c][s][next_front];
         next_head.link_bank = seg_link_bank_q[c][s][next_front];
@@ -621,14 +631,14 @@ module rcc_ready_list
         last_write_stay[c][s] = arriving[c][s] || (seg_count_q[c][s] == '0);
         last_new_stay[c][s] = arriving[c][s] ? arrived[c][s] : spliced;
         last_tail_stay[c][s] = arriving[c][s] ? (arriving_data[c][s] == tail_now[c][s])
-            : (splice_head_i[c] == splice_tail_i[c]);
+            : spliced_single;
         last_write_pop[c][s] = 1'b1;
         if (arriving[c][s]) begin
           last_new_pop[c][s]  = arrived[c][s];
           last_tail_pop[c][s] = (arriving_data[c][s] == tail_now[c][s]);
         end else if (seg_count_q[c][s] == SegCountW'(1)) begin
           last_new_pop[c][s]  = spliced;
-          last_tail_pop[c][s] = (splice_head_i[c] == splice_tail_i[c]);
+          last_tail_pop[c][s] = spliced_single;
         end else begin
           last_new_pop[c][s] = next_head;
           if (join_list[c] && (splice_stripe_i[c] == StripeW'(s))
@@ -684,6 +694,22 @@ module rcc_ready_list
         );
         seg_tail_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
             + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_tail_i[c];
+      end
+      if (near_valid_i[c]) begin
+        back_tail_q[c][near_stripe_i[c]] <= near_flow_i[c];
+        back_bank_q[c][near_stripe_i[c]] <= link_bank(near_flow_i[c]);
+        seg_head_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
+            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= near_flow_i[c];
+        seg_ctx_bank_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
+            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= ctx_bank(
+            near_flow_i[c]
+        );
+        seg_link_bank_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
+            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= link_bank(
+            near_flow_i[c]
+        );
+        seg_tail_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
+            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= near_flow_i[c];
       end
     end
 
@@ -808,6 +834,17 @@ module rcc_ready_list
     endproperty
     assert property (push_apart_p)
     else $error("rcc_ready_list: class %0d list pushed onto a head that waits for its link", c);
+
+    // A near list takes a stripe with room that no splice of the cycle takes
+    property near_push_p;
+      @(posedge clk) disable iff (!rst_n)
+        near_valid_i[c]
+        |-> (seg_count_q[c][near_stripe_i[c]] < SegCountW'(SegDepth))
+            && ((seg_count_q[c][near_stripe_i[c]] != '0) || !head_wait_q[c][near_stripe_i[c]])
+            && !(splice_valid_i[c] && (splice_stripe_i[c] == near_stripe_i[c]));
+    endproperty
+    assert property (near_push_p)
+    else $error("rcc_ready_list: class %0d near list pushed where it has no place", c);
 
     // A join writes the link of the tail of the stripe's last list
     property join_tail_p;
@@ -1038,6 +1075,9 @@ module rcc_ready_list
         if (link_wr_valid_i[p] && !link_wr_relink_i[p]) link_landed[link_wr_data_i[p]] <= 1'b0;
       end
       if (pop_valid_i) link_landed[pop_flow_o] <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (near_valid_i[c]) link_landed[near_flow_i[c]] <= 1'b0;
+      end
 
       // Lists in order of their pushes
       for (int c = 0; c < NumClasses; c++) begin
@@ -1046,10 +1086,12 @@ module rcc_ready_list
           logic [SegCountW-1:0] count;
           logic [FlowW-1:0] head;
           logic pushed;
+          logic near;
           front  = shadow_front_q[c][s];
           count  = shadow_count_q[c][s];
           head   = shadow_head_q[c][s];
           pushed = splice_valid_i[c] && !shadow_join[c] && (splice_stripe_i[c] == StripeW'(s));
+          near   = near_valid_i[c] && (near_stripe_i[c] == StripeW'(s));
 
           if (shadow_join[c] && (splice_stripe_i[c] == StripeW'(s))) begin
             shadow_last_q[c][s][SegPtrW'(front+SegPtrW'(count-1'b1))] <= splice_tail_i[c];
@@ -1059,11 +1101,18 @@ module rcc_ready_list
             shadow_last_q[c][s][SegPtrW'(front+count[SegPtrW-1:0])]  <= splice_tail_i[c];
             if (count == '0) head = splice_head_i[c];
           end
+          if (near) begin
+            shadow_first_q[c][s][SegPtrW'(front+count[SegPtrW-1:0])] <= near_flow_i[c];
+            shadow_last_q[c][s][SegPtrW'(front+count[SegPtrW-1:0])]  <= near_flow_i[c];
+            if (count == '0) head = near_flow_i[c];
+          end
 
           if (pop_valid_i && (pop_cls_i == ClassW'(c)) && (pop_stripe == StripeW'(s))) begin
             if (head == shadow_last_q[c][s][front]) begin
               if (pushed && (count == SegCountW'(1))) begin
                 head = splice_head_i[c];
+              end else if (near && (count == SegCountW'(1))) begin
+                head = near_flow_i[c];
               end else begin
                 head = shadow_first_q[c][s][SegPtrW'(front+1'b1)];
               end
@@ -1074,7 +1123,7 @@ module rcc_ready_list
             end
           end
           shadow_front_q[c][s] <= front;
-          shadow_count_q[c][s] <= count + SegCountW'(pushed);
+          shadow_count_q[c][s] <= count + SegCountW'(pushed) + SegCountW'(near);
           shadow_head_q[c][s]  <= head;
         end
       end

@@ -62,6 +62,13 @@ module rcc_tx_pacer
   // is. The flow is then released in time for the service bound, and a pass
   // made before its time would cost its class a whole MTU.
   localparam int unsigned RestartMargin = 32;
+  // A done whose next time lies at most NearReach cycles ahead skips the
+  // level-0 slots through the near store, when its class's entry is free.
+  // The store lists it NearLead cycles before its time, in time for a pop
+  // at that time, so the flow's loop is its pass and three cycles.
+  localparam int unsigned NearReach = 16;
+  localparam int unsigned NearLead = 2;
+  localparam int unsigned NearWaitW = 4;
 
 
   // Delay of a stored or next time that lies diff cycles after now, at least
@@ -225,6 +232,11 @@ module rcc_tx_pacer
   logic done_stale_q;  // the done's flow has a stale level-1 entry
   logic [NumClassesCfg-1:0] park_room_ok;
   logic [NumClassesCfg-1:0][DelayW-1:0] park_delay;
+  logic [NumClassesCfg-1:0] near_open;
+  logic near_place_ok;
+  logic near_due;  // the done's next time has come
+  logic near_take;
+  logic [NearWaitW-1:0] near_wait;
 
   always_comb begin
     done_insert = 1'b0;
@@ -258,6 +270,12 @@ module rcc_tx_pacer
     end
     done_far = done_insert && !(done_relist ? restart_room_ok[done_insert_cls]
                                             : done_room_ok[done_insert_cls]);
+
+    // Near store
+    near_due = done_relist || (done_diff <= StampW'(NearLead)) || (done_diff > FutureLimit);
+    near_wait = near_due ? '0 : NearWaitW'(done_diff - StampW'(NearLead));
+    near_take = done_insert && !done_far && (near_due || (done_diff <= StampW'(NearReach)))
+        && near_open[done_insert_cls] && near_place_ok;
 
     // A far insert stores its time first, because the cascade reads it there.
     op_valid[0] = done_valid_q && (done_store || done_far);
@@ -439,7 +457,7 @@ module rcc_tx_pacer
     if (!rst_n) begin
       near_insert_q <= 1'b0;
     end else begin
-      near_insert_q <= done_near || direct_valid;
+      near_insert_q <= (done_near && !near_take) || direct_valid;
     end
   end
 
@@ -677,6 +695,9 @@ module rcc_tx_pacer
   logic [NumClasses-1:0][FlowW-1:0] splice_head;
   logic [NumClasses-1:0][FlowW-1:0] splice_tail;
   logic [NumClasses-1:0][Stripes-1:0][SegCountW-1:0] stripe_free;
+  logic [NumClasses-1:0] near_push_valid;
+  logic [NumClasses-1:0][StripeW-1:0] near_push_stripe;
+  logic [NumClasses-1:0][FlowW-1:0] near_push_flow;
   logic link_hold;
   logic [1:0] link_wr_valid;
   logic [1:0] link_wr_relink;
@@ -694,10 +715,17 @@ module rcc_tx_pacer
       .DelayW   (DelayW),
       .StripeW  (StripeW),
       .SegCountW(SegCountW),
-      .Margin   (RestartMargin)
+      .Margin   (RestartMargin),
+      .NearWaitW(NearWaitW)
   ) u_wheel_l0 (
       .clk               (clk),
       .rst_n             (rst_n),
+      .near_valid_i      (near_take),
+      .near_flow_i       (done_flow),
+      .near_cls_i        (done_insert_cls),
+      .near_wait_i       (near_wait),
+      .near_open_o       (near_open),
+      .near_place_ok_o   (near_place_ok),
       .ins_valid_i       (ins_valid),
       .ins_flow_i        (ins_flow),
       .ins_cls_i         (ins_cls),
@@ -721,6 +749,9 @@ module rcc_tx_pacer
       .splice_head_o     (splice_head),
       .splice_tail_o     (splice_tail),
       .stripe_free_i     (stripe_free),
+      .near_push_valid_o (near_push_valid),
+      .near_push_stripe_o(near_push_stripe),
+      .near_push_flow_o  (near_push_flow),
       .link_hold_i       (link_hold),
       .link_wr_valid_o   (link_wr_valid),
       .link_wr_relink_o  (link_wr_relink),
@@ -750,6 +781,9 @@ module rcc_tx_pacer
       .splice_head_i   (splice_head),
       .splice_tail_i   (splice_tail),
       .stripe_free_o   (stripe_free),
+      .near_valid_i    (near_push_valid),
+      .near_stripe_i   (near_push_stripe),
+      .near_flow_i     (near_push_flow),
       .link_hold_o     (link_hold),
       .link_wr_valid_i (link_wr_valid),
       .link_wr_relink_i(link_wr_relink),
@@ -832,6 +866,7 @@ module rcc_tx_pacer
       for (int i = 0; i < 2; i++) begin
         if (ins_valid[i]) listed_q[ins_flow[i]] <= 1'b1;
       end
+      if (near_take) listed_q[done_flow] <= 1'b1;
       if (pop_valid_i) listed_q[pop_flow] <= 1'b0;
     end
   end
@@ -862,6 +897,13 @@ module rcc_tx_pacer
   endproperty
   assert property (inserts_distinct_p)
   else $error("rcc_tx_pacer: one flow inserted twice in a cycle");
+
+  // A near flow is listed once, as any insert
+  property near_unlisted_p;
+    @(posedge clk) disable iff (!rst_n) near_take |-> !listed_q[done_flow] && sched_q[done_flow];
+  endproperty
+  assert property (near_unlisted_p)
+  else $error("rcc_tx_pacer: near flow listed twice");
 
   property pop_listed_p;
     @(posedge clk) disable iff (!rst_n) pop_valid_i |-> listed_q[pop_flow];

@@ -7,7 +7,8 @@ module rcc_wheel_l0
     parameter int unsigned DelayW = $clog2(Cfg.l0_slots) + 1,
     parameter int unsigned StripeW = $clog2(Cfg.ready_stripes),
     parameter int unsigned SegCountW = 3,
-    parameter int unsigned Margin = 32
+    parameter int unsigned Margin = 32,
+    parameter int unsigned NearWaitW = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,14 @@ module rcc_wheel_l0
     output logic                                   ins_full_o,
     output logic [Cfg.num_classes-1:0][DelayW-1:0] room_o,
     output logic                                   init_done_o,
+
+    // Flows due within a few cycles, listed without a slot
+    input  logic                       near_valid_i,
+    input  logic [          FlowW-1:0] near_flow_i,
+    input  logic [         ClassW-1:0] near_cls_i,
+    input  logic [      NearWaitW-1:0] near_wait_i,
+    output logic [Cfg.num_classes-1:0] near_open_o,
+    output logic                       near_place_ok_o,
 
     // Restarts of listed flows, to be taken out of their slots
     input  logic              unlink_req_valid_i,
@@ -42,6 +51,9 @@ module rcc_wheel_l0
     output logic [Cfg.num_classes-1:0][            FlowW-1:0]                splice_head_o,
     output logic [Cfg.num_classes-1:0][            FlowW-1:0]                splice_tail_o,
     input  logic [Cfg.num_classes-1:0][Cfg.ready_stripes-1:0][SegCountW-1:0] stripe_free_i,
+    output logic [Cfg.num_classes-1:0]                                       near_push_valid_o,
+    output logic [Cfg.num_classes-1:0][          StripeW-1:0]                near_push_stripe_o,
+    output logic [Cfg.num_classes-1:0][            FlowW-1:0]                near_push_flow_o,
 
     // Appends to the link store, two per cycle
     input  logic                  link_hold_i,
@@ -270,6 +282,67 @@ module rcc_wheel_l0
     end
   end
 
+  // NEAR STORE
+  // A done whose next time is at most a few cycles away skips the slot and
+  // waits here, one flow per class, so that a fast flow is passed again
+  // within a pass and a few cycles. Its place is written as not placed in
+  // the cycle after it is taken, on a bank port whose write stage is then
+  // idle, so a restart never finds a stale place of an earlier listing.
+  logic [NumClasses-1:0] near_claim;
+  logic [L0Banks-1:0] place_free_next;
+  logic [L0Banks-1:0] near_port;
+  logic [L0Banks-1:0] near_port_q;
+  logic [FlowW-1:0] near_place_flow_q;
+  logic place_hold;
+
+  rcc_wheel_l0_near #(
+      .Cfg      (Cfg),
+      .FlowW    (FlowW),
+      .StripeW  (StripeW),
+      .SegCountW(SegCountW),
+      .WaitW    (NearWaitW),
+      .ReadDelay(ReadDelay)
+  ) u_near (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .take_valid_i     (near_valid_i),
+      .take_flow_i      (near_flow_i),
+      .take_cls_i       (near_cls_i),
+      .take_wait_i      (near_wait_i),
+      .open_o           (near_open_o),
+      .inflight_valid_i (splice_valid_q),
+      .inflight_stripe_i(splice_stripe_q),
+      .stripe_free_i    (stripe_free_i),
+      .claim_o          (near_claim),
+      .push_valid_o     (near_push_valid_o),
+      .push_stripe_o    (near_push_stripe_o),
+      .push_flow_o      (near_push_flow_o)
+  );
+
+  always_comb begin
+    near_port = '0;
+    for (int b = L0Banks - 1; b >= 0; b--) begin
+      place_free_next[b] = !ex_valid_q[b][ReadDelay-2] && !empty_valid_q[b][ReadDelay-2];
+    end
+    for (int b = L0Banks - 1; b >= 0; b--) begin
+      if (place_free_next[b]) near_port = L0Banks'(1) << b;
+    end
+  end
+
+  assign near_place_ok_o = (place_free_next != '0) && !place_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_port_q <= '0;
+    end else begin
+      near_port_q <= near_valid_i ? near_port : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    near_place_flow_q <= near_flow_i;
+  end
+
   // EXPIRY
   // Each class cursor is the oldest slot time of its class not yet spliced,
   // and its time has always come. It splices one slot per cycle and skips
@@ -328,7 +401,7 @@ module rcc_wheel_l0
           expire_conflict[c] = 1'b1;
         end
       end
-      expire_ready[c] = occ_here[c] && !expire_conflict[c];
+      expire_ready[c] = occ_here[c] && !expire_conflict[c] && !near_claim[c];
 
       // Stripes with room for one more list, counting the splices in flight
       for (int s = 0; s < Stripes; s++) begin
@@ -484,7 +557,6 @@ module rcc_wheel_l0
   logic [L0Banks-1:0][PlaceTimeW-1:0] perform_time;
   logic [L0Banks-1:0][PlacedW-1:0] perform_now;
   logic [1:0] rmw_granted;
-  logic place_hold;
   logic unlink_valid;
   logic [ClassW-1:0] unlink_cls;
   logic [SlotW-1:0] unlink_slot;
@@ -653,6 +725,14 @@ module rcc_wheel_l0
         place_data[b].slot_time = empty_time_q[b][ReadDelay-1];
         place_data[b].placed_at = empty_now_q[b][ReadDelay-1];
         place_data[b].cls = empty_cls_q[b][ReadDelay-1];
+        place_data[b].prev_valid = 1'b0;
+      end
+
+      // A near flow's place takes a port whose write stage is idle.
+      if (near_port_q[b]) begin
+        place_valid[b] = 1'b1;
+        place_flow[b] = near_place_flow_q;
+        place_data[b].placed = 1'b0;
         place_data[b].prev_valid = 1'b0;
       end
 
@@ -1257,6 +1337,22 @@ module rcc_wheel_l0
     assert property (write_counted_p)
     else $error("rcc_wheel_l0: bank %0d slot write without its access", b);
   end
+
+  // A near flow's place write finds its port idle and the place store open
+  for (genvar b = 0; b < L0Banks; b++) begin : g_near_place_checks
+    property near_port_idle_p;
+      @(posedge clk) disable iff (!rst_n)
+        near_port_q[b] |-> !w_valid[b] && !empty_valid_q[b][ReadDelay-1];
+    endproperty
+    assert property (near_port_idle_p)
+    else $error("rcc_wheel_l0: near place write met a slot write on port %0d", b);
+  end
+
+  property near_take_place_p;
+    @(posedge clk) disable iff (!rst_n) near_valid_i |-> near_place_ok_o;
+  endproperty
+  assert property (near_take_place_p)
+  else $error("rcc_wheel_l0: near flow taken without a place port");
 
   property append_ports_p;
     @(posedge clk) disable iff (!rst_n) $countones(
