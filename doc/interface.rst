@@ -1463,6 +1463,13 @@ Timing bounds
   listed flows in level 0 outrun the unlink engine (see Pacer levels), the
   next pass comes at the old entry's time, within one level-0 span of the
   restart.
+- A pass whose next time lies at most 16 cycles after its end is listed
+  through the near store of its class while that store is free and the
+  class's ready lists are short (see Pacer levels), and its flow can be popped from that time, but no earlier than 18
+  cycles (TxPipeDepth + 4) after the pop of the pass. The passes of one
+  flow are therefore at least 18 cycles apart, so a flow keeps its rate
+  while its spacing (len x interval) is 18 cycles or more, and a flow with
+  a shorter spacing is passed once per 18 cycles.
 - A flow listed in level 0 for a time at least 4 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 7 cycles
@@ -2740,6 +2747,22 @@ L = 64. A wake that makes its flow due now is placed one cycle later, and
 the scoreboard, which checks the bound on every decision, found no decision
 beyond it in test_pacing_slot, test_pacing_bank, test_pacer_rules and
 test_throughput.test_throughput_one_class (`make test`).
+
+A pass ends with a done, which lists its flow again. A done whose next time
+lies at most 16 cycles ahead, counted in the cycle after the done, skips the
+slots when the near store of its class is free and each stripe of the class
+holds at most two lists. The store holds one flow per
+class. It pushes the flow to a ready-list stripe as a list of one flow 2
+cycles before its time, or at once when the time has come, so the flow can
+be popped from its time and at the earliest 3 cycles after its done. While
+its flow is due, the class's cursor splices no slot, and the store takes
+only a stripe with room that the lists already in flight from the wheel
+leave, and not the stripe that one of them reaches in that cycle. A full
+store, or a cycle in which every level-0 bank writes a place or the place
+store holds its writers, sends the done to level 0 as before. The flow's
+place is written as not placed in the cycle after the done, on a bank port
+whose write stage is idle, so a later restart finds no place of an earlier
+listing and leaves the flow where it is.
 
 Expired lists wait in the ready lists of their class, which has 4 stripes
 of up to 4 lists each. A list for a full stripe is joined onto the last list

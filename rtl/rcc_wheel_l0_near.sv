@@ -42,9 +42,26 @@ module rcc_wheel_l0_near
   logic [NumClasses-1:0][FlowW-1:0] flow_q;
   logic [NumClasses-1:0][WaitW-1:0] wait_q;
   logic [NumClasses-1:0] claim_q;
+  logic [NumClasses-1:0] light_q;
 
-  assign open_o  = ~valid_q;
   assign claim_o = claim_q;
+
+  // A flow is taken only while every stripe of its class holds at most two
+  // lists. A class with fuller stripes is backlogged, so its flows wait for
+  // pops anyway, and a near flow that found no room would hold the class's
+  // expiry with its claim until a stripe empties.
+  logic [NumClasses-1:0] light;
+
+  assign open_o = ~valid_q & light_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      light[c] = 1'b1;
+      for (int s = 0; s < Stripes; s++) begin
+        if (stripe_free_i[c][s] < SegCountW'(2)) light[c] = 1'b0;
+      end
+    end
+  end
 
   // STRIPE CHOICE
   // The wheel chose the stripes of its lists in flight from the room it saw
@@ -94,7 +111,9 @@ module rcc_wheel_l0_near
     if (!rst_n) begin
       valid_q <= '0;
       claim_q <= '0;
+      light_q <= '0;
     end else begin
+      light_q <= light;
       for (int c = 0; c < NumClasses; c++) begin
         if (take_valid_i && (take_cls_i == ClassW'(c))) begin
           valid_q[c] <= 1'b1;
