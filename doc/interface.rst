@@ -2751,18 +2751,19 @@ test_throughput.test_throughput_one_class (`make test`).
 A pass ends with a done, which lists its flow again. A done whose next time
 lies at most 16 cycles ahead, counted in the cycle after the done, skips the
 slots when the near store of its class is free and each stripe of the class
-holds at most two lists. The store holds one flow per
-class. It pushes the flow to a ready-list stripe as a list of one flow 2
-cycles before its time, or at once when the time has come, so the flow can
-be popped from its time and at the earliest 3 cycles after its done. While
-its flow is due, the class's cursor splices no slot, and the store takes
-only a stripe with room that the lists already in flight from the wheel
-leave, and not the stripe that one of them reaches in that cycle. A full
-store, or a cycle in which every level-0 bank writes a place or the place
-store holds its writers, sends the done to level 0 as before. The flow's
-place is written as not placed in the cycle after the done, on a bank port
-whose write stage is idle, so a later restart finds no place of an earlier
-listing and leaves the flow where it is.
+holds at most two lists. The store holds one flow per class. It pushes the
+flow to a ready-list stripe as a list of one flow in the cycle before its
+time, or at once when that cycle has passed, so the flow can be popped from
+its time and at the earliest 3 cycles after its done. While the flow is due,
+the class's cursor splices no slot, and the store takes only a stripe with
+room that the lists already in flight from the wheel leave, other than the
+stripe that one of them reaches in that cycle. The done goes to level 0
+instead when the store is occupied, when the class's stripes are longer,
+or when every level-0 bank writes a place in the next cycle or the place
+store holds its writers. The flow's place is written as not placed in the
+cycle after the done, on a bank port whose write stage is idle, so a later
+restart finds no place of an earlier listing and leaves the flow where it
+is.
 
 Expired lists wait in the ready lists of their class, which has 4 stripes
 of up to 4 lists each. A list for a full stripe is joined onto the last list

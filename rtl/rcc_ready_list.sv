@@ -607,8 +607,8 @@ module rcc_ready_list
         arrived[c][s].link_bank = link_bank(arriving_data[c][s]);
         near_here = near_valid_i[c] && (near_stripe_i[c] == StripeW'(s));
         spliced.flow = near_here ? near_flow_i[c] : splice_head_i[c];
-        spliced.ctx_bank = ctx_bank(spliced.flow);
-        spliced.link_bank = link_bank(spliced.flow);
+        spliced.ctx_bank = near_here ? ctx_bank(near_flow_i[c]) : ctx_bank(splice_head_i[c]);
+        spliced.link_bank = near_here ? link_bank(near_flow_i[c]) : link_bank(splice_head_i[c]);
         spliced_single = near_here || (splice_head_i[c] == splice_tail_i[c]);
         next_head.flow = seg_head_q[c][s][next_front];
         next_head.ctx_bank = seg_ctx_bank_q[c][s][next_front];

@@ -64,8 +64,9 @@ module rcc_tx_pacer
   localparam int unsigned RestartMargin = 32;
   // A done whose next time lies at most NearReach cycles ahead skips the
   // level-0 slots through the near store, when its class's entry is free.
-  // The store lists it NearLead cycles before its time, in time for a pop
-  // at that time, so the flow's loop is its pass and three cycles.
+  // The store's wait starts a cycle later and ends a cycle before the time,
+  // NearLead cycles short of the time ahead, when it pushes the flow to a
+  // ready list. The flow's loop is then its pass and three cycles.
   localparam int unsigned NearReach = 16;
   localparam int unsigned NearLead = 2;
   localparam int unsigned NearWaitW = 4;

@@ -271,3 +271,53 @@ async def test_one_time_bank(dut):
     await run_until_empty(bench, chooser, 200000)
     cocotb.log.info(f"one time RAM bank: {bench.model.pops} pops, {bench.model.inserts} inserts")
     bench.finish()
+
+
+
+# A pass ends TxPipeDepth = 14 cycles after its pop and its done follows a
+# cycle later. A flow whose next time has come is popped again LONE_LOOP
+# cycles after its last pop (Timing bounds).
+LONE_LOOP = 18
+LONE_DONE = 15
+
+
+@cocotb.test()
+async def test_lone_loop(dut):
+    """One flow alone, its done 15 cycles after each pop and its next time spaced from its
+    eligible times: popped again 18 cycles after a pop whose next time has come, and at its
+    spacing within 0.5% over 200 pops from one per 18.4 cycles to one per 40."""
+    bench = Bench(dut, seed=41)
+    await bench.reset()
+    model = bench.model
+    bench.popped = lambda flow, cls: bench.in_flight.append([bench.cycle + LONE_DONE - 1, flow, cls])
+    pops = []
+    model_pop = model.pop
+
+    def pop(now, flow, cls, bank_ok):
+        pops.append(now)
+        model_pop(now, flow, cls, bank_ok)
+
+    model.pop = pop
+    # Spacings in tenths of a cycle, 0 for a next time that has always come
+    for tenths in (0, 184, 190, 200, 210, 240, 250, 260, 400):
+        pops.clear()
+        chain = {"count": 0}
+
+        def chooser(flow, cls):
+            chain["count"] += 1
+            return REINSERT, pops[0] + -(-tenths * chain["count"] // 10)
+
+        await bench.step(wake=(3, 1, True))
+        while len(pops) < 202:
+            await bench.step(done=bench.next_done(chooser))
+        gaps = [later - earlier for earlier, later in zip(pops[1:], pops[2:])]
+        mean = (pops[-1] - pops[1]) / (len(pops) - 2)
+        cocotb.log.info(f"spacing {tenths / 10}: pops {min(gaps)} to {max(gaps)} cycles apart, "
+                        f"mean {mean:.3f}")
+        if tenths == 0 and set(gaps) != {LONE_LOOP}:
+            model.error(f"flow due at once popped {min(gaps)} to {max(gaps)} cycles apart, "
+                        f"not {LONE_LOOP}")
+        if tenths and abs(mean / (tenths / 10) - 1) > 0.005:
+            model.error(f"spacing {tenths / 10}: one pop per {mean:.3f} cycles")
+        await bench.drain(5000, lambda f, c: (DISCARD, 0))
+    bench.finish()
