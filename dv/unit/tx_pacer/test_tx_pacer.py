@@ -3,7 +3,7 @@
 import cocotb
 
 from pacer_bench import (CONFIGS, DISCARD, REINSERT, SLEEP, Bench, all_flows_level1, link_bank,
-                         run_until_empty, steady_state)
+                         random_bank_ok, run_until_empty, steady_state)
 
 
 @cocotb.test()
@@ -320,4 +320,31 @@ async def test_lone_loop(dut):
         if tenths and abs(mean / (tenths / 10) - 1) > 0.005:
             model.error(f"spacing {tenths / 10}: one pop per {mean:.3f} cycles")
         await bench.drain(5000, lambda f, c: (DISCARD, 0))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_near_crowd(dut):
+    """Flows of two classes whose next times lie 0 to 20 cycles after their dones, with pops
+    thinned and banks held, so that near flows meet full stripes, splices in flight and one
+    another: none leaves early, none is lost."""
+    bench = Bench(dut, seed=43, budget=60000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(29 * n + 5) % bench.cfg["flows"] for n in range(120)]
+    bench.popped = lambda flow, cls: bench.in_flight.append([bench.cycle + rng.randint(6, 14),
+                                                             flow, cls])
+
+    def again(flow, cls):
+        return REINSERT, bench.now + rng.choice([rng.randint(-5, 20), rng.randint(0, 3)])
+
+    for flow in flows:
+        await bench.step(wake=(flow, flow % 2, True), done=bench.next_done(again))
+    for cycle in range(8000):
+        thin = 0.3 if (cycle // 500) % 2 else 1.0
+        await bench.step(done=bench.next_done(again), pop_prob=thin,
+                         bank_ok=random_bank_ok(rng, 0.1))
+    await bench.drain(5000)
+    cocotb.log.info(f"near crowd: {bench.model.pops} pops, lateness max "
+                    f"{max(bench.model.lateness, default=0)}")
     bench.finish()
