@@ -1463,13 +1463,14 @@ Timing bounds
   listed flows in level 0 outrun the unlink engine (see Pacer levels), the
   next pass comes at the old entry's time, within one level-0 span of the
   restart.
-- A pass whose next time lies at most 16 cycles after its end is listed
-  through the near store of its class while that store is free and the
-  class's ready lists are short (see Pacer levels), and its flow can be popped from that time, but no earlier than 18
-  cycles (TxPipeDepth + 4) after the pop of the pass. The passes of one
-  flow are therefore at least 18 cycles apart, so a flow keeps its rate
-  while its spacing (len x interval) is 18 cycles or more, and a flow with
-  a shorter spacing is passed once per 18 cycles.
+- A pass whose next time lies at most 16 cycles ahead in the cycle after
+  its done lists its flow through the near store of its class while that
+  store is free and the class's ready lists are short (see Pacer levels).
+  The flow can then be popped from that time, and no earlier than 18 cycles
+  (TxPipeDepth + 4) after the pop of the pass. The passes of one flow are
+  at least 18 cycles apart, so a flow alone keeps its rate while its
+  spacing (len x interval) is 18 cycles or more, and is passed once per 18
+  cycles at a shorter spacing.
 - A flow listed in level 0 for a time at least 4 cycles after its insert is
   placed in the slot of that time while the insert queue of its bank is
   empty. A nearer time, or one already due, is then placed at most 7 cycles
