@@ -3,7 +3,7 @@
 import cocotb
 
 from pacer_bench import (CONFIGS, DISCARD, REINSERT, SLEEP, Bench, all_flows_level1, link_bank,
-                         run_until_empty, steady_state)
+                         random_bank_ok, run_until_empty, steady_state)
 
 
 @cocotb.test()
@@ -270,4 +270,81 @@ async def test_one_time_bank(dut):
         sleeper_set.add(flow)
     await run_until_empty(bench, chooser, 200000)
     cocotb.log.info(f"one time RAM bank: {bench.model.pops} pops, {bench.model.inserts} inserts")
+    bench.finish()
+
+
+
+# A pass ends TxPipeDepth = 14 cycles after its pop and its done follows a
+# cycle later. A flow whose next time has come is popped again LONE_LOOP
+# cycles after its last pop (Timing bounds).
+LONE_LOOP = 18
+LONE_DONE = 15
+
+
+@cocotb.test()
+async def test_lone_loop(dut):
+    """One flow alone, its done 15 cycles after each pop and its next time spaced from its
+    eligible times: popped again 18 cycles after a pop whose next time has come, and at its
+    spacing within 0.5% over 200 pops from one per 18.4 cycles to one per 40."""
+    bench = Bench(dut, seed=41)
+    await bench.reset()
+    model = bench.model
+    bench.popped = lambda flow, cls: bench.in_flight.append([bench.cycle + LONE_DONE - 1, flow, cls])
+    pops = []
+    model_pop = model.pop
+
+    def pop(now, flow, cls, bank_ok):
+        pops.append(now)
+        model_pop(now, flow, cls, bank_ok)
+
+    model.pop = pop
+    # Spacings in tenths of a cycle, 0 for a next time that has always come
+    for tenths in (0, 184, 190, 200, 210, 240, 250, 260, 400):
+        pops.clear()
+        chain = {"count": 0}
+
+        def chooser(flow, cls):
+            chain["count"] += 1
+            return REINSERT, pops[0] + -(-tenths * chain["count"] // 10)
+
+        await bench.step(wake=(3, 1, True))
+        while len(pops) < 202:
+            await bench.step(done=bench.next_done(chooser))
+        gaps = [later - earlier for earlier, later in zip(pops[1:], pops[2:])]
+        mean = (pops[-1] - pops[1]) / (len(pops) - 2)
+        cocotb.log.info(f"spacing {tenths / 10}: pops {min(gaps)} to {max(gaps)} cycles apart, "
+                        f"mean {mean:.3f}")
+        if tenths == 0 and set(gaps) != {LONE_LOOP}:
+            model.error(f"flow due at once popped {min(gaps)} to {max(gaps)} cycles apart, "
+                        f"not {LONE_LOOP}")
+        if tenths and abs(mean / (tenths / 10) - 1) > 0.005:
+            model.error(f"spacing {tenths / 10}: one pop per {mean:.3f} cycles")
+        await bench.drain(5000, lambda f, c: (DISCARD, 0))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_near_crowd(dut):
+    """Flows of two classes whose next times lie 0 to 20 cycles after their dones, with pops
+    thinned and banks held, so that near flows meet full stripes, splices in flight and one
+    another: none leaves early, none is lost."""
+    bench = Bench(dut, seed=43, budget=60000)
+    await bench.reset()
+    rng = bench.rng
+    flows = [(29 * n + 5) % bench.cfg["flows"] for n in range(120)]
+    bench.popped = lambda flow, cls: bench.in_flight.append([bench.cycle + rng.randint(6, 14),
+                                                             flow, cls])
+
+    def again(flow, cls):
+        return REINSERT, bench.now + rng.choice([rng.randint(-5, 20), rng.randint(0, 3)])
+
+    for flow in flows:
+        await bench.step(wake=(flow, flow % 2, True), done=bench.next_done(again))
+    for cycle in range(8000):
+        thin = 0.3 if (cycle // 500) % 2 else 1.0
+        await bench.step(done=bench.next_done(again), pop_prob=thin,
+                         bank_ok=random_bank_ok(rng, 0.1))
+    await bench.drain(5000)
+    cocotb.log.info(f"near crowd: {bench.model.pops} pops, lateness max "
+                    f"{max(bench.model.lateness, default=0)}")
     bench.finish()
