@@ -291,13 +291,11 @@ module rcc_wheel_l0
   logic [NumClasses-1:0] expire_issue;
   logic [NumClasses-1:0] advance;
   logic [NumClasses-1:0][StepW-1:0] step;
-  logic [NumClasses-1:0][StepW:0] lag_change;
-  logic [NumClasses-1:0][StepW:0] lag_low;
-  logic [NumClasses-1:0][LagW-BankW-1:0] lag_up;
-  logic [NumClasses-1:0][LagW-BankW-1:0] lag_down;
+  logic [NumClasses-1:0][L0Banks-1:0][LagW-1:0] lag_less;  // lag less 0 to L0Banks-1
   logic [NumClasses-1:0][BankW:0] cursor_low;
   logic [NumClasses-1:0][WheelW-BankW-1:0] cursor_up;
   logic [NumClasses-1:0][WheelW-1:0] cursor_next;
+  logic [NumClasses-1:0] cursor_wrap;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -395,25 +393,20 @@ module rcc_wheel_l0
       cursor_next[c] = {
         cursor_low[c][BankW] ? cursor_up[c] : cursor_q[c][WheelW-1:BankW], cursor_low[c][BankW-1:0]
       };
+      // The cursor wraps on the carry out of the whole add, which the upper
+      // part passes on only when all its bits are set.
+      cursor_wrap[c] = cursor_low[c][BankW] && (&cursor_q[c][WheelW-1:BankW]);
 
       // The lag moves by one less than the step, or grows by one unless
-      // saturated. As for the cursor, only its bank bits add late, in two's
-      // complement with two bits above them: the top one borrows from the
-      // upper part and the next one carries into it.
+      // saturated. Every outcome is formed from registers, and the late step
+      // only picks one.
+      lag_next[c] = (lag_q[c] == LagW'(LagMax)) ? lag_q[c] : lag_q[c] + 1'b1;
+      for (int k = 0; k < L0Banks; k++) lag_less[c][k] = lag_q[c] - LagW'(k);
       if (advance[c]) begin
-        lag_change[c] = (StepW + 1)'(1) - (StepW + 1)'(step[c]);
-      end else begin
-        lag_change[c] = (StepW + 1)'(lag_q[c] != LagW'(LagMax));
-      end
-      lag_low[c]  = (StepW + 1)'(lag_q[c][BankW-1:0]) + lag_change[c];
-      lag_up[c]   = lag_q[c][LagW-1:BankW] + 1'b1;
-      lag_down[c] = lag_q[c][LagW-1:BankW] - 1'b1;
-      if (lag_low[c][StepW]) begin
-        lag_next[c] = {lag_down[c], lag_low[c][BankW-1:0]};
-      end else if (lag_low[c][BankW]) begin
-        lag_next[c] = {lag_up[c], lag_low[c][BankW-1:0]};
-      end else begin
-        lag_next[c] = {lag_q[c][LagW-1:BankW], lag_low[c][BankW-1:0]};
+        lag_next[c] = lag_less[c][0];
+        for (int k = 1; k < L0Banks; k++) begin
+          if (step[c] == StepW'(k + 1)) lag_next[c] = lag_less[c][k];
+        end
       end
     end
   end
@@ -838,7 +831,7 @@ module rcc_wheel_l0
     end else begin
       cursor_q <= cursor_next;
       for (int c = 0; c < NumClasses; c++) begin
-        if (cursor_next[c] < cursor_q[c]) epoch_q[c] <= epoch_q[c] + 1'b1;
+        if (cursor_wrap[c]) epoch_q[c] <= epoch_q[c] + 1'b1;
       end
       lag_q <= lag_next;
       occ_q <= occ_d;
@@ -941,6 +934,18 @@ module rcc_wheel_l0
     endproperty
     assert property (skip_due_p)
     else $error("rcc_wheel_l0: class %0d cursor skipped a slot before its time", c);
+
+    property step_range_p;
+      @(posedge clk) disable iff (!rst_n) (step[c] >= StepW'(1)) && (step[c] <= StepW'(L0Banks));
+    endproperty
+    assert property (step_range_p)
+    else $error("rcc_wheel_l0: class %0d cursor step out of range", c);
+
+    property cursor_wrap_p;
+      @(posedge clk) disable iff (!rst_n) cursor_wrap[c] == (cursor_next[c] < cursor_q[c]);
+    endproperty
+    assert property (cursor_wrap_p)
+    else $error("rcc_wheel_l0: class %0d cursor wrap taken from the carry is wrong", c);
 
     for (genvar b = 0; b < L0Banks; b++) begin : g_port_bank
       logic [2:0] users;
