@@ -455,6 +455,8 @@ module rcc_ready_list
   logic [NumClasses-1:0][Stripes-1:0] seg_pushed;
   logic [NumClasses-1:0][Stripes-1:0] chase_start;
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_added;
+  logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_kept;  // count after this cycle's drain
+  logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_count_next;
   logic [LinkBanks-1:0][WriteDepth-1:0] back_entry;  // one-hot first free entry
   logic [WritePorts-1:0][LinkBanks-1:0] write_hit;
   logic [WritePorts-1:0][LinkBanks-1:0][WriteDepth-1:0] write_entry;  // one-hot
@@ -490,6 +492,16 @@ module rcc_ready_list
           end
         end
         wbuf_added[k] = wbuf_added[k] + WriteCountW'(write_hit[p][k]);
+      end
+    end
+
+    // The next count is picked by the writes from sums formed on registers,
+    // because the link writes of level 0 come late in the cycle.
+    for (int k = 0; k < LinkBanks; k++) begin
+      wbuf_kept[k] = wbuf_count_q[k] - WriteCountW'(drain[k]);
+      wbuf_count_next[k] = wbuf_kept[k];
+      for (int n = 1; n <= WritePorts; n++) begin
+        if (wbuf_added[k] == WriteCountW'(n)) wbuf_count_next[k] = wbuf_kept[k] + WriteCountW'(n);
       end
     end
   end
@@ -555,8 +567,8 @@ module rcc_ready_list
       for (int k = 0; k < LinkBanks; k++) begin
         if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
         wbuf_back_q[k] <= wbuf_back_q[k] + WritePtrW'(wbuf_added[k]);
-        wbuf_count_q[k] <= wbuf_count_q[k] + wbuf_added[k] - WriteCountW'(drain[k]);
-        read_ok_q[k] <= (wbuf_count_q[k] + wbuf_added[k] - WriteCountW'(drain[k])) == '0;
+        wbuf_count_q[k] <= wbuf_count_next[k];
+        read_ok_q[k] <= (wbuf_kept[k] == '0) && (wbuf_added[k] == '0);
       end
     end
   end
@@ -936,6 +948,12 @@ module rcc_ready_list
     endproperty
     assert property (wbuf_room_p)
     else $error("rcc_ready_list: link write buffer %0d overflow", k);
+
+    property read_ok_p;
+      @(posedge clk) disable iff (!rst_n) read_ok_q[k] == (wbuf_count_q[k] == '0);
+    endproperty
+    assert property (read_ok_p)
+    else $error("rcc_ready_list: link write buffer %0d read flag off its count", k);
   end
 
   // LIST SHADOW
