@@ -545,6 +545,11 @@ module rcc_wheel_l1
   logic issue_fwd;
   logic [FlowW-1:0] issue_link;
   logic [Stripes-1:0] stripe_blocked;
+  logic [Stripes-1:0] issue_row;
+  logic issue_clash;
+  logic [Stripes-1:0] issue_fwd_row;
+  logic [Stripes-1:0] issue_read_row;
+  logic [Stripes-1:0] issue_pick;  // one-hot issue_stripe
 
   assign queue_pop = !queue_empty;
 
@@ -560,14 +565,22 @@ module rcc_wheel_l1
         issue_stripe = StripeW'(stripe_rr_q + StripeW'(k));
       end
     end
-    issue_occ = occ_q[queue_head.slot][issue_stripe] && !(start && (queue_head.slot == started_slot));
-    issue_fwd = 1'b0;
+    // The tests of every stripe are formed from the slot alone and the
+    // chosen stripe only picks among them, so the rotation does not run
+    // through the lookup over every slot.
+    issue_row = occ_q[queue_head.slot];
+    issue_clash = start && (queue_head.slot == started_slot);
+    issue_fwd_row = '0;
     for (int j = ReadDelay - 2; j >= 0; j--) begin
-      if (ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)
-          && (ip_stripe_q[j] == issue_stripe)) begin
-        issue_fwd = 1'b1;
+      if (ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)) begin
+        issue_fwd_row[ip_stripe_q[j]] = 1'b1;
       end
     end
+    issue_read_row = issue_row & ~issue_fwd_row & {Stripes{!issue_clash}};
+    issue_pick = '0;
+    issue_pick[issue_stripe] = 1'b1;
+    issue_occ = ((issue_row & issue_pick) != '0) && !issue_clash;
+    issue_fwd = ((issue_fwd_row & issue_pick) != '0);
     // The overflow walk takes the list as it stands, so an insert in its
     // first cycle begins a new list.
     if (queue_head.over) issue_link = (over_valid_q && !over_start) ? over_head_q : queue_head.flow;
@@ -609,8 +622,7 @@ module rcc_wheel_l1
         head_req[p]  = 1'b1;
         head_we[p]   = 1'b1;
         head_addr[p] = ip_slot_q[WriteStage];
-      end else if (queue_pop && !queue_head.over && (issue_stripe == StripeW'(p)) && issue_occ
-                   && !issue_fwd) begin
+      end else if (queue_pop && !queue_head.over && issue_pick[p] && issue_read_row[p]) begin
         head_req[p] = 1'b1;
       end else if (start_want[p]) begin
         head_req[p]   = 1'b1;
