@@ -403,18 +403,24 @@ module rcc_wheel_l1_walk
   end
 
   // Steps of each group in flight, counted so that the room test starts from
-  // flops
+  // flops. The steps issued in a group are taken from the picks by the
+  // group's walkers, which keeps the walker number off the count.
+  logic [1:0][Walkers-1:0] group_walkers;
+  logic [1:0][1:0] group_issued;
+  logic [1:0][2:0] group_kept;  // count less the returns, from flops
+
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      inflight_next[g] = inflight_q[g];
+      for (int w = 0; w < Walkers; w++) group_walkers[g][w] = (group_of(WalkerW'(w)) == g[0]);
+      group_issued[g] = 2'(((first_pick & group_walkers[g]) != '0))
+          + 2'(((second_pick & group_walkers[g]) != '0));
+      group_kept[g] = inflight_q[g];
       for (int l = 0; l < Lanes; l++) begin
-        if (issue_valid[l] && (group_of(issue_walker[l]) == g[0])) begin
-          inflight_next[g] = inflight_next[g] + 1'b1;
-        end
         if (ret_valid[l] && (group_of(ret_walker[l]) == g[0])) begin
-          inflight_next[g] = inflight_next[g] - 1'b1;
+          group_kept[g] = group_kept[g] - 1'b1;
         end
       end
+      inflight_next[g] = group_kept[g] + 3'(group_issued[g]);
     end
   end
 
