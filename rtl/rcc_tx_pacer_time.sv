@@ -435,7 +435,11 @@ module rcc_tx_pacer_time
 
   always_comb begin
     for (int j = 0; j < TimeBanks; j++) begin
-      crowded_o[j] = (tq_count[j] >= TimeCountW'(CrowdedLevel)) || (listed_count_q[j] != '0);
+      // The level is tested on the queue body and the head flag apart, to
+      // keep the count's add off the walkers' step choice.
+      crowded_o[j] = (body_count[j] >= TimeCountW'(CrowdedLevel))
+          || (head_valid_q[j] && (body_count[j] >= TimeCountW'(CrowdedLevel - 1)))
+          || (listed_count_q[j] != '0);
       rd_stamp_o[j] = forward_valid_q[ReadDelay-1][j] ? forward_stamp_q[ReadDelay-1][j]
                                                       : time_rdata[j].stamp;
       rd_cls_o[j] = forward_valid_q[ReadDelay-1][j] ? forward_cls_q[ReadDelay-1][j]
@@ -573,6 +577,15 @@ module rcc_tx_pacer_time
   else $error("rcc_tx_pacer_time: %0d ops queued, beyond the bound of %0d", total, TotalBound);
 
   // A queue at PriorityLevel is never read by a walker, so some op issues.
+  for (genvar j = 0; j < TimeBanks; j++) begin : g_crowded_checks
+    property crowded_level_p;
+      @(posedge clk) disable iff (!rst_n)
+        crowded_o[j] == ((tq_count[j] >= TimeCountW'(CrowdedLevel)) || (listed_count_q[j] != '0));
+    endproperty
+    assert property (crowded_level_p)
+    else $error("rcc_tx_pacer_time: bank %0d crowded flag off its count", j);
+  end
+
   property priority_progress_p;
     @(posedge clk) disable iff (!rst_n) any_priority |-> (tq_pop != '0);
   endproperty
