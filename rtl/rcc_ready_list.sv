@@ -457,6 +457,7 @@ module rcc_ready_list
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_added;
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_kept;  // count after this cycle's drain
   logic [LinkBanks-1:0][WriteCountW-1:0] wbuf_count_next;
+  logic [LinkBanks-1:0] wbuf_empty_next;
   logic [LinkBanks-1:0][WriteDepth-1:0] back_entry;  // one-hot first free entry
   logic [WritePorts-1:0][LinkBanks-1:0] write_hit;
   logic [WritePorts-1:0][LinkBanks-1:0][WriteDepth-1:0] write_entry;  // one-hot
@@ -500,8 +501,12 @@ module rcc_ready_list
     for (int k = 0; k < LinkBanks; k++) begin
       wbuf_kept[k] = wbuf_count_q[k] - WriteCountW'(drain[k]);
       wbuf_count_next[k] = wbuf_kept[k];
+      wbuf_empty_next[k] = (wbuf_kept[k] == '0);
       for (int n = 1; n <= WritePorts; n++) begin
-        if (wbuf_added[k] == WriteCountW'(n)) wbuf_count_next[k] = wbuf_kept[k] + WriteCountW'(n);
+        if (wbuf_added[k] == WriteCountW'(n)) begin
+          wbuf_count_next[k] = wbuf_kept[k] + WriteCountW'(n);
+          wbuf_empty_next[k] = ((wbuf_kept[k] + WriteCountW'(n)) == '0);
+        end
       end
     end
   end
@@ -568,7 +573,7 @@ module rcc_ready_list
         if (drain[k]) wbuf_front_q[k] <= wbuf_front_q[k] + 1'b1;
         wbuf_back_q[k] <= wbuf_back_q[k] + WritePtrW'(wbuf_added[k]);
         wbuf_count_q[k] <= wbuf_count_next[k];
-        read_ok_q[k] <= (wbuf_kept[k] == '0) && (wbuf_added[k] == '0);
+        read_ok_q[k] <= wbuf_empty_next[k];
       end
     end
   end
