@@ -138,6 +138,8 @@ module rcc_wheel_l1
   // the started slot not yet read
   logic fence_q;
   logic [QueueCountW-1:0] fence_left_q;
+  logic [QueueCountW-1:0] fence_kept;  // queue count after this cycle's pop
+  logic [QueueCountW-1:0] fence_count;  // the same with this cycle's pushes
   logic [Stripes-1:0] start_pend_q;
   logic [SlotW-1:0] start_slot_q;
 
@@ -242,7 +244,6 @@ module rcc_wheel_l1
   logic queue_empty;
   logic [QueueCountW-1:0] queue_count;
   queue_entry_t queue_head;
-  logic [1:0] push_total;
   logic [SlotW-1:0] near_slot;
 
   // An insert issued last cycle writes its head a cycle from now.
@@ -494,7 +495,13 @@ module rcc_wheel_l1
     push_second = (source_valid == 2'b11);
     queue_first = source_valid[0] ? source[0] : source[1];
     queue_second = source[1];
-    push_total = 2'(push_first) + 2'(push_second);
+
+    // The pushes pick the fence count from sums formed on registers, because
+    // a revive reads the entry marks late in the cycle.
+    fence_kept = queue_count - QueueCountW'(queue_pop);
+    fence_count = fence_kept;
+    if (push_second) fence_count = fence_kept + QueueCountW'(2);
+    else if (push_first) fence_count = fence_kept + QueueCountW'(1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -710,7 +717,7 @@ module rcc_wheel_l1
         fence_q <= 1'b0;
       end else if (start_due && !fence_q) begin
         fence_q <= 1'b1;
-        fence_left_q <= queue_count + QueueCountW'(push_total) - QueueCountW'(queue_pop);
+        fence_left_q <= fence_count;
       end else if (fence_q && queue_pop && (fence_left_q != '0)) begin
         fence_left_q <= fence_left_q - 1'b1;
       end
