@@ -138,6 +138,8 @@ module rcc_wheel_l1
   // the started slot not yet read
   logic fence_q;
   logic [QueueCountW-1:0] fence_left_q;
+  logic [QueueCountW-1:0] fence_kept;  // queue count after this cycle's pop
+  logic [QueueCountW-1:0] fence_count;  // the same with this cycle's pushes
   logic [Stripes-1:0] start_pend_q;
   logic [SlotW-1:0] start_slot_q;
 
@@ -242,7 +244,6 @@ module rcc_wheel_l1
   logic queue_empty;
   logic [QueueCountW-1:0] queue_count;
   queue_entry_t queue_head;
-  logic [1:0] push_total;
   logic [SlotW-1:0] near_slot;
 
   // An insert issued last cycle writes its head a cycle from now.
@@ -494,7 +495,13 @@ module rcc_wheel_l1
     push_second = (source_valid == 2'b11);
     queue_first = source_valid[0] ? source[0] : source[1];
     queue_second = source[1];
-    push_total = 2'(push_first) + 2'(push_second);
+
+    // The pushes pick the fence count from sums formed on registers, because
+    // a revive reads the entry marks late in the cycle.
+    fence_kept = queue_count - QueueCountW'(queue_pop);
+    fence_count = fence_kept;
+    if (push_second) fence_count = fence_kept + QueueCountW'(2);
+    else if (push_first) fence_count = fence_kept + QueueCountW'(1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -545,6 +552,11 @@ module rcc_wheel_l1
   logic issue_fwd;
   logic [FlowW-1:0] issue_link;
   logic [Stripes-1:0] stripe_blocked;
+  logic [Stripes-1:0] issue_row;
+  logic issue_clash;
+  logic [Stripes-1:0] issue_fwd_row;
+  logic [Stripes-1:0] issue_read_row;
+  logic [Stripes-1:0] issue_pick;  // one-hot issue_stripe
 
   assign queue_pop = !queue_empty;
 
@@ -560,14 +572,22 @@ module rcc_wheel_l1
         issue_stripe = StripeW'(stripe_rr_q + StripeW'(k));
       end
     end
-    issue_occ = occ_q[queue_head.slot][issue_stripe] && !(start && (queue_head.slot == started_slot));
-    issue_fwd = 1'b0;
+    // The tests of every stripe are formed from the slot alone and the
+    // chosen stripe only picks among them, so the rotation does not run
+    // through the lookup over every slot.
+    issue_row = occ_q[queue_head.slot];
+    issue_clash = start && (queue_head.slot == started_slot);
+    issue_fwd_row = '0;
     for (int j = ReadDelay - 2; j >= 0; j--) begin
-      if (ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)
-          && (ip_stripe_q[j] == issue_stripe)) begin
-        issue_fwd = 1'b1;
+      if (ip_valid_q[j] && !ip_over_q[j] && (ip_slot_q[j] == queue_head.slot)) begin
+        issue_fwd_row[ip_stripe_q[j]] = 1'b1;
       end
     end
+    issue_read_row = issue_row & ~issue_fwd_row & {Stripes{!issue_clash}};
+    issue_pick = '0;
+    issue_pick[issue_stripe] = 1'b1;
+    issue_occ = ((issue_row & issue_pick) != '0) && !issue_clash;
+    issue_fwd = ((issue_fwd_row & issue_pick) != '0);
     // The overflow walk takes the list as it stands, so an insert in its
     // first cycle begins a new list.
     if (queue_head.over) issue_link = (over_valid_q && !over_start) ? over_head_q : queue_head.flow;
@@ -609,8 +629,7 @@ module rcc_wheel_l1
         head_req[p]  = 1'b1;
         head_we[p]   = 1'b1;
         head_addr[p] = ip_slot_q[WriteStage];
-      end else if (queue_pop && !queue_head.over && (issue_stripe == StripeW'(p)) && issue_occ
-                   && !issue_fwd) begin
+      end else if (queue_pop && !queue_head.over && issue_pick[p] && issue_read_row[p]) begin
         head_req[p] = 1'b1;
       end else if (start_want[p]) begin
         head_req[p]   = 1'b1;
@@ -698,7 +717,7 @@ module rcc_wheel_l1
         fence_q <= 1'b0;
       end else if (start_due && !fence_q) begin
         fence_q <= 1'b1;
-        fence_left_q <= queue_count + QueueCountW'(push_total) - QueueCountW'(queue_pop);
+        fence_left_q <= fence_count;
       end else if (fence_q && queue_pop && (fence_left_q != '0)) begin
         fence_left_q <= fence_left_q - 1'b1;
       end
