@@ -1449,7 +1449,8 @@ Timing bounds
   more than 60 slots some times under 960 cycles ahead pass through
   level 1. A restart (see Pacer levels) lists a flow whose entry lies more
   than 32 cycles ahead again, due at once, in whichever level the entry
-  waits, so its next pass comes within the service bound from 16 cycles
+  waits or on its way from level 1 to level 0 in a cascade, so its next
+  pass comes within the service bound from 16 cycles
   after the CMD_OP write or the event's transfer. An entry at most 32 cycles
   ahead when the unlink engine checks it (about 12 cycles after the
   transfer while the queues are empty) stays. Level 0 releases it at most 3
@@ -1457,9 +1458,8 @@ Timing bounds
   16 cycles after the transfer, and L = 64 covers that with the pass (see
   Service bound). A restart that waits behind others in the unlink
   engine's queue is checked and listed again later by that wait, which the
-  service bound does not cover. Where a cascade took the
-  entry before the wake, or level 0 of the class has no room (see Pacer
-  levels), the next pass comes within 2^21 cycles. Where the restarts of
+  service bound does not cover. Where level 0 of the class has no room
+  (see Pacer levels), the next pass comes within 2^21 cycles. Where the restarts of
   listed flows in level 0 outrun the unlink engine (see Pacer levels), the
   next pass comes at the old entry's time, within one level-0 span of the
   restart.
@@ -2768,9 +2768,7 @@ the flow's level-1 entry. If the flow is listed in level 1 or the overflow
 list, or is on its way there, the pacer lists it in level 0, due now, and
 marks that entry stale. A walk drops a stale entry when it reaches it, at
 the latest at the entry's time, or within a level-1 revolution in the
-overflow list. A restart of a flow that a cascade has taken from level 1
-leaves it at its old time (a walk that read the flow's time before the
-restart's store passes it on).
+overflow list.
 
 Otherwise level 0 takes the flow out of its slot and lists it again, due
 now, when the slot lies more than 32 cycles after now. We keep a place per
@@ -2846,6 +2844,22 @@ through level 1 at intervals of 16,700 cycles and pops free to take one flow
 per cycle, a flow is popped no later than 16 cycles after its time (`make
 test`, test_tx_pacer.test_all_flows_level1, where the flows are set up one
 per two cycles).
+
+A restart of a flow that a cascade has taken from level 1 and not yet
+handed to level 0 lists it there due now. Each flow has a bit that its
+restarts set and the walkers' steps clear, and a step in the cycle of a
+restart leaves it set, because that step read the old time. The register
+that offers a cascaded flow to level 0 reads the bit as it takes the flow
+and compares each later restart with the flow it holds, and a marked flow
+goes to level 0 due now. A flow handed over before the pacer registered the
+wake is in level 0 before the restart, and the unlink engine takes it out.
+Restarts from 0 to 12 cycles after the walk read the flow, one of 41 flows
+listed for one time, were popped 33 to 47 cycles after their wakes
+(`make test`, test_tx_pacer_hazard.test_restart_after_walk_read). A
+cascaded flow that level 0 had no room for at its old time, and that is
+still in the put-back buffer when the pacer looks up its entry, goes back
+to level 1. The walk that reads it next, in one of the next two slots to
+cascade, takes the restart's time and lists it due now.
 
 A cascade start never stops level-1 inserts. From the cycle in which slot
 k+1 is due to start, near times that go to level 1 are placed in slot k+2,

@@ -626,6 +626,12 @@ module rcc_tx_pacer
   end
 
   // LEVEL 1 AND OVERFLOW
+  // Every restart goes to level 1, whose cascade hands a flow taken before
+  // it to level 0 due now. One on an idle flow meets no such flow.
+  logic wake_restart_seen;
+
+  assign wake_restart_seen = wake_valid_q && wake_restart;
+
   rcc_wheel_l1 #(
       .Cfg      (Cfg),
       .FlowW    (FlowW),
@@ -648,6 +654,8 @@ module rcc_tx_pacer
       .look_stale_o    (look_stale),
       .express_valid_i (express_valid),
       .express_flow_i  (wake_ins_flow),
+      .restart_valid_i (wake_restart_seen),
+      .restart_flow_i  (wake_flow),
       .room_i          (level0_room),
       .reserved_i      (l1_reserved),
       .reappend_grant_i(l1_reappend_grant),

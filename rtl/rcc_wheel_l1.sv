@@ -31,6 +31,10 @@ module rcc_wheel_l1
     input  logic                        express_valid_i,
     input  logic [FlowW-1:0]            express_flow_i,
 
+    // A wake that restarts its flow, which stores the time now
+    input logic             restart_valid_i,
+    input logic [FlowW-1:0] restart_flow_i,
+
     // Queue room: entries held by time RAM inserts in flight, the entries
     // free for this cycle's grants, and the put-back of a walker head
     input  logic [1:0] reserved_i,
@@ -316,6 +320,9 @@ module rcc_wheel_l1
   logic reappend_valid;
   logic [FlowW-1:0] reappend_flow;
   logic [StampW-1:0] reappend_stamp;
+  logic [1:0][FlowW-1:0] early_flow;
+  logic [1:0] early_newer;
+  logic [1:0] head_newer;
   logic w_valid;
   logic [FlowW-1:0] w_flow;
   logic [FlowW-1:0] w_link;
@@ -357,6 +364,9 @@ module rcc_wheel_l1
       .reappend_valid_o  (reappend_valid),
       .reappend_flow_o   (reappend_flow),
       .reappend_stamp_o  (reappend_stamp),
+      .early_flow_o      (early_flow),
+      .early_newer_i     (early_newer),
+      .head_newer_i      (head_newer),
       .out_valid_o       (out_valid_o),
       .out_ready_i       (out_ready_i),
       .out_flow_o        (out_flow_o),
@@ -391,6 +401,7 @@ module rcc_wheel_l1
 
   logic [Cfg.num_flows-1:0] node_q;
   logic [Cfg.num_flows-1:0] stale_q;
+  logic [Cfg.num_flows-1:0] newer_q;
   logic express_q;
   logic [FlowW-1:0] express_flow_q;
   logic [1:0] stage_in;
@@ -427,9 +438,11 @@ module rcc_wheel_l1
   flow_hot_t [1:0] arrive_hot;
   flow_hot_t [1:0] step_hot;
   flow_hot_t express_hot;
+  flow_hot_t restart_hot;
   logic [Cfg.num_flows-1:0] arrive;
   logic [Cfg.num_flows-1:0] step;
   logic [Cfg.num_flows-1:0] mark;
+  logic [Cfg.num_flows-1:0] restarted;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -437,6 +450,7 @@ module rcc_wheel_l1
       step_hot[i]   = hot_of(issue_valid[i], issue_flow[i]);
     end
     express_hot = hot_of(express_q, express_flow_q);
+    restart_hot = hot_of(restart_valid_i, restart_flow_i);
     for (int h = 0; h < Highs; h++) begin
       for (int l = 0; l < Lows; l++) begin
         arrive[h*Lows+l] = (arrive_hot[0].high[h] && arrive_hot[0].low[l])
@@ -444,6 +458,7 @@ module rcc_wheel_l1
         step[h*Lows+l] = (step_hot[0].high[h] && step_hot[0].low[l])
             || (step_hot[1].high[h] && step_hot[1].low[l]);
         mark[h*Lows+l] = express_hot.high[h] && express_hot.low[l];
+        restarted[h*Lows+l] = restart_hot.high[h] && restart_hot.low[l];
       end
     end
   end
@@ -453,6 +468,7 @@ module rcc_wheel_l1
       for (int f = 0; f < Cfg.num_flows; f++) begin
         node_q[f]  <= 1'b0;
         stale_q[f] <= 1'b0;
+        newer_q[f] <= 1'b0;
       end
       express_q <= 1'b0;
     end else begin
@@ -460,7 +476,25 @@ module rcc_wheel_l1
       for (int f = 0; f < Cfg.num_flows; f++) begin
         node_q[f]  <= arrive[f] || (node_q[f] && !step[f]);
         stale_q[f] <= !step[f] && !(arrive[f] && node_q[f]) && (mark[f] || stale_q[f]);
+        newer_q[f] <= restarted[f] || (newer_q[f] && !step[f]);
       end
+    end
+  end
+
+  // RESTARTS IN TRANSIT
+  // A walker step takes the flow out of level 1 with the time it read, and
+  // the flow then waits in the output stages until level 0 takes it. A
+  // restart in between finds neither a live entry nor a level-0 place. Each
+  // flow therefore keeps a bit set by its restarts and cleared by its steps,
+  // the set first because a step in the restart's own cycle read the old
+  // time. A later step reads the restart's time, from the op or the RAM. The
+  // offer stage looks the bit up as it loads a flow and matches each later
+  // restart while it holds one, and a marked flow goes to level 0 due now.
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      early_newer[g] = newer_q[early_flow[g]]
+          || (restart_valid_i && (restart_flow_i == early_flow[g]));
+      head_newer[g] = restart_valid_i && (restart_flow_i == out_flow_o[g]);
     end
   end
 
@@ -814,6 +848,16 @@ module rcc_wheel_l1
   assert property (express_live_p)
   else
     $error("rcc_wheel_l1: flow %0d restarted with no live entry or under a step", express_flow_q);
+
+  // A flow offered to level 0 after a restart since its step goes due now.
+  for (genvar g = 0; g < 2; g++) begin : g_newer_checks
+    property newer_due_p;
+      @(posedge clk) disable iff (!rst_n)
+        (out_valid_o[g] && newer_q[out_flow_o[g]]) |-> (out_delay_o[g] == DelayW'(1));
+    endproperty
+    assert property (newer_due_p)
+    else $error("rcc_wheel_l1: flow %0d offered at its old time after a restart", out_flow_o[g]);
+  end
 
   // A walker step never reads a link bank that an insert writes.
   property link_port_p;

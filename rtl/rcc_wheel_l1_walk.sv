@@ -41,6 +41,11 @@ module rcc_wheel_l1_walk
     output logic [          FlowW-1:0]             reappend_flow_o,
     output logic [         StampW-1:0]             reappend_stamp_o,
 
+    // Flows of the offer stages whose stored time a restart wrote after their read
+    output logic [1:0][FlowW-1:0] early_flow_o,
+    input  logic [1:0]            early_newer_i,
+    input  logic [1:0]            head_newer_i,
+
     // Cascaded flows for level 0, one per lane and cycle
     output logic [1:0]             out_valid_o,
     input  logic [1:0]             out_ready_i,
@@ -197,6 +202,8 @@ module rcc_wheel_l1_walk
   logic [1:0][StampW-1:0] hold_diff;
   logic [1:0] load_fits;
   logic [1:0] hold_fits;
+  logic [1:0] load_now_fits;  // the same for a time that a restart made due
+  logic [1:0] hold_now_fits;
 
   function automatic logic fits_ahead(logic [StampW-1:0] diff, logic [DelayW-1:0] room);
     return is_near(diff) && (delay_of(diff) < room);
@@ -208,8 +215,12 @@ module rcc_wheel_l1_walk
       hold_diff[g] = (head_diff_q[g] - 1'b1) & StampMask;
       load_fits[g] = fits_ahead(load_diff[g], room_i[ClassW'(32'(early_q[g].cls)%Cfg.num_classes)]);
       hold_fits[g] = fits_ahead(hold_diff[g], room_i[ClassW'(32'(head_q[g].cls)%Cfg.num_classes)]);
+      load_now_fits[g] = fits_ahead('0, room_i[ClassW'(32'(early_q[g].cls)%Cfg.num_classes)]);
+      hold_now_fits[g] = fits_ahead('0, room_i[ClassW'(32'(head_q[g].cls)%Cfg.num_classes)]);
     end
   end
+
+  assign early_flow_o = {early_q[1].flow, early_q[0].flow};
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
@@ -252,11 +263,11 @@ module rcc_wheel_l1_walk
       if (early_load[g]) early_q[g] <= out_head[g];
       if (head_load[g]) begin
         head_q[g] <= early_q[g];
-        head_diff_q[g] <= load_diff[g];
-        head_fits_q[g] <= load_fits[g];
+        head_diff_q[g] <= early_newer_i[g] ? '0 : load_diff[g];
+        head_fits_q[g] <= early_newer_i[g] ? load_now_fits[g] : load_fits[g];
       end else begin
-        head_diff_q[g] <= hold_diff[g];
-        head_fits_q[g] <= hold_fits[g];
+        head_diff_q[g] <= head_newer_i[g] ? '0 : hold_diff[g];
+        head_fits_q[g] <= head_newer_i[g] ? hold_now_fits[g] : hold_fits[g];
       end
     end
   end
