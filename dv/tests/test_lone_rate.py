@@ -20,9 +20,9 @@ MEASURED = 1000  # spacings measured per flow
 # at the second, so the POST is 1,002 packets.
 FIRST_MEASURED = 1
 PACKETS = FIRST_MEASURED + MEASURED + 1
-# The specification gives no shortest spacing for the passes of one flow, so
-# every flow is judged at its programmed spacing alone.
-PASS_SPACING_MIN = 0
+# Passes of one flow are at least TxPipeDepth + 4 cycles apart (Timing
+# bounds), so a flow is judged at the later of that and its programmed spacing.
+PASS_SPACING_MIN = 18
 # Decisions of one flow this close together, as a rate near the line rate needs
 LINE_RATE_GAP = 19
 # A flow still sending after this many times its programmed time has stalled
