@@ -1330,11 +1330,13 @@ Cases at the ports
 ------------------
 
 These cases were run at the block's ports with legal input and judged
-against the specification and the requirements. Each of PT1 to PT12, PT14 and PT15 has a
-top-level test that failed on the RTL before its fix and passes after it in
-``make test``, and most also have a unit test. PT13 was found in the
-constraints, and the layout sign-off of ``make pnr`` covers it. PT14 and
-PT15 extend PT11 to level 0 and to a rate raised by an ACK.
+against the specification and the requirements. Each of PT1 to PT12 and
+PT14 to PT18 has a top-level test that failed on the RTL before its fix and
+passes after it in ``make test``, and most also have a unit test. PT13 was
+found in the constraints, and the layout sign-off of ``make pnr`` covers it.
+PT14 and PT15 extend PT11 to level 0 and to a rate raised by an ACK, and
+PT16 and PT17 close the two ways in which a restart could still be lost.
+PT19 was found by reading the unlink engine.
 
 .. list-table::
    :header-rows: 1
@@ -1479,8 +1481,8 @@ PT15 extend PT11 to level 0 and to a rate raised by an ACK.
        slot through the slot's bank executor, in order with the appends,
        and lists it again due now. It starts one restart per cycle with 16
        in flight. A restart during a pass lists the flow due now only when
-       its next time lies more than 32 cycles ahead. A restart that finds
-       the engine's queue full keeps the old entry (README known issues).
+       its next time lies more than 32 cycles ahead. PT16 keeps the queue
+       from filling.
      - test_pacer_modify.test_modify_level0_issue, test_modify_level0_sweep,
        test_modify_level0_twice, test_modify_level0_in_pass,
        test_modify_level0_shared_slot (each failed before the fix on the
@@ -1499,6 +1501,64 @@ PT15 extend PT11 to level 0 and to a rate raised by an ACK.
        failed before the fix on the three builds),
        test_send_rules.test_ack_raises_rate,
        test_ctx_store.test_raise_restarts, test_rate_churn.
+   * - PT16
+     - Raising ACKs at one per cycle for 306 flows listed in level 0 (300
+       in one class, 6 in a class with QUANTUM 15 x MTU) filled the unlink
+       engine's queue of 16, and a restart that found it full was dropped.
+       79 to 111 flows sent their next packet at the time listed with the
+       old rate, the small class's flows up to 574 cycles after T0 against
+       W = 105.
+     - high
+     - The queue holds 48 restarts, and the oldest queued restart whose
+       fence is met and whose place bank is open starts, so a restart no
+       longer waits behind a head held by its bank. Ingress takes a beat,
+       and a command or check joins, only while fewer than 24 restarts
+       wait in the pacer (Admission, restart room). At most 22 more can
+       arrive after that, so none is dropped, which an assertion checks.
+     - test_restart_flood (three cases failed before the fix on the three
+       builds), test_tx_pacer_unlink.test_unlink_flood (31 of 340 restarts
+       dropped before), test_restart_mix.
+   * - PT17
+     - A raise that reached the pacer after a cascade's walk had read the
+       flow's level-1 entry, and before its level-0 insert was handed
+       over, met neither the level-1 relist nor the unlink engine, so the
+       walk passed the old time on. With ACKs 16 cycles before to 16 after
+       the cascade start, 66 of 384 raises were lost, up to 781 cycles
+       beyond the service bound.
+     - high
+     - Level 1 keeps a bit per flow that every restart sets and every
+       walker step clears, the set winning in a shared cycle. The
+       cascade's offer register reads the bit as it loads a flow and
+       compares each later restart with the flow it holds, and a marked
+       flow goes to level 0 due now. A flow in the put-back buffer goes
+       back to level 1 and is offered due now by the next walk, which the
+       no-room case of Timing bounds covers.
+     - test_cascade_raise (three cases failed before the fix on the three
+       builds), test_tx_pacer_hazard.test_restart_after_walk_read (13 of
+       13 restarts left at the old time before), test_restart_mix.
+   * - PT18
+     - A flow was passed at most once per 25 cycles (the 14-cycle pass,
+       the reinsert, its placement, and the pop from 3 cycles after the
+       slot's time), so a lone flow at one 4,096-byte packet per 19 cycles
+       sent one per 25.000, 31.6% slow.
+     - high
+     - A done whose next time lies at most 16 cycles ahead waits in a near
+       store of one flow per class and is pushed to a ready-list stripe as
+       a one-flow list in the cycle before its time, so the loop is 18
+       cycles. Timing bounds states that the passes of one flow are at
+       least 18 cycles apart.
+     - test_lone_rate (failed before the fix on the three builds),
+       test_rate_churn.test_lone_fast_flows, test_tx_pacer.test_lone_loop.
+   * - PT19
+     - A removal from the middle of a slot list rewrote the whole place of
+       the flow after it with the removed flow's slot time and insert
+       time, so a later restart of that flow was checked against another
+       flow's insert time.
+     - medium
+     - The predecessor sits in a store of its own, and a relink writes
+       only that.
+     - test_tx_pacer_unlink.test_unlink_successor_time, which passes on the
+       RTL before the fix too, because it does not reach the window.
    * - PT13
      - The constraints cut every path from rst_n, so recovery and removal
        into the registers with an asynchronous reset were never timed.
