@@ -37,11 +37,11 @@ Resia-CC is the congestion-control and pacing engine of an 800 Gb/s AI-fabric NI
 What this build does. Each item has its tests in dv/, which `make test` runs, and the Results section gives the figures that they measure:
 
 - AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load. s_axis_fb takes an RTS, RX_PROG or PROBE_ACK only while a place is free for it behind ingress (17 receive places, 4 probe places), so no event waits behind a receive or probe beat and every event keeps its issue bound and its 16-cycle feedback latency for any traffic.
-- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank counts 16 FB write reservations. FB writes wait in one buffer of 21 entries shared by the 16 banks, and TX writes in one of 14 (at most 6 of a bank), in which a later write of a flow replaces its buffered one. Both are searched by every read and drained by three lanes into banks that are not read in that cycle. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
+- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank counts 16 FB write reservations. FB writes wait in one buffer of 21 entries shared by the 16 banks, and TX writes in one of 14 (at most 6 of a bank), in which a later write of a flow replaces its buffered one. Both are searched by every read and drained by three lanes into banks that are not read in that cycle. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it. The ports also wait while 24 restarts of listed flows wait in the pacer, so none of them can be lost.
 - Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase, and a window never taken below one MTU by the credit tests, so a flow with backlog always sends), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
 - Reciprocal (seed table with a tabulated Newton base and slope, one product, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
 - Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit (its credit test cuts the packet at grant_end as a pass does), and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it. One listed in level 0 more than 32 cycles ahead is taken out of its slot list and listed again, due at once, so a raised rate reaches the flow's next packet in every level. Transmit arbiter with deficit round robin over 8 classes, in which only a data decision is refunded, so a pass without one costs its class a whole MTU, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it. One listed in level 0 more than 32 cycles ahead is taken out of its slot list and listed again, due at once, by an unlink engine with a queue of 48 restarts, and one taken by a level-1 cascade before its level-0 insert is offered to level 0 due now, so a raised rate reaches the flow's next packet in every level and on the way between them. A pass whose next time lies at most 16 cycles ahead lists its flow through a near store of one flow per class, which puts it in a ready list in the cycle before its time, so the passes of one flow can come 18 cycles apart and a lone flow keeps the line rate. Transmit arbiter with deficit round robin over 8 classes, in which only a data decision is refunded, so a pass without one costs its class a whole MTU, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
 - Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
 - Receive side: demand table, SRPT buckets (doubly linked, so RX_TEARDOWN takes a waiting entry out), 8 active senders per class, demotion, grant spacing counted from each grant's transfer and kept while a sender loses and regains its slot, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
 - AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The specification gives the cycle in which a write to each class register, MTU, HYSTERESIS and the grant pacer's registers reaches the pipelines. The C header is sw/rcc_regs.h.
@@ -180,10 +180,9 @@ The layout build's timer is larger because its tables fall below the size that t
 
 ## Known issues
 
-Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists two on this tree.
+Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `make test` reads. It lists one on this tree.
 
 - test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The case fails the same way on the layout, full and narrow builds. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
-- test_rate_churn.test_lone_fast_flows fails on the layout, full and narrow builds. A flow is passed at most once per about 25 cycles (its 14-cycle pass, the reinsert and the pop of its slot), so a flow paced faster than that falls behind its rate: alone at one 4,096-byte packet per 20 cycles (204.8 bytes per cycle, below the line rate) it sends one per 25.15 cycles, and at one per 25 cycles it sends one per 25.16, 0.6% slow against the 0.5% of Timing bounds. This is not caused by the rate-raise repairs: the case fails the same way on the tree before them. The pacing figures above use slower flows.
 - Two parts of the port-rule repairs are caught by unit cases alone. With the RTO check's window floor of one MTU taken out of a copy of the RTL, test_timer_check.test_check_hybrid_window_below_mtu fails and every top-level case passes, and with a SETUP's skip of TX's generation taken out, test_ctx_store.test_setup_skips_tx_generation fails and every passing top-level case still passes. Every other repair of the port rules was taken out of a copy of the RTL alone, and its top-level cases failed on the layout, full and narrow builds (the grant scheduler's repairs for shortest-first and for a receive entry set up again could only be taken out together with the later grant repairs that touch the same lines).
 - Timing is not met on ideal clocks. The full build misses 450 MHz by 621.9 ps (3,060 failing end points, total -225.9 ns, `make synth`), and 3,020 of those end points lie in the pacer's level-0 unlink engine and place store, whose queue-head selects, place forwarding and write-buffer selects are too deep at 16,384 flows (worst end points under Synthesis by unit). The same pacer lays out at the layout configuration with 44.1 ps of setup slack (Layout by unit), so the miss is in the width of the full configuration. Before the unlink engine was added, the full build missed by 115.3 ps (160 failing end points, total -5.1 ns) on the pacer's time RAM queues, the level-1 walker's head fit and the level-0 lag, and the layout build by 110.4 ps (46 failing end points), mostly the grant scheduler's bucket tail. The layout build was not synthesized whole with the unlink engine. These figures are taken before any buffering, with wires by fan-out alone. The pacer's level-1 marks and the context store's FB RAM write data meet in the full build. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum misses by 78.0 ps in the full build. No unit layout sees it, because each times its ports against a third of the cycle. By the synthesis's estimate of the layout, the full build misses by 79.2 ps, on the context store's read port select into its idle time. Figures of one RTL move by up to about 150 ps between synthesis runs while the clock is missed, because the synthesis then relaxes other paths.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
@@ -192,11 +191,12 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The proof of the shared write buffer is bounded to 8 cycles at 3 entries, 8 flows and 4 banks. Unbounded runs (PDR, k-induction) did not close within 7 minutes. The proofs of the ingress issue window and the timer bank's queue are unbounded (dv/formal/README.rst).
 - In test_pacing_bank.test_crowded_slot_one_bank_flood the scoreboard adds to the service bound of the flooded bank's flows an upper bound of the cycles in which that bank is kept from the pops (the term H), counted from the events, commands and checks that the ports show and from the pacer's hold rule. That bound covers the whole wait there, so in that test the rate and eligibility checks are the ones that can fail. The count from the ports leaves out the cycles in which passes in flight fill the bank's share of the TX write buffer. Every other test counts H as 0, which is tighter than the specification whenever a bank is held, and they pass.
 - An ACK whose additive increase raises R restarts its flow, so while the rate of a listed sender or hybrid flow climbs, each such ACK can cost a pass that finds the flow not yet eligible, and its class pays a whole MTU for that pass. In test_rate_churn.test_raise_pass_cost, 307 raises by one unit of R over 20,000 cycles cost the raised class 682 passes without a decision (about 7% of its decisions) on the layout, full and narrow builds, where an ACK that leaves R as it was costs nothing. A restart of a flow listed at most 32 cycles ahead, or between pop and done with its next time at most 32 cycles ahead, costs nothing either.
-- A restart of a flow whose level-1 entry a cascade has already taken (the flow is between the walk and its level-0 insert) leaves it at its old time, as the specification states under Timing bounds, within 2^21 cycles.
-- The level-0 unlink engine starts up to one restart of a listed flow per cycle, with 16 in flight and 16 queued, and kept pace with restarts of 192 distinct flows at one per cycle in test_tx_pacer_unlink.test_unlink_stream. It loses a cycle whenever the place bank of the next restart holds two or more buffered writes or that restart's earlier inserts are not yet placed, so a long enough run of restarts of distinct flows at one per cycle fills the queue. A restart that finds the queue full leaves the flow's level-0 entry in place, so the flow leaves at that entry's time, up to one level-0 span (1,020 cycles) after the restart. A restart that waits in the queue reaches its flow later by that wait, beyond the service bound. No test measures how often either happens under load.
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - After a restart (SETUP, MODIFY or an ACK that raised R) of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. Such a parked flow passes at most once per 255 cycles, by the cursor's step of at most 4 slots per cycle (reasoned from the RTL, not measured). Only while the level-0 cursor of the class is 1,018 or more slots behind, where no delay fits, does the flow take its stale entry back, and it can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
-- The pacer keeps two bits per flow for its level-1 entries in registers (32,768 in the full build, 2,048 in the layout build), each written from one-hot decodes of the two halves of the flow numbers and read through selects of the full flow number.
+- The pacer keeps three bits per flow for its level-1 entries and the restarts of cascaded flows in registers (49,152 in the full build, 3,072 in the layout build), each written from one-hot decodes of the two halves of the flow numbers and read through selects of the full flow number.
+- A restart waits in the unlink engine's queue behind the restarts queued before it, of any class. The queue holds up to 46 of them under the restart room, and where every pop goes to relisted flows the engine takes about nine restarts in ten cycles (test_tx_pacer_unlink.test_unlink_flood, 340 restarts at one per cycle popped 30 to 69 cycles after their wakes). A restart behind a long queue can therefore reach its flow later than the service bound of a class with few listed flows, because the bound does not count restarts of other classes. Found by reasoning. No top-level run saw it: test_restart_flood, test_restart_mix and test_rate_churn check the bound on every decision and pass.
+- A cascaded flow that waits in the level-1 put-back buffer (level 0 of its class had no room for its old time) when its restart arrives goes back to level 1 and is offered due now by the next walk of its slot, up to about two level-1 slots (1,024 cycles) later, within the 2^21 cycles that Timing bounds gives where level 0 has no room. No test reaches it.
+- The near store holds one flow per class and takes a flow only while every ready-list stripe of its class holds at most two lists, so a second fast flow of the same class, or a fast flow of a backlogged class, is relisted through a level-0 slot and passed at most once per about 25 cycles. The passes of one flow are at least 18 cycles apart, so a lone flow with packets shorter than 18 cycles' worth of its rate (1,024-byte packets above about 57 bytes per cycle) is passed once per 18 cycles (test_lone_rate.test_short_packets, judged against that spacing).
 - The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23). Both were checked with the fix taken out on the tree before a SETUP or MODIFY took a flow in level 1 to level 0 at once, and not again since.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over about 250,000 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile, which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
