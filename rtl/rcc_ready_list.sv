@@ -5,7 +5,8 @@ module rcc_ready_list
     parameter rcc_cfg_t Cfg = RccCfgFull,
     parameter int unsigned FlowW = $clog2(Cfg.num_flows),
     parameter int unsigned StripeW = $clog2(Cfg.ready_stripes),
-    parameter int unsigned SegCountW = 3
+    parameter int unsigned SegCountW = 3,
+    parameter int unsigned LinkBankW = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +25,12 @@ module rcc_ready_list
     input logic [Cfg.num_classes-1:0][  FlowW-1:0] near_flow_i,
 
     // Appends from the wheel, never refused
-    output logic                  link_hold_o,
-    input  logic [1:0]            link_wr_valid_i,
-    input  logic [1:0]            link_wr_relink_i,  // joins two listed flows, for the checks
-    input  logic [1:0][FlowW-1:0] link_wr_addr_i,
-    input  logic [1:0][FlowW-1:0] link_wr_data_i,
+    output logic                      link_hold_o,
+    input  logic [1:0]                link_wr_valid_i,
+    input  logic [1:0]                link_wr_relink_i,  // joins two listed flows, for the checks
+    input  logic [1:0][    FlowW-1:0] link_wr_addr_i,
+    input  logic [1:0][    FlowW-1:0] link_wr_data_i,
+    input  logic [1:0][LinkBankW-1:0] link_wr_bank_i,    // link bank of the address
 
     // Link reads of the level-0 unlink engine, in cycles the chase leaves free
     input  logic             probe_valid_i,
@@ -52,8 +54,7 @@ module rcc_ready_list
   localparam int unsigned SegDepth = 4;  // expired lists queued per stripe
   localparam int unsigned SegPtrW = $clog2(SegDepth);
   // Per cycle the link store takes two chase reads, two appends and one join.
-  localparam int unsigned LinkBanks = 8;
-  localparam int unsigned LinkBankW = $clog2(LinkBanks);
+  localparam int unsigned LinkBanks = 1 << LinkBankW;
   localparam int unsigned LinkRows = Cfg.num_flows / LinkBanks;
   localparam int unsigned LinkRowW = FlowW - LinkBankW;
   localparam int unsigned WritePorts = 3;  // two appends, then a join
@@ -333,7 +334,7 @@ module rcc_ready_list
     write_valid[2] = (join_list != '0);
     write_addr[2]  = join_addr;
     write_data[2]  = join_data;
-    for (int p = 0; p < 2; p++) write_bank[p] = link_bank(write_addr[p]);
+    for (int p = 0; p < 2; p++) write_bank[p] = link_wr_bank_i[p];
     write_bank[2] = join_bank;
     link_hold_o   = 1'b0;
     for (int k = 0; k < LinkBanks; k++) begin
@@ -961,6 +962,17 @@ module rcc_ready_list
     endproperty
     assert property (read_after_drain_p)
     else $error("rcc_ready_list: link read from a bank with buffered writes");
+  end
+
+  // The wheel folds the bank of each append from the slot RAM's sources
+  for (genvar p = 0; p < 2; p++) begin : g_append_checks
+    property append_bank_p;
+      @(posedge clk) disable iff (!rst_n) link_wr_valid_i[p] |-> (link_wr_bank_i[p] == link_bank(
+          link_wr_addr_i[p]
+      ));
+    endproperty
+    assert property (append_bank_p)
+    else $error("rcc_ready_list: append %0d bank off its address", p);
   end
 
   property lanes_apart_p;

@@ -88,6 +88,7 @@ module rcc_tx_pacer
   localparam int unsigned NearReach = 16;
   localparam int unsigned NearLead = 2;
   localparam int unsigned NearWaitW = 4;
+  localparam int unsigned LinkBankW = 3;  // eight link banks in the ready lists
 
 
   // Delay of a stored or next time that lies diff cycles after now, at least
@@ -730,6 +731,7 @@ module rcc_tx_pacer
   logic [1:0] link_wr_relink;
   logic [1:0][FlowW-1:0] link_wr_addr;
   logic [1:0][FlowW-1:0] link_wr_data;
+  logic [1:0][LinkBankW-1:0] link_wr_bank;
   logic hold_pops;
   logic probe_valid;
   logic [FlowW-1:0] probe_flow;
@@ -744,7 +746,8 @@ module rcc_tx_pacer
       .SegCountW  (SegCountW),
       .Margin     (RestartMargin),
       .UnlinkQueue(UnlinkQueue),
-      .NearWaitW  (NearWaitW)
+      .NearWaitW  (NearWaitW),
+      .LinkBankW  (LinkBankW)
   ) u_wheel_l0 (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -785,6 +788,7 @@ module rcc_tx_pacer
       .link_wr_relink_o  (link_wr_relink),
       .link_wr_addr_o    (link_wr_addr),
       .link_wr_data_o    (link_wr_data),
+      .link_wr_bank_o    (link_wr_bank),
       .probe_valid_o     (probe_valid),
       .probe_flow_o      (probe_flow),
       .probe_grant_i     (probe_grant),
@@ -799,7 +803,8 @@ module rcc_tx_pacer
       .Cfg      (Cfg),
       .FlowW    (FlowW),
       .StripeW  (StripeW),
-      .SegCountW(SegCountW)
+      .SegCountW(SegCountW),
+      .LinkBankW(LinkBankW)
   ) u_ready_list (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -817,6 +822,7 @@ module rcc_tx_pacer
       .link_wr_relink_i(link_wr_relink),
       .link_wr_addr_i  (link_wr_addr),
       .link_wr_data_i  (link_wr_data),
+      .link_wr_bank_i  (link_wr_bank),
       .probe_valid_i   (probe_valid),
       .probe_flow_i    (probe_flow),
       .probe_grant_o   (probe_grant),

@@ -10,7 +10,8 @@ module rcc_wheel_l0
     parameter int unsigned Margin = 32,
     parameter int unsigned UnlinkQueue = 48,  // restarts waiting for the unlink engine
     parameter int unsigned UnlinkUsedW = $clog2(UnlinkQueue + 1),
-    parameter int unsigned NearWaitW = 4
+    parameter int unsigned NearWaitW = 4,
+    parameter int unsigned LinkBankW = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,11 +59,12 @@ module rcc_wheel_l0
     output logic [Cfg.num_classes-1:0][            FlowW-1:0]                near_push_flow_o,
 
     // Appends to the link store, two per cycle
-    input  logic                  link_hold_i,
-    output logic [1:0]            link_wr_valid_o,
-    output logic [1:0]            link_wr_relink_o,  // a removal joins its neighbours
-    output logic [1:0][FlowW-1:0] link_wr_addr_o,
-    output logic [1:0][FlowW-1:0] link_wr_data_o,
+    input  logic                      link_hold_i,
+    output logic [1:0]                link_wr_valid_o,
+    output logic [1:0]                link_wr_relink_o,  // a removal joins its neighbours
+    output logic [1:0][    FlowW-1:0] link_wr_addr_o,
+    output logic [1:0][    FlowW-1:0] link_wr_data_o,
+    output logic [1:0][LinkBankW-1:0] link_wr_bank_o,    // link bank of the address
 
     // Link reads of the unlink engine
     output logic             probe_valid_o,
@@ -149,6 +151,14 @@ module rcc_wheel_l0
     return diff[WheelW-1];
   endfunction
 
+  // Link bank of a flow in the ready lists' link store: XOR fold of its ID
+  function automatic logic [LinkBankW-1:0] link_bank(logic [FlowW-1:0] flow);
+    logic [LinkBankW-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < FlowW; i += LinkBankW) fold = fold ^ LinkBankW'(flow >> i);
+    return fold;
+  endfunction
+
   // STATE
   // Occupancy sets waiting for the flops, one per bank
   logic [L0Banks-1:0] set_valid_q;
@@ -203,6 +213,14 @@ module rcc_wheel_l0
   // Each recent write matches the write stage's slot, compared a cycle ahead
   logic [L0Banks-1:0][HistDepth-1:0] hist_hit_q;
   logic [L0Banks-1:0][HistDepth-1:0] hist_hit_next;
+  // One-hot source of the write stage's slot entry, decided a cycle ahead:
+  // the class RAM read, then the newest matching recent write
+  localparam int unsigned Sources = NumClasses + HistDepth;
+  logic [L0Banks-1:0][Sources-1:0] w_source_q;
+  logic [L0Banks-1:0][Sources-1:0] w_source_next;
+  // Link write port of each executor, one-hot per port, decided a cycle ahead
+  logic [1:0][L0Banks-1:0] w_port_q;
+  logic [1:0][L0Banks-1:0] w_port_next;
 
   // Splice read pipeline of each class
   logic [NumClasses-1:0][ReadDelay-1:0] splice_valid_q;
@@ -634,6 +652,14 @@ module rcc_wheel_l0
   logic [L0Banks-1:0] w_link_relink;
   logic [L0Banks-1:0][FlowW-1:0] w_link_addr;
   logic [L0Banks-1:0][FlowW-1:0] w_link_data;
+  logic [L0Banks-1:0][LinkBankW-1:0] w_link_bank;
+  logic [L0Banks-1:0][LinkBankW-1:0] w_prev_bank;
+  // Per source of the slot entry, formed before the source select
+  slot_entry_t [L0Banks-1:0][Sources-1:0] source_entry;
+  logic [L0Banks-1:0][Sources-1:0] source_head_hit;
+  logic [L0Banks-1:0][Sources-1:0] source_tail_hit;
+  logic [L0Banks-1:0][Sources-1:0][LinkBankW-1:0] source_tail_bank;
+  logic [L0Banks-1:0][LinkBankW-1:0] w_tail_bank;
   logic [L0Banks-1:0] place_valid;
   logic [L0Banks-1:0] place_relink;  // the predecessor of the flow alone
   logic [L0Banks-1:0][FlowW-1:0] place_flow;
@@ -658,19 +684,39 @@ module rcc_wheel_l0
       w_prev_valid[b] = unlink_prev_valid[w_tag[b]];
       w_prev[b] = unlink_prev[w_tag[b]];
       w_next[b] = unlink_next[w_tag[b]];
-      w_current[b] = ram_rdata[w_cls[b]][b];
-      for (int j = HistDepth - 1; j >= 0; j--) begin
-        if (hist_hit_q[b][j]) w_current[b] = hist_data_q[b][j];
+      w_prev_bank[b] = link_bank(w_prev[b]);
+
+      // The matches and the tail's bank are formed on every source, so that
+      // only a one-hot select from registers lies between the RAM and them.
+      for (int i = 0; i < Sources; i++) begin
+        source_entry[b][i] = (i < NumClasses) ? ram_rdata[i%NumClasses][b]
+            : hist_data_q[b][(i-NumClasses)%HistDepth];
+        source_head_hit[b][i] = !source_entry[b][i].empty && (source_entry[b][i].head == w_flow[b]);
+        source_tail_hit[b][i] = !source_entry[b][i].empty && (source_entry[b][i].tail == w_flow[b]);
+        source_tail_bank[b][i] = link_bank(source_entry[b][i].tail);
+      end
+      w_current[b]   = '0;
+      w_is_head[b]   = 1'b0;
+      w_is_tail[b]   = 1'b0;
+      w_tail_bank[b] = '0;
+      for (int i = 0; i < Sources; i++) begin
+        if (w_source_q[b][i]) begin
+          w_current[b]   = w_current[b] | source_entry[b][i];
+          w_is_head[b]   = w_is_head[b] | source_head_hit[b][i];
+          w_is_tail[b]   = w_is_tail[b] | source_tail_hit[b][i];
+          w_tail_bank[b] = w_tail_bank[b] | source_tail_bank[b][i];
+        end
       end
 
-      w_is_head[b] = !w_current[b].empty && (w_current[b].head == w_flow[b]);
-      w_is_tail[b] = !w_current[b].empty && (w_current[b].tail == w_flow[b]);
+      // The link write's address and data are picked by the operation
+      // alone, because they matter only where the write is valid.
       w_new[b] = w_current[b];
       w_unlink_ok[b] = 1'b0;
       w_link_valid[b] = 1'b0;
-      w_link_relink[b] = 1'b0;
-      w_link_addr[b] = w_current[b].tail;
-      w_link_data[b] = w_flow[b];
+      w_link_relink[b] = w_remove[b];
+      w_link_addr[b] = w_remove[b] ? w_prev[b] : w_current[b].tail;
+      w_link_bank[b] = w_remove[b] ? w_prev_bank[b] : w_tail_bank[b];
+      w_link_data[b] = w_remove[b] ? w_next[b] : w_flow[b];
       place_valid[b] = 1'b0;
       place_relink[b] = 1'b0;
       place_flow[b] = w_flow[b];
@@ -697,9 +743,6 @@ module rcc_wheel_l0
             w_new[b].tail = w_prev[b];
           end else begin
             w_link_valid[b] = w_valid[b];
-            w_link_relink[b] = 1'b1;
-            w_link_addr[b] = w_prev[b];
-            w_link_data[b] = w_next[b];
             place_valid[b] = w_valid[b];
             place_relink[b] = 1'b1;
             place_flow[b] = w_next[b];
@@ -743,23 +786,47 @@ module rcc_wheel_l0
               && (hist_slot_q[b][j-1] == ex_slot_q[b][ReadDelay-2]);
         end
       end
+
+      // Source of the next cycle: the newest match, else the class RAM
+      w_source_next[b] = '0;
+      for (int i = 0; i < NumClasses; i++) begin
+        w_source_next[b][i] = (ex_cls_q[b][ReadDelay-2] == ClassW'(i)) && (hist_hit_next[b] == '0);
+      end
+      for (int j = HistDepth - 1; j >= 0; j--) begin
+        if (hist_hit_next[b][j]) begin
+          w_source_next[b][NumClasses+HistDepth-1:NumClasses] = '0;
+          w_source_next[b][NumClasses+j] = 1'b1;
+        end
+      end
+    end
+
+    // Executors of the next write stage take the ports in bank order. At
+    // most RmwPerCycle of them are valid, and one that writes no link
+    // leaves its port idle.
+    w_port_next = '0;
+    for (int b = 0; b < L0Banks; b++) begin
+      if (ex_valid_q[b][ReadDelay-2]) begin
+        if (w_port_next[0] == '0) w_port_next[0][b] = 1'b1;
+        else w_port_next[1][b] = 1'b1;
+      end
     end
   end
 
   always_comb begin
-    logic port;
-    port = 1'b0;
-    link_wr_valid_o = '0;
+    link_wr_valid_o  = '0;
     link_wr_relink_o = '0;
-    link_wr_addr_o = '0;
-    link_wr_data_o = '0;
-    for (int b = 0; b < L0Banks; b++) begin
-      if (w_link_valid[b]) begin
-        link_wr_valid_o[port] = 1'b1;
-        link_wr_relink_o[port] = w_link_relink[b];
-        link_wr_addr_o[port] = w_link_addr[b];
-        link_wr_data_o[port] = w_link_data[b];
-        port = 1'b1;
+    link_wr_addr_o   = '0;
+    link_wr_data_o   = '0;
+    link_wr_bank_o   = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int b = 0; b < L0Banks; b++) begin
+        if (w_port_q[p][b]) begin
+          link_wr_valid_o[p]  = link_wr_valid_o[p] | w_link_valid[b];
+          link_wr_relink_o[p] = link_wr_relink_o[p] | w_link_relink[b];
+          link_wr_addr_o[p]   = link_wr_addr_o[p] | w_link_addr[b];
+          link_wr_data_o[p]   = link_wr_data_o[p] | w_link_data[b];
+          link_wr_bank_o[p]   = link_wr_bank_o[p] | w_link_bank[b];
+        end
       end
     end
   end
@@ -906,6 +973,8 @@ module rcc_wheel_l0
       empty_valid_q <= '0;
       hist_valid_q <= '0;
       hist_hit_q <= '0;
+      w_source_q <= '0;
+      w_port_q <= '0;
       splice_valid_q <= '0;
       rmw_priority_q <= '0;
       merge_priority_q <= '0;
@@ -927,6 +996,7 @@ module rcc_wheel_l0
         for (int j = 1; j < ReadDelay; j++) empty_valid_q[b][j] <= empty_valid_q[b][j-1];
         hist_valid_q[b][0] <= w_valid[b];
         hist_hit_q[b] <= hist_hit_next[b];
+        w_source_q[b] <= w_source_next[b];
         for (int j = 1; j < HistDepth; j++) hist_valid_q[b][j] <= hist_valid_q[b][j-1];
       end
       for (int c = 0; c < NumClasses; c++) begin
@@ -935,6 +1005,7 @@ module rcc_wheel_l0
         for (int j = 1; j < ReadDelay; j++) splice_merge_q[c][j] <= splice_merge_q[c][j-1];
         for (int j = 1; j < ReadDelay; j++) splice_valid_q[c][j] <= splice_valid_q[c][j-1];
       end
+      w_port_q <= w_port_next;
       if (grant_rmw != '0) rmw_priority_q <= rmw_priority_q + 1'b1;
       if (merge_grant != '0) begin
         merge_priority_q <= ClassW'((32'(merge_priority_q) + 1) % NumClasses);
@@ -1106,12 +1177,55 @@ module rcc_wheel_l0
       else $error("rcc_wheel_l0: bank %0d recent write %0d match off its slot", b, j);
     end
 
+    // The source select a cycle ahead is the class, else the newest match
+    logic [Sources-1:0] source_expect;
+    always_comb begin
+      source_expect = Sources'(1) << w_cls[b];
+      for (int j = HistDepth - 1; j >= 0; j--) begin
+        if (hist_hit_q[b][j]) source_expect = Sources'(1) << (NumClasses + j);
+      end
+    end
+    property source_select_p;
+      @(posedge clk) disable iff (!rst_n) w_valid[b] |-> (w_source_q[b] == source_expect);
+    endproperty
+    assert property (source_select_p)
+    else $error("rcc_wheel_l0: bank %0d slot entry source off its class and matches", b);
+
+    property port_taken_p;
+      @(posedge clk) disable iff (!rst_n) w_valid[b] == (w_port_q[0][b] || w_port_q[1][b]);
+    endproperty
+    assert property (port_taken_p)
+    else $error("rcc_wheel_l0: bank %0d write stage without its link write port", b);
+
     property rmw_on_occupied_p;
       @(posedge clk) disable iff (!rst_n) w_valid[b] |-> occ_q[w_cls[b]][w_slot[b]];
     endproperty
     assert property (rmw_on_occupied_p)
     else $error("rcc_wheel_l0: slot expired under a pending append");
   end
+
+  for (genvar p = 0; p < 2; p++) begin : g_link_port_checks
+    property port_one_bank_p;
+      @(posedge clk) disable iff (!rst_n) $onehot0(
+          w_port_q[p]
+      );
+    endproperty
+    assert property (port_one_bank_p)
+    else $error("rcc_wheel_l0: two executors on link write port %0d", p);
+  end
+
+  int write_stages;
+  int link_writes;
+  int port_writes;
+  assign write_stages = $countones(w_valid);
+  assign link_writes  = $countones(w_link_valid);
+  assign port_writes  = $countones(link_wr_valid_o);
+  property link_writes_carried_p;
+    @(posedge clk) disable iff (!rst_n)
+      (write_stages <= RmwPerCycle) && (link_writes == port_writes);
+  endproperty
+  assert property (link_writes_carried_p)
+  else $error("rcc_wheel_l0: a link write found no port");
 
   // Slot list shadow: every slot list as its accesses were taken, their
   // writes still to land, and what each access expects to find. Removals
