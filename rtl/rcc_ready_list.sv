@@ -691,43 +691,39 @@ module rcc_ready_list
 
   // A push lands behind the front list and never on the head that a pop
   // rewrites, so the pop's writes come last and take the late select.
+  // Each stripe forms its own free place from registers, and the stripe
+  // of a push only enables it, because the stripe comes late from the wheel.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumClasses; c++) begin
-      if (splice_valid_i[c]) begin
-        back_tail_q[c][splice_stripe_i[c]] <= splice_tail_i[c];
-        back_bank_q[c][splice_stripe_i[c]] <= link_bank(splice_tail_i[c]);
-      end
-      if (join_list[c]) begin
-        seg_tail_q[c][splice_stripe_i[c]][join_back[c]] <= splice_tail_i[c];
-      end else if (splice_valid_i[c]) begin
-        seg_head_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_head_i[c];
-        seg_ctx_bank_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= ctx_bank(
-            splice_head_i[c]
-        );
-        seg_link_bank_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= link_bank(
-            splice_head_i[c]
-        );
-        seg_tail_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_tail_i[c];
-      end
-      if (near_valid_i[c]) begin
-        back_tail_q[c][near_stripe_i[c]] <= near_flow_i[c];
-        back_bank_q[c][near_stripe_i[c]] <= link_bank(near_flow_i[c]);
-        seg_head_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= near_flow_i[c];
-        seg_ctx_bank_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= ctx_bank(
-            near_flow_i[c]
-        );
-        seg_link_bank_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= link_bank(
-            near_flow_i[c]
-        );
-        seg_tail_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= near_flow_i[c];
+      for (int s = 0; s < Stripes; s++) begin
+        logic [SegPtrW-1:0] back;  // first free place
+        logic splice_here;
+        logic join_here;
+        logic near_here;
+        back = SegPtrW'(seg_front_q[c][s] + seg_count_q[c][s][SegPtrW-1:0]);
+        splice_here = splice_valid_i[c] && (splice_stripe_i[c] == StripeW'(s));
+        join_here = splice_here && splice_merge_i[c] && (seg_count_q[c][s] >= SegCountW'(2));
+        near_here = near_valid_i[c] && (near_stripe_i[c] == StripeW'(s));
+        if (splice_here) begin
+          back_tail_q[c][s] <= splice_tail_i[c];
+          back_bank_q[c][s] <= link_bank(splice_tail_i[c]);
+        end
+        if (join_here) begin
+          seg_tail_q[c][s][SegPtrW'(back-1'b1)] <= splice_tail_i[c];
+        end else if (splice_here) begin
+          seg_head_q[c][s][back] <= splice_head_i[c];
+          seg_ctx_bank_q[c][s][back] <= ctx_bank(splice_head_i[c]);
+          seg_link_bank_q[c][s][back] <= link_bank(splice_head_i[c]);
+          seg_tail_q[c][s][back] <= splice_tail_i[c];
+        end
+        if (near_here) begin
+          back_tail_q[c][s] <= near_flow_i[c];
+          back_bank_q[c][s] <= link_bank(near_flow_i[c]);
+          seg_head_q[c][s][back] <= near_flow_i[c];
+          seg_ctx_bank_q[c][s][back] <= ctx_bank(near_flow_i[c]);
+          seg_link_bank_q[c][s][back] <= link_bank(near_flow_i[c]);
+          seg_tail_q[c][s][back] <= near_flow_i[c];
+        end
       end
     end
 
