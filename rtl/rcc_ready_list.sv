@@ -5,7 +5,8 @@ module rcc_ready_list
     parameter rcc_cfg_t Cfg = RccCfgFull,
     parameter int unsigned FlowW = $clog2(Cfg.num_flows),
     parameter int unsigned StripeW = $clog2(Cfg.ready_stripes),
-    parameter int unsigned SegCountW = 3
+    parameter int unsigned SegCountW = 3,
+    parameter int unsigned LinkBankW = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +25,12 @@ module rcc_ready_list
     input logic [Cfg.num_classes-1:0][  FlowW-1:0] near_flow_i,
 
     // Appends from the wheel, never refused
-    output logic                  link_hold_o,
-    input  logic [1:0]            link_wr_valid_i,
-    input  logic [1:0]            link_wr_relink_i,  // joins two listed flows, for the checks
-    input  logic [1:0][FlowW-1:0] link_wr_addr_i,
-    input  logic [1:0][FlowW-1:0] link_wr_data_i,
+    output logic                      link_hold_o,
+    input  logic [1:0]                link_wr_valid_i,
+    input  logic [1:0]                link_wr_relink_i,  // joins two listed flows, for the checks
+    input  logic [1:0][    FlowW-1:0] link_wr_addr_i,
+    input  logic [1:0][    FlowW-1:0] link_wr_data_i,
+    input  logic [1:0][LinkBankW-1:0] link_wr_bank_i,    // link bank of the address
 
     // Link reads of the level-0 unlink engine, in cycles the chase leaves free
     input  logic             probe_valid_i,
@@ -52,8 +54,7 @@ module rcc_ready_list
   localparam int unsigned SegDepth = 4;  // expired lists queued per stripe
   localparam int unsigned SegPtrW = $clog2(SegDepth);
   // Per cycle the link store takes two chase reads, two appends and one join.
-  localparam int unsigned LinkBanks = 8;
-  localparam int unsigned LinkBankW = $clog2(LinkBanks);
+  localparam int unsigned LinkBanks = 1 << LinkBankW;
   localparam int unsigned LinkRows = Cfg.num_flows / LinkBanks;
   localparam int unsigned LinkRowW = FlowW - LinkBankW;
   localparam int unsigned WritePorts = 3;  // two appends, then a join
@@ -333,7 +334,7 @@ module rcc_ready_list
     write_valid[2] = (join_list != '0);
     write_addr[2]  = join_addr;
     write_data[2]  = join_data;
-    for (int p = 0; p < 2; p++) write_bank[p] = link_bank(write_addr[p]);
+    for (int p = 0; p < 2; p++) write_bank[p] = link_wr_bank_i[p];
     write_bank[2] = join_bank;
     link_hold_o   = 1'b0;
     for (int k = 0; k < LinkBanks; k++) begin
@@ -690,43 +691,39 @@ module rcc_ready_list
 
   // A push lands behind the front list and never on the head that a pop
   // rewrites, so the pop's writes come last and take the late select.
+  // Each stripe forms its own free place from registers, and the stripe
+  // of a push only enables it, because the stripe comes late from the wheel.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumClasses; c++) begin
-      if (splice_valid_i[c]) begin
-        back_tail_q[c][splice_stripe_i[c]] <= splice_tail_i[c];
-        back_bank_q[c][splice_stripe_i[c]] <= link_bank(splice_tail_i[c]);
-      end
-      if (join_list[c]) begin
-        seg_tail_q[c][splice_stripe_i[c]][join_back[c]] <= splice_tail_i[c];
-      end else if (splice_valid_i[c]) begin
-        seg_head_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_head_i[c];
-        seg_ctx_bank_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= ctx_bank(
-            splice_head_i[c]
-        );
-        seg_link_bank_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= link_bank(
-            splice_head_i[c]
-        );
-        seg_tail_q[c][splice_stripe_i[c]][SegPtrW'(seg_front_q[c][splice_stripe_i[c]]
-            + seg_count_q[c][splice_stripe_i[c]][SegPtrW-1:0])] <= splice_tail_i[c];
-      end
-      if (near_valid_i[c]) begin
-        back_tail_q[c][near_stripe_i[c]] <= near_flow_i[c];
-        back_bank_q[c][near_stripe_i[c]] <= link_bank(near_flow_i[c]);
-        seg_head_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= near_flow_i[c];
-        seg_ctx_bank_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= ctx_bank(
-            near_flow_i[c]
-        );
-        seg_link_bank_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= link_bank(
-            near_flow_i[c]
-        );
-        seg_tail_q[c][near_stripe_i[c]][SegPtrW'(seg_front_q[c][near_stripe_i[c]]
-            + seg_count_q[c][near_stripe_i[c]][SegPtrW-1:0])] <= near_flow_i[c];
+      for (int s = 0; s < Stripes; s++) begin
+        logic [SegPtrW-1:0] back;  // first free place
+        logic splice_here;
+        logic join_here;
+        logic near_here;
+        back = SegPtrW'(seg_front_q[c][s] + seg_count_q[c][s][SegPtrW-1:0]);
+        splice_here = splice_valid_i[c] && (splice_stripe_i[c] == StripeW'(s));
+        join_here = splice_here && splice_merge_i[c] && (seg_count_q[c][s] >= SegCountW'(2));
+        near_here = near_valid_i[c] && (near_stripe_i[c] == StripeW'(s));
+        if (splice_here) begin
+          back_tail_q[c][s] <= splice_tail_i[c];
+          back_bank_q[c][s] <= link_bank(splice_tail_i[c]);
+        end
+        if (join_here) begin
+          seg_tail_q[c][s][SegPtrW'(back-1'b1)] <= splice_tail_i[c];
+        end else if (splice_here) begin
+          seg_head_q[c][s][back] <= splice_head_i[c];
+          seg_ctx_bank_q[c][s][back] <= ctx_bank(splice_head_i[c]);
+          seg_link_bank_q[c][s][back] <= link_bank(splice_head_i[c]);
+          seg_tail_q[c][s][back] <= splice_tail_i[c];
+        end
+        if (near_here) begin
+          back_tail_q[c][s] <= near_flow_i[c];
+          back_bank_q[c][s] <= link_bank(near_flow_i[c]);
+          seg_head_q[c][s][back] <= near_flow_i[c];
+          seg_ctx_bank_q[c][s][back] <= ctx_bank(near_flow_i[c]);
+          seg_link_bank_q[c][s][back] <= link_bank(near_flow_i[c]);
+          seg_tail_q[c][s][back] <= near_flow_i[c];
+        end
       end
     end
 
@@ -961,6 +958,17 @@ module rcc_ready_list
     endproperty
     assert property (read_after_drain_p)
     else $error("rcc_ready_list: link read from a bank with buffered writes");
+  end
+
+  // The wheel folds the bank of each append from the slot RAM's sources
+  for (genvar p = 0; p < 2; p++) begin : g_append_checks
+    property append_bank_p;
+      @(posedge clk) disable iff (!rst_n) link_wr_valid_i[p] |-> (link_wr_bank_i[p] == link_bank(
+          link_wr_addr_i[p]
+      ));
+    endproperty
+    assert property (append_bank_p)
+    else $error("rcc_ready_list: append %0d bank off its address", p);
   end
 
   property lanes_apart_p;
