@@ -118,17 +118,36 @@ module rcc_wheel_l0_place
   end
 
   // BUFFER ENTRY
-  // Stage writes of one bank enter in port order.
-  logic [Banks-1:0] drain;
+  // Stage writes of one bank enter in port order. The entry of each port is
+  // picked from its offset among the bank's writes and the decoded back
+  // pointer, rather than by adding the two, to keep the select shallow.
+  logic [Ports-1:0][Banks-1:0] stage_hit;
+  logic [Ports-1:0][Banks-1:0][WritePtrW-1:0] write_offset;
+  logic [Banks-1:0][WriteDepth-1:0] back_at;
+  logic [Banks-1:0][WriteDepth-1:0][Ports-1:0] write_select;
   logic [Banks-1:0][WriteCountW-1:0] added;
-  logic [Ports-1:0][Banks-1:0][WritePtrW-1:0] write_entry;
+  logic [Banks-1:0] drain;
+  logic [Banks-1:0] reading;
 
   always_comb begin
     for (int k = 0; k < Banks; k++) begin
       added[k] = '0;
+      for (int e = 0; e < WriteDepth; e++) back_at[k][e] = (wbuf_back_q[k] == WritePtrW'(e));
       for (int p = 0; p < Ports; p++) begin
-        write_entry[p][k] = WritePtrW'(wbuf_back_q[k] + WritePtrW'(added[k]));
-        if (stage_valid_q[p] && (stage_bank_q[p] == BankW'(k))) added[k] = added[k] + 1'b1;
+        stage_hit[p][k] = stage_valid_q[p] && (stage_bank_q[p] == BankW'(k));
+        write_offset[p][k] = WritePtrW'(added[k]);
+        added[k] = added[k] + WriteCountW'(stage_hit[p][k]);
+      end
+      for (int e = 0; e < WriteDepth; e++) begin
+        for (int p = 0; p < Ports; p++) begin
+          write_select[k][e][p] = 1'b0;
+          for (int j = 0; j <= p; j++) begin
+            if (stage_hit[p][k] && (write_offset[p][k] == WritePtrW'(j))
+                && back_at[k][(e + WriteDepth - j) % WriteDepth]) begin
+              write_select[k][e][p] = 1'b1;
+            end
+          end
+        end
       end
     end
   end
@@ -136,10 +155,9 @@ module rcc_wheel_l0_place
   // A bank drains one buffered write per cycle in which it is not read.
   always_comb begin
     for (int k = 0; k < Banks; k++) begin
-      logic reading;
-      reading = rd_valid_i && (rd_bank_i == BankW'(k));
-      drain[k] = (wbuf_count_q[k] != '0) && !reading;
-      ram_req[k] = drain[k] || reading || init_i;
+      reading[k] = rd_valid_i && (rd_bank_i == BankW'(k));
+      drain[k] = (wbuf_count_q[k] != '0) && !reading[k];
+      ram_req[k] = drain[k] || reading[k] || init_i;
       ram_we[k] = drain[k] || init_i;
       ram_addr[k] = init_i ? RowW'(init_row_i)
                   : drain[k] ? wbuf_flow_q[k][wbuf_front_q[k]][FlowW-1:BankW]
@@ -149,13 +167,40 @@ module rcc_wheel_l0_place
   end
 
   // OPEN BANKS
-  // The count of the next cycle, formed from registers alone
+  // A bank is open when its count of the next cycle is at most ReadLevel.
+  // The test is split by a bound on the stage writes of the bank and made
+  // on the count register, so that it waits for no sum. A bound holds when
+  // no more than that many ports hit the bank.
   logic [Banks-1:0][WriteCountW-1:0] count_next;
+  logic [Banks-1:0][ReadLevel:0] added_within;
 
   always_comb begin
     for (int k = 0; k < Banks; k++) begin
       count_next[k] = wbuf_count_q[k] + added[k] - WriteCountW'(drain[k]);
-      open_o[k] = (count_next[k] <= WriteCountW'(ReadLevel));
+      for (int a = 0; a <= ReadLevel; a++) begin
+        if (a == 0) begin
+          added_within[k][a] = 1'b1;
+          for (int p = 0; p < Ports; p++) begin
+            if (stage_hit[p][k]) added_within[k][a] = 1'b0;
+          end
+        end else if (a == 1) begin
+          added_within[k][a] = 1'b1;
+          for (int p = 0; p < Ports; p++) begin
+            for (int q = p + 1; q < Ports; q++) begin
+              if (stage_hit[p][k] && stage_hit[q][k]) added_within[k][a] = 1'b0;
+            end
+          end
+        end else begin
+          added_within[k][a] = (32'(added[k]) <= a);
+        end
+      end
+      open_o[k] = 1'b0;
+      for (int a = 0; a <= ReadLevel; a++) begin
+        logic fits;
+        fits = reading[k] ? (32'(wbuf_count_q[k]) <= ReadLevel - a)
+                          : (32'(wbuf_count_q[k]) <= ReadLevel - a + 1);
+        if (added_within[k][a] && fits) open_o[k] = 1'b1;
+      end
     end
   end
 
@@ -174,6 +219,23 @@ module rcc_wheel_l0_place
       if (stage_valid_q[p] && (stage_flow_q[p] == rd_flow_i)) begin
         forward = 1'b1;
         forward_data = stage_data_q[p];
+      end
+    end
+  end
+
+  // At most one port lands on an entry, so its data is taken by an and-or.
+  logic [Banks-1:0][WriteDepth-1:0][FlowW-1:0] write_flow;
+  logic [Banks-1:0][WriteDepth-1:0][Width-1:0] write_data;
+
+  always_comb begin
+    for (int k = 0; k < Banks; k++) begin
+      for (int e = 0; e < WriteDepth; e++) begin
+        write_flow[k][e] = '0;
+        write_data[k][e] = '0;
+        for (int p = 0; p < Ports; p++) begin
+          write_flow[k][e] = write_flow[k][e] | (stage_flow_q[p] & {FlowW{write_select[k][e][p]}});
+          write_data[k][e] = write_data[k][e] | (stage_data_q[p] & {Width{write_select[k][e][p]}});
+        end
       end
     end
   end
@@ -211,10 +273,12 @@ module rcc_wheel_l0_place
       forward_q[j] <= forward_q[j-1];
       forward_data_q[j] <= forward_data_q[j-1];
     end
-    for (int p = 0; p < Ports; p++) begin
-      if (stage_valid_q[p]) begin
-        wbuf_flow_q[stage_bank_q[p]][write_entry[p][stage_bank_q[p]]] <= stage_flow_q[p];
-        wbuf_data_q[stage_bank_q[p]][write_entry[p][stage_bank_q[p]]] <= stage_data_q[p];
+    for (int k = 0; k < Banks; k++) begin
+      for (int e = 0; e < WriteDepth; e++) begin
+        if (write_select[k][e] != '0) begin
+          wbuf_flow_q[k][e] <= write_flow[k][e];
+          wbuf_data_q[k][e] <= write_data[k][e];
+        end
       end
     end
   end

@@ -286,12 +286,19 @@ module rcc_wheel_l0_unlink
   // takes it through an and-or mux.
   assign tr_room = (32'(tr_count_q) + 32'(launch_valid_q)) < Tags;
 
+  // The first set bit of both halves is found at once, ahead of the choice
+  // between them.
+  function automatic logic [QueueDepth-1:0] first_set(logic [QueueDepth-1:0] bits);
+    logic [QueueDepth-1:0] below;
+    below[0] = 1'b0;
+    for (int i = 1; i < QueueDepth; i++) below[i] = below[i-1] | bits[i-1];
+    return bits & ~below;
+  endfunction
+
   always_comb begin
     logic [QueueDepth-1:0] older;
-    logic [QueueDepth-1:0] source;
     older = q_ready & q_older_q;
-    source = (older != '0) ? older : q_ready;
-    select_onehot = source & (~source + 1'b1);
+    select_onehot = (older != '0) ? first_set(older) : first_set(q_ready);
     select_valid = (q_ready != '0) && tr_room && init_done_o;
     select_req = '0;
     for (int i = 0; i < QueueDepth; i++) begin
@@ -477,7 +484,9 @@ module rcc_wheel_l0_unlink
   assign alloc = launch_valid_q;
 
   // Snoops of the writes to each tracked flow's place and link. The write
-  // of a cycle in which the read issues is not in the RAM yet.
+  // of a cycle in which the read issues is not in the RAM yet. Place writes
+  // of one cycle are of distinct flows, so their match takes an and-or.
+  logic [Tags-1:0][L0Banks-1:0] place_match;
   logic [Tags-1:0] place_hit;
   logic [Tags-1:0] prev_valid_hit;
   logic [Tags-1:0][FlowW-1:0] prev_hit;
@@ -496,11 +505,10 @@ module rcc_wheel_l0_unlink
       prev_valid_hit[t] = 1'b0;
       prev_hit[t] = '0;
       for (int p = 0; p < L0Banks; p++) begin
-        if (active && place_wr_valid_i[p] && (place_wr_flow_i[p] == flow)) begin
-          place_hit[t] = 1'b1;
-          prev_valid_hit[t] = place_wr[p].prev_valid;
-          prev_hit[t] = place_wr[p].prev;
-        end
+        place_match[t][p] = active && place_wr_valid_i[p] && (place_wr_flow_i[p] == flow);
+        place_hit[t] = place_hit[t] | place_match[t][p];
+        prev_valid_hit[t] = prev_valid_hit[t] | (place_wr[p].prev_valid & place_match[t][p]);
+        prev_hit[t] = prev_hit[t] | (place_wr[p].prev & {FlowW{place_match[t][p]}});
       end
       link_hit[t] = 1'b0;
       next_hit[t] = link_wr_data_i[0];
@@ -798,6 +806,16 @@ module rcc_wheel_l0_unlink
       assert property (queue_once_p)
       else $error("rcc_wheel_l0_unlink: flow %0d queued twice", q_req_q[i].flow);
     end
+  end
+
+  for (genvar t = 0; t < Tags; t++) begin : g_snoop_checks
+    property place_match_once_p;
+      @(posedge clk) disable iff (!rst_n) $onehot0(
+          place_match[t]
+      );
+    endproperty
+    assert property (place_match_once_p)
+    else $error("rcc_wheel_l0_unlink: two place writes of tracked tag %0d in a cycle", t);
   end
 
   for (genvar i = 0; i < Tags; i++) begin : g_tracker_checks
