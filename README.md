@@ -105,7 +105,12 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Next packet after a MODIFY that raises the rate of a flow listed in level 0 (one packet per 666 cycles to one per 100, written 83 cycles after the first packet; old spacings of 500 to 900 cycles; two raises 20 to 200 cycles apart; a raise during the relisted pass; the head, middle or tail of a shared slot) | at most 40 cycles after it was due, against service bounds of 83 cycles, on the layout, full and narrow builds; the other flows of a shared slot never later than without the MODIFY | the service bound | `make test`, test_pacer_modify.test_modify_level0_issue, test_modify_level0_sweep, test_modify_level0_twice, test_modify_level0_in_pass, test_modify_level0_shared_slot |
 | Next packet after an ACK whose additive increase raises R, from old spacings of 300 to 900 cycles (level 0), 2,000 to 8,000 cycles (level 1) and beyond the level-1 span, in sender and hybrid mode, one and two raises | at most 28 cycles after it was due, against service bounds of 67 to 99 cycles, on the layout, full and narrow builds; a cut or a held R keeps the listed time | the service bound | `make test`, test_rate_raise |
 | Random raises and cuts by MODIFY and ACK under load (164 flows, six classes, 3% stalls) | 26 MODIFY and 1,317 ACK raises checked on the layout build, worst 40 and 47 cycles after due against bounds of 146 and 144, no decision before its eligible time, rate error of the unchanged fast flows 0.011% | the service bound, 0.5% | `make test`, test_rate_churn.test_rate_churn |
-| Restarts of 192 flows listed far ahead in level 0, one per cycle | every flow popped 28 to 53 cycles after its wake | within the service bound | `make test`, test_tx_pacer_unlink.test_unlink_stream |
+| Restarts of 192 flows listed far ahead in level 0, one per cycle | every flow popped 30 to 54 cycles after its wake | within the service bound | `make test`, test_tx_pacer_unlink.test_unlink_stream |
+| Restarts of 340 flows listed far ahead in level 0, offered at one per cycle while every pop goes to the relisted flows | none lost, taken in 385 cycles, every flow popped 30 to 69 cycles after its wake | none lost | `make test`, test_tx_pacer_unlink.test_unlink_flood |
+| Raising ACKs at one per cycle for 306 flows listed in level 0 (300 in one class, 6 in a class with QUANTUM 15 x MTU), alone, with MODIFY raises between them, and in two sweeps | 0 of 306 flows at the old time; the small class's worst 73 cycles after due against a service bound of 105, 93 against 122 with the MODIFYs, on the layout, full and narrow builds | the service bound | `make test`, test_restart_flood |
+| Raises by ACK or MODIFY from 16 cycles before to 16 after the cascade start of the flow's level-1 slot (24 flows, 16 rounds) and at the walk of the overflow list | 0 of 384 ACK raises and 0 of 144 MODIFY raises lost, worst 36 and 27 cycles after due against bounds of 175 and 127, on the layout, full and narrow builds | the service bound | `make test`, test_cascade_raise |
+| Rate of a lone flow over 1,000 packets of 4,096 bytes, at RATE_MAX (18.45 cycles per packet) and at one packet per 19 to 40 cycles | 18.450 cycles per packet at RATE_MAX, 19.000 at 19, within 0.02% at every other rate, on the layout, full and narrow builds | 0.5% | `make test`, test_lone_rate |
+| Loop of one flow from pop to its next pop when its next time has come | 18 cycles (25 before the near store) | | `make test`, test_tx_pacer.test_lone_loop |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
 | Register writes under traffic (MTU, QUANTUM, MAX_LAG, HYSTERESIS, the rate-rule class registers, BDP, GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST), each judged against the cycle that the specification gives | every decision, grant and counter as the model gives | the rules of Writes under traffic | `make test`, test_register_load |
