@@ -1576,7 +1576,10 @@ the full build further from it in synthesis. We restructured the failing
 logic so that every register value and output stays the same in every
 cycle, laid each changed unit out again, and synthesized both builds whole.
 Where a unit kept its register set, the netlist of the RTL before was
-proved equal to the RTL after. The cross-unit path of TC7 is open.
+proved equal to the RTL after. The cross-unit path of TC7 is open. TC9
+covers the unlink engine and the repairs of PT16 to PT18, whose retimings
+were proved equal outside the repository where noted in their commits and
+are otherwise tied to the terms they replace by assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1683,3 +1686,27 @@ proved equal to the RTL after. The cross-unit path of TC7 is open.
      - The scoreboard keeps the 960-cycle rule, which is tighter, and
        every top-level run passes it (test_throughput_one_class runs about
        870 slots behind).
+   * - TC9
+     - With the level-0 unlink engine, its place store and the repairs of
+       PT16 to PT18, the full build missed by 270.7 ps: the level-0
+       executors' access stage into the ready list's link write buffer
+       (about 29 levels), the place store's open banks into the engine's
+       oldest-ready pick and launch register, and the place store's write
+       buffer. An earlier version of the engine missed by 621.9 ps on its
+       queue head.
+     - medium
+     - The engine keeps its queue in registers with a launch register, and
+       the place store registers its writes before its buffers and
+       forwards from that stage. The open-bank mask compares the count
+       register with fixed values, and the oldest pick looks at both parts
+       of the ring at once. The executor's slot entry source and its link
+       write ports are one-hot registers set a cycle ahead, with the
+       matches formed on every source before the select. Each ready-list
+       stripe finds its push place from its own registers. The level-0
+       cursor wraps on the carry of its add, and the level-1 insert issue,
+       fence and walk counts and the time queues' crowded flag are picked
+       from sums on registers.
+     - ``make synth`` (-87.1 ps, none of the 130 failing end points in
+       these paths), ``make synth SYNTH_TOP=rcc_tx_pacer``, ``make pnr
+       PNR_UNITS=rcc_tx_pacer``, test_tx_pacer, test_ready_hazard,
+       test_tx_pacer_unlink, test_restart_flood.
