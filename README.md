@@ -127,7 +127,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Full build size | 1,498,216 cells, 279,250 registers, 418 macros, 1,380,399 um2 | | `make synth` |
 | Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -93.5 ps, 73 failing end points, total -2.2 ns, worst on the grant pacer's deficit; by the synthesis's layout estimate +62 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
 | Layout build size | 1,203,096 cells, 258,359 registers, 122 macros, 322,316 um2 | | same run |
-| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
+| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the transmit pacer with 2.2 ps and the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed on this tree, with every control output known in all 4,470 cycles after reset (11,024 ns of simulated time in 53 minutes of simulation beside other runs) | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
@@ -138,11 +138,11 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 ### Layout by unit
 
-Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc), and recovery and removal are checked at every register with an asynchronous reset, none of which is left untimed. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and every routed netlist was proved equal to its RTL. The context store and the transmit pacer were laid out again on this tree's RTL, after the rate-raise repairs (the context store's core at 34% utilization, syn/layout.mk, because at 40% its global route overflowed beside the FB RAMs). The other seven units' RTL is the same as at their last layouts, which are the rows given: the ingress, grant pacer, path selector and timer from the port-rule repairs, and the arbiter, registers and grant scheduler from the timing work after them, whose runs predate only shared package functions that those units do not use. No ECO or metal change was made, so no such script is kept. The pacer's pop interface pins are placed together on one edge (syn/pacer_pins.tcl) and its ports take no buffers (syn/layout.mk).
+Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on the RTL of this tree, with slack in ps after extraction at the slow (WC) and fast (BC) corners. The clock uncertainty is 50 ps at setup and 20 ps at hold (syn/rcc.sdc), and recovery and removal are checked at every register with an asynchronous reset, none of which is left untimed. Every unit has 0 unrouted nets, 0 router DRC violations and 0 wiring faults, and every routed netlist was proved equal to its RTL. The transmit pacer and the ingress were laid out again on this tree's RTL. The context store's RTL is the same as at its layout after the rate-raise repairs (its core at 34% utilization, syn/layout.mk, because at 40% its global route overflowed beside the FB RAMs). The other six units' RTL is the same as at their last layouts, which are the rows given: the grant pacer, path selector and timer from the port-rule repairs, and the arbiter, registers and grant scheduler from the timing work after them, whose runs predate only shared package functions that those units do not use. No ECO or metal change was made, so no such script is kept. The pacer's pop interface pins are placed together on one edge (syn/pacer_pins.tcl) and its ports take no buffers (syn/layout.mk).
 
 | Unit | Cells after layout | Macros | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Routed netlist |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| rcc_ingress | 16,836 | 0 | +101.3 | +26.1 | +1186.7 | +83.1 | +403.4 | +12.3 | +1259.3 | +99.2 | proved |
+| rcc_ingress | 16,750 | 0 | +94.3 | +21.4 | +1106.5 | +44.7 | +400.4 | +11.3 | +1221.5 | +81.8 | proved |
 | rcc_grant_pacer | 42,313 | 0 | +238.3 | +47.2 | +915.8 | +88.9 | +800.0 | +10.3 | +1129.3 | +98.2 | proved |
 | rcc_path_sel | 40,739 | 10 | +273.1 | +34.3 | +685.6 | +201.3 | +812.2 | +8.0 | +1023.4 | +151.5 | proved |
 | rcc_tx_arbiter | 71,560 | 0 | +106.6 | +36.5 | +936.6 | +67.6 | +419.0 | +8.1 | +1136.7 | +79.7 | proved |
@@ -150,7 +150,7 @@ Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on t
 | rcc_grant_sched | 154,429 | 12 | +172.3 | +38.7 | +665.0 | +111.2 | +448.4 | +11.0 | +1025.8 | +89.0 | proved |
 | rcc_timer | 174,181 | 0 | +116.1 | +44.5 | +635.6 | +179.7 | +437.1 | +8.7 | +995.7 | +134.1 | proved |
 | rcc_ctx_store | 332,254 | 48 | +5.5 | +40.6 | +98.0 | +218.8 | +350.2 | +6.1 | +771.5 | +104.4 | proved |
-| rcc_tx_pacer | 496,926 | 52 | +44.1 | +8.7 | +194.8 | +234.8 | +390.1 | +8.4 | +815.3 | +144.8 | proved |
+| rcc_tx_pacer | 573,372 | 52 | +2.2 | +43.0 | +64.2 | +400.7 | +384.7 | +9.4 | +758.5 | +212.1 | proved |
 
 ### Synthesis by unit
 
