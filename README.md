@@ -100,7 +100,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Same, 64 flows of one context bank with their ACKs | 0.086% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
 | Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.262% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
 | Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
-| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 52 and 52 cycles after the CMD_OP write | the service bound from 16 cycles after the CMD_OP write (2^21 cycles where a cascade took the entry first) | `make test`, test_pacer_rules.test_far_times |
+| First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 52 and 52 cycles after the CMD_OP write | the service bound from 16 cycles after the CMD_OP write (2^21 cycles where level 0 of the class has no room) | `make test`, test_pacer_rules.test_far_times |
 | Next packet after a MODIFY to one packet per 100 cycles, 300 cycles after the first packet, from one per 6,000, 12,000 and 20,000 cycles (level 1) and from beyond the level-1 span (overflow list; on the narrow build, whose spacing clamp of 2^18 cycles lies inside the level-1 span, from level 1 at that clamp) | 11 cycles after it was due, against service bounds of 67 to 84 cycles, on the layout, full and narrow builds | the service bound | `make test`, test_pacer_modify.test_modify_level1, test_modify_other_levels |
 | Next packet after a MODIFY that raises the rate of a flow listed in level 0 (one packet per 666 cycles to one per 100, written 83 cycles after the first packet; old spacings of 500 to 900 cycles; two raises 20 to 200 cycles apart; a raise during the relisted pass; the head, middle or tail of a shared slot) | at most 40 cycles after it was due, against service bounds of 83 cycles, on the layout, full and narrow builds; the other flows of a shared slot never later than without the MODIFY | the service bound | `make test`, test_pacer_modify.test_modify_level0_issue, test_modify_level0_sweep, test_modify_level0_twice, test_modify_level0_in_pass, test_modify_level0_shared_slot |
 | Next packet after an ACK whose additive increase raises R, from old spacings of 300 to 900 cycles (level 0), 2,000 to 8,000 cycles (level 1) and beyond the level-1 span, in sender and hybrid mode, one and two raises | at most 28 cycles after it was due, against service bounds of 67 to 99 cycles, on the layout, full and narrow builds; a cut or a held R keeps the listed time | the service bound | `make test`, test_rate_raise |
@@ -212,7 +212,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - The top-level receive models check the grant spacing more loosely than the specification states it: RxModel only in runs whose grant sink never stalls, and LoopbackRxModel with the stall cycles before a grant added to its gap. The spacing under stalls is checked by test_grant_pacing.test_spacing_after_stall in the grant unit bench.
 - The register-under-load tests (test_register_load) leave some outcomes unjudged. In the rate-rule case 43 events fell in the window where either value may apply, and 10 of 16 flows' rate and window were not compared at the end. The grant-side checks (MTU, bucket, spacing) accept either value for 64 cycles plus stalls after the write, because the pick and commit cycles cannot be seen at the ports. MODE, RTO_MIN, RTO_MAX, GRANT_LIMIT, GRANT_TIMEOUT and MTU's use in the rate rule are not written under load.
 - test_receive_load bounds a run of low tready on s_axis_fb by 128 cycles, which allows one cycle for each promotion, release and relist of the grant scheduler, one per class of each. The grant scheduler no longer relists (its bucket lists are doubly linked), so the bound is 8 cycles looser than that count. The specification gives no cycle count for those operations.
-- The scoreboard allows 2^21 cycles for the first pass after a SETUP of a flow whose older entry is still listed, and test_pacer_rules.test_far_times judges its first passes by the same figure. The specification gives the service bound from 16 cycles after the CMD_OP write, and 2^21 cycles only where a cascade took the entry before the wake or level 0 of the class had no room, which the ports do not show. The checks are therefore looser than the specification. The measured first passes came 52 cycles after the write.
+- The specification gives the first pass after a SETUP of a flow whose older entry is still listed the service bound from 16 cycles after the CMD_OP write, and 2^21 cycles only where level 0 of the class has no room, which the ports do not show. The scoreboard allows 2^21 cycles only in classes that a test names as such, and no test names one, so it holds every such pass to the service bound. test_pacer_rules (test_far_times, test_time_write_listed) and test_time_base still judge their first passes by 2^21 cycles of their own, which is looser than the specification. The measured first passes came 52 cycles after the write.
 - test_ctx_store.test_rto_checks sees only 4 to 7 RTS resends on seeds 1 to 4 (`make test TESTS=test_ctx_store SEED=n`), so another seed could fail its cover check on stimulus alone.
 - `make test SEED=n` moves the stimulus by 1,000,000 x (n - 1) in the tests that draw it through the testbench's stimulus seed. The context store, path selector, register and timer unit tests derive their stimulus from SEED in their own ways.
 - The Murphi pipeline model runs without a timed flow to stay within five minutes. With one timed flow it found no error in 5,947,736 states but took 635 s. Both models model the rules of the specification, not the timer unit's queues as built. The shipped pipeline model also keeps the hazard hold of the first build, and the forwarding between events of one flow that this build has was checked only in a run with `Forwarding` set, which `make model` does not make (dv/murphi/README.rst).
