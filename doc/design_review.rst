@@ -1335,8 +1335,8 @@ PT14 to PT18 has a top-level test that failed on the RTL before its fix and
 passes after it in ``make test``, and most also have a unit test. PT13 was
 found in the constraints, and the layout sign-off of ``make pnr`` covers it.
 PT14 and PT15 extend PT11 to level 0 and to a rate raised by an ACK, and
-PT16 and PT17 close the two ways in which a restart could still be lost.
-PT19 was found by reading the unlink engine.
+PT16 and PT17 cover restarts that meet a full unlink queue or the cascade
+of their flow. PT19 was found by reading the unlink engine.
 
 .. list-table::
    :header-rows: 1
@@ -1507,24 +1507,25 @@ PT19 was found by reading the unlink engine.
        engine's queue of 16, and a restart that found it full was dropped.
        79 to 111 flows sent their next packet at the time listed with the
        old rate, the small class's flows up to 574 cycles after T0 against
-       W = 105.
+       W = 105. In the unit bench, 31 of 340 restarts at one per cycle
+       were dropped.
      - high
      - The queue holds 48 restarts, and the oldest queued restart whose
-       fence is met and whose place bank is open starts, so a restart no
-       longer waits behind a head held by its bank. Ingress takes a beat,
+       fence is met and whose place bank is open starts, and a restart
+       does not wait behind a head held by its bank. Ingress takes a beat,
        and a command or check joins, only while fewer than 24 restarts
-       wait in the pacer (Admission, restart room). At most 22 more can
-       arrive after that, so none is dropped, which an assertion checks.
+       wait in the pacer (Admission, Restart room). At most 22 more can
+       arrive after that and none is dropped, which an assertion checks.
      - test_restart_flood (three cases failed before the fix on the three
-       builds), test_tx_pacer_unlink.test_unlink_flood (31 of 340 restarts
-       dropped before), test_restart_mix.
+       builds), test_tx_pacer_unlink.test_unlink_flood, test_restart_mix.
    * - PT17
      - A raise that reached the pacer after a cascade's walk had read the
        flow's level-1 entry, and before its level-0 insert was handed
        over, met neither the level-1 relist nor the unlink engine, so the
        walk passed the old time on. With ACKs 16 cycles before to 16 after
        the cascade start, 66 of 384 raises were lost, up to 781 cycles
-       beyond the service bound.
+       beyond the service bound. In the unit bench all 13 restarts from 0
+       to 12 cycles after the walk read the flow left at the old time.
      - high
      - Level 1 keeps a bit per flow that every restart sets and every
        walker step clears, the set winning in a shared cycle. The
@@ -1534,13 +1535,13 @@ PT19 was found by reading the unlink engine.
        back to level 1 and is offered due now by the next walk, which the
        no-room case of Timing bounds covers.
      - test_cascade_raise (three cases failed before the fix on the three
-       builds), test_tx_pacer_hazard.test_restart_after_walk_read (13 of
-       13 restarts left at the old time before), test_restart_mix.
+       builds), test_tx_pacer_hazard.test_restart_after_walk_read,
+       test_restart_mix.
    * - PT18
      - A flow was passed at most once per 25 cycles (the 14-cycle pass,
        the reinsert, its placement, and the pop from 3 cycles after the
        slot's time), so a lone flow at one 4,096-byte packet per 19 cycles
-       sent one per 25.000, 31.6% slow.
+       sent one per 25.000 cycles, 24% below its rate.
      - high
      - A done whose next time lies at most 16 cycles ahead waits in a near
        store of one flow per class and is pushed to a ready-list stripe as
@@ -1577,9 +1578,14 @@ logic so that every register value and output stays the same in every
 cycle, laid each changed unit out again, and synthesized both builds whole.
 Where a unit kept its register set, the netlist of the RTL before was
 proved equal to the RTL after. The cross-unit path of TC7 is open. TC9
-covers the unlink engine and the repairs of PT16 to PT18, whose retimings
-were proved equal outside the repository where noted in their commits and
-are otherwise tied to the terms they replace by assertions.
+covers the unlink engine and the repairs of PT16 to PT18. Of its
+retimings, the ready list's write-buffer count and push place, the level-1
+walk's counts and the place store's write path were proved equal to the
+RTL before them outside the repository, the time queues' crowded flag, the
+cursor wrap, the level-1 issue and fence, the open-bank mask and the
+oldest pick by proofs of the changed expressions within the bounds that
+assertions keep, and the executor's source and port selects and the
+engine's place snoop rest on assertions and the tests.
 
 .. list-table::
    :header-rows: 1
@@ -1706,7 +1712,10 @@ are otherwise tied to the terms they replace by assertions.
        cursor wraps on the carry of its add, and the level-1 insert issue,
        fence and walk counts and the time queues' crowded flag are picked
        from sums on registers.
-     - ``make synth`` (-87.1 ps, none of the 130 failing end points in
-       these paths), ``make synth SYNTH_TOP=rcc_tx_pacer``, ``make pnr
-       PNR_UNITS=rcc_tx_pacer``, test_tx_pacer, test_ready_hazard,
-       test_tx_pacer_unlink, test_restart_flood.
+     - ``make synth`` (-87.1 ps; of these paths the unlink engine's queue
+       from its retire pointer still fails by 27.3 ps and the level-0
+       accumulator from the cursor by 31.2 ps, and in the layout build the
+       level-0 epoch and cursor by 83.8 and 45.1 ps), ``make synth
+       SYNTH_TOP=rcc_tx_pacer``, ``make pnr PNR_UNITS=rcc_tx_pacer``,
+       test_tx_pacer, test_ready_hazard, test_tx_pacer_unlink,
+       test_restart_flood.

@@ -1142,9 +1142,10 @@ every restart:
   only if in the cycle before fewer than 24 restarts of listed flows waited
   in the pacer (in its time RAM queues or the unlink queue, see Pacer
   levels). An event's wake reaches the pacer at most 17 cycles after its
-  transfer or join and the pacer takes at most one wake per cycle, so at
-  most 22 more restarts arrive once the count reaches 24, and the unlink
-  queue of 48 entries never overflows.
+  transfer or join, its restart is counted 2 cycles later, and ingress
+  sees the count 2 cycles after that. The pacer takes at most one wake per
+  cycle, which gives at most 22 more restarts once the count reaches 24,
+  and the unlink queue (see Pacer levels) has room for all of them.
 
 The argument for the room rule is a count. Let R be the reservations held
 in a bank and H the events held in ingress (queued or in the skid
@@ -1465,7 +1466,10 @@ Timing bounds
   cycles after its time, so at most 31 cycles after T0, which lies at least
   16 cycles after the transfer, and L = 64 covers that with the pass (see
   Service bound). Where level 0 of the class has no room (see Pacer
-  levels), the next pass comes within 2^21 cycles.
+  levels), the next pass comes within 2^21 cycles. A cascaded flow that
+  level 0 had no room for at its old time, and that still waits in the
+  put-back buffer when its restart arrives, is listed due now by the next
+  walk of its slot, within two level-1 slots (1,024 cycles).
 - A pass whose next time lies at most 16 cycles ahead in the cycle after
   its done lists its flow through the near store of its class while that
   store is free and the class's ready lists are short (see Pacer levels).
@@ -2758,7 +2762,8 @@ slots when the near store of its class is free and each stripe of the class
 holds at most two lists. The store holds one flow per class. It pushes the
 flow to a ready-list stripe as a list of one flow in the cycle before its
 time, or at once when that cycle has passed, so the flow can be popped from
-its time and at the earliest 3 cycles after its done. While the flow is due,
+its time and at the earliest 3 cycles after its done, which comes 15
+cycles after the pop of its pass. While the flow is due,
 the class's cursor splices no slot, and the store takes only a stripe with
 room that the lists already in flight from the wheel leave, other than the
 stripe that one of them reaches in that cycle. The done goes to level 0

@@ -36,12 +36,12 @@ Resia-CC is the congestion-control and pacing engine of an 800 Gb/s AI-fabric NI
 
 What this build does. Each item has its tests in dv/, which `make test` runs, and the Results section gives the figures that they measure:
 
-- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load. s_axis_fb takes an RTS, RX_PROG or PROBE_ACK only while a place is free for it behind ingress (17 receive places, 4 probe places), so no event waits behind a receive or probe beat and every event keeps its issue bound and its 16-cycle feedback latency for any traffic.
-- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank counts 16 FB write reservations. FB writes wait in one buffer of 21 entries shared by the 16 banks, and TX writes in one of 14 (at most 6 of a bank), in which a later write of a flow replaces its buffered one. Both are searched by every read and drained by three lanes into banks that are not read in that cycle. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it. The ports also wait while 24 restarts of listed flows wait in the pacer, so none of them can be lost.
+- AXI4-Stream feedback and request ports with descriptor checks and drops counted by reason. Each event carries its transfer cycle as its event time. The issue window keeps the events of one flow in arrival order, issues them on consecutive cycles if they arrive so, and issues every event within 6 cycles of its transfer. Flow commands and RTO checks keep one issue slot in 8 under port load. s_axis_fb takes an RTS, RX_PROG or PROBE_ACK only while a place is free for it behind ingress (17 receive places, 4 probe places), so no event waits behind a receive or probe beat and every event keeps its issue bound and its 16-cycle feedback latency for any traffic. Both ports also wait while 24 restarts of listed flows wait in the pacer, which leaves the pacer room for every restart still on its way.
+- Flow context store: FB and TX tables in 16 banks of single-port SRAM on an XOR-fold of the flow ID, and a read-modify-write pipeline that writes FB 10 cycles after the issue and forwards results, so one flow can be hit on every cycle. Each bank counts 16 FB write reservations. FB writes wait in one buffer of 21 entries shared by the 16 banks, and TX writes in one of 14 (at most 6 of a bank), in which a later write of a flow replaces its buffered one. Both are searched by every read and drained by three lanes into banks that are not read in that cycle. Every event reaches FB within 16 cycles of its transfer for any traffic on the ports, which an assertion checks and FB_LAT_MAX records. Ingress takes a beat only while every bank has write-buffer room for all the events it holds, and holds each event's bank against the transmit pops until it issues. A bank kept from waiting pops makes the ports space their events, so the pops keep one cycle in three of it.
 - Pull mode (unscheduled window, credit against grants, a packet cut at grant_end when a grant ends part-way into it, RTS decisions when demand is unannounced), sender mode (rate and window with decrease on congestion marks, NACKs and RTT above target, additive increase, and a window never taken below one MTU by the credit tests, so a flow with backlog always sends), and hybrid mode, chosen per flow or by class default, changed at a packet boundary by MODIFY.
 - Reciprocal (seed table with a tabulated Newton base and slope, one product, five stages) from rate to interval within 2^-16, and a delay estimator with srtt, rttvar and RTO.
 - Timer unit: per-flow RTO deadlines in 16 banks, scanned every 4,096 cycles, with one check pending per flow. An RTO check, validated in the feedback pipeline, rewinds data in flight (with a rate and window cut in sender and hybrid mode, and a failure counted against the flow's path) or resends the RTS of a flow waiting for credit (its credit test cuts the packet at grant_end as a pass does), and doubles the RTO up to RTO_MAX. Under stream load checks are taken one per 256 cycles. The 64 grant-slot timers sit in the same unit.
-- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it. One listed in level 0 more than 32 cycles ahead is taken out of its slot list and listed again, due at once, by an unlink engine with a queue of 48 restarts, and one taken by a level-1 cascade before its level-0 insert is offered to level 0 due now, so a raised rate reaches the flow's next packet in every level and on the way between them. A pass whose next time lies at most 16 cycles ahead lists its flow through a near store of one flow per class, which puts it in a ready list in the cycle before its time, so the passes of one flow can come 18 cycles apart and a lone flow keeps the line rate. Transmit arbiter with deficit round robin over 8 classes, in which only a data decision is refunded, so a pass without one costs its class a whole MTU, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
+- Transmit pacer with a level-0 wheel per class, a shared level-1 wheel of 2,048 slots of 512 cycles with eight lists per slot, an overflow list, and striped ready lists that read each stripe's links ahead of its pops (two reads per cycle), so one class can pop on every cycle. Level-1 cascades take either free level-0 insert port, and pops are held while the time RAM queues hold 21 ops, which bounds each queue at 42. A time-base write with flows listed keeps level-0 flows' remaining delay and releases level-1 and overflow flows at their stored time in the new base. A SETUP or MODIFY of a flow listed in level 1 or the overflow list lists it again in level 0, due at once, and a walk drops the old entry when it reaches it. One listed in level 0 more than 32 cycles ahead is taken out of its slot list and listed again, due at once, by an unlink engine with a queue of 48 restarts, and one taken by a level-1 cascade before its level-0 insert is offered to level 0 due now, and a raised rate reaches the flow's next packet in every level and on the way between them. A pass whose next time lies at most 16 cycles ahead lists its flow through a near store of one flow per class, which puts it in a ready list in the cycle before its time. The passes of one flow can then come 18 cycles apart, and a lone flow of 4,096-byte packets keeps the line rate. Transmit arbiter with deficit round robin over 8 classes, in which only a data decision is refunded, so a pass without one costs its class a whole MTU, a 32-entry decision queue and two decision slots per output beat. The specification gives the service bound of a due flow, which the scoreboard checks on every decision (with the held cycles of the bank counted from the ports in the test that floods one bank).
 - Path selector with spray, flowlet and fixed policies on the echoed depth of every accepted ACK and NACK, path failure after RTOs, failed-path probes, PROBE_ACK recovery and unreachable retry.
 - Receive side: demand table, SRPT buckets (doubly linked, so RX_TEARDOWN takes a waiting entry out), 8 active senders per class, demotion, grant spacing counted from each grant's transfer and kept while a sender loses and regains its slot, downlink token bucket, grant timeout (timed in the timer unit) and write-off.
 - AXI4-Lite register map with flow commands (SETUP, TEARDOWN, MODIFY, READ, RX_SETUP, RX_TEARDOWN), every parameter a register with its range, 64-bit counters per class (decisions, bytes, accepted events by type, congestion marks, drops by reason, RTOs, grants) and per path index (data decisions, bytes, timeouts, failures), interrupts and the worst feedback latency (FB_LAT_MAX). The specification gives the cycle in which a write to each class register, MTU, HYSTERESIS and the grant pacer's registers reaches the pipelines. The C header is sw/rcc_regs.h.
@@ -110,7 +110,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Raising ACKs at one per cycle for 306 flows listed in level 0 (300 in one class, 6 in a class with QUANTUM 15 x MTU), alone, with MODIFY raises between them, and in two sweeps | 0 of 306 flows at the old time; the small class's worst 73 cycles after due against a service bound of 105, 93 against 122 with the MODIFYs, on the layout, full and narrow builds | the service bound | `make test`, test_restart_flood |
 | Raises by ACK or MODIFY from 16 cycles before to 16 after the cascade start of the flow's level-1 slot (24 flows, 16 rounds) and at the walk of the overflow list | 0 of 384 ACK raises and 0 of 144 MODIFY raises lost, worst 36 and 27 cycles after due against bounds of 175 and 127, on the layout, full and narrow builds | the service bound | `make test`, test_cascade_raise |
 | Rate of a lone flow over 1,000 packets of 4,096 bytes, at RATE_MAX (18.45 cycles per packet) and at one packet per 19 to 40 cycles | 18.450 cycles per packet at RATE_MAX, 19.000 at 19, within 0.02% at every other rate, on the layout, full and narrow builds | 0.5% | `make test`, test_lone_rate |
-| Loop of one flow from pop to its next pop when its next time has come | 18 cycles (25 before the near store) | | `make test`, test_tx_pacer.test_lone_loop |
+| Loop of one flow from pop to its next pop when its next time has come | 18 cycles | | `make test`, test_tx_pacer.test_lone_loop |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
 | Register writes under traffic (MTU, QUANTUM, MAX_LAG, HYSTERESIS, the rate-rule class registers, BDP, GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST), each judged against the cycle that the specification gives | every decision, grant and counter as the model gives | the rules of Writes under traffic | `make test`, test_register_load |
@@ -198,9 +198,10 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - After a restart (SETUP, MODIFY or an ACK that raised R) of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. Such a parked flow passes at most once per 255 cycles, by the cursor's step of at most 4 slots per cycle (reasoned from the RTL, not measured). Only while the level-0 cursor of the class is 1,018 or more slots behind, where no delay fits, does the flow take its stale entry back, and it can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
 - The pacer keeps three bits per flow for its level-1 entries and the restarts of cascaded flows in registers (49,152 in the full build, 3,072 in the layout build), each written from one-hot decodes of the two halves of the flow numbers and read through selects of the full flow number.
-- A restart waits in the unlink engine's queue behind the restarts queued before it, of any class. The queue holds up to 46 of them under the restart room, and where every pop goes to relisted flows the engine takes about nine restarts in ten cycles (test_tx_pacer_unlink.test_unlink_flood, 340 restarts at one per cycle popped 30 to 69 cycles after their wakes). A restart behind a long queue can therefore reach its flow later than the service bound of a class with few listed flows, because the bound does not count restarts of other classes. Found by reasoning. No top-level run saw it: test_restart_flood, test_restart_mix and test_rate_churn check the bound on every decision and pass.
+- A restart waits in the unlink engine's queue behind the restarts queued before it, of any class. The queue holds up to 46 of them under the restart room, and where every pop goes to relisted flows the engine takes about nine restarts in ten cycles (test_tx_pacer_unlink.test_unlink_flood, 340 restarts at one per cycle popped 30 to 69 cycles after their wakes). A restart behind a long queue can therefore reach its flow later than the service bound of a class with few listed flows, because the bound does not count restarts of other classes (found by reasoning, `make test`, test_tx_pacer_unlink.test_unlink_flood, for the rate). No top-level run saw it: test_restart_flood, test_restart_mix and test_rate_churn check the bound on every decision and pass.
 - A cascaded flow that waits in the level-1 put-back buffer (level 0 of its class had no room for its old time) when its restart arrives goes back to level 1 and is offered due now by the next walk of its slot, up to about two level-1 slots (1,024 cycles) later, within the 2^21 cycles that Timing bounds gives where level 0 has no room. No test reaches it.
-- The near store holds one flow per class and takes a flow only while every ready-list stripe of its class holds at most two lists, so a second fast flow of the same class, or a fast flow of a backlogged class, is relisted through a level-0 slot and passed at most once per about 25 cycles. The passes of one flow are at least 18 cycles apart, so a lone flow with packets shorter than 18 cycles' worth of its rate (1,024-byte packets above about 57 bytes per cycle) is passed once per 18 cycles (test_lone_rate.test_short_packets, judged against that spacing).
+- The near store holds one flow per class and takes a flow only while every ready-list stripe of its class holds at most two lists. A second fast flow of the same class, or a fast flow of a backlogged class, is relisted through a level-0 slot, whose loop from pop to pop is 25 cycles, and misses the 0.5% pacing target when paced faster than that. No test runs two such flows in one class. The passes of one flow are at least 18 cycles apart, and a lone flow with packets shorter than 18 cycles' worth of its rate (1,024-byte packets above about 57 bytes per cycle) is passed once per 18 cycles (`make test`, test_lone_rate.test_short_packets, judged against that spacing).
+- The Restart room rule closes both ports while 24 restarts of listed flows wait in the pacer. Where every feedback event raises the rate of a flow listed far ahead, the unlink engine takes about nine restarts in ten cycles, and the ports then take fewer events than the 0.98 per cycle of the throughput target for that time (found by reasoning, not measured). test_throughput, whose ACKs raise rates under random flow numbers, keeps 0.997 events per cycle (`make test`).
 - The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23). Both were checked with the fix taken out on the tree before a SETUP or MODIFY took a flow in level 1 to level 0 at once, and not again since.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over about 250,000 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile, which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
