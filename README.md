@@ -198,7 +198,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - At full load with all flows in one class, level 0 runs about 870 of its 1,024 slots behind and about 5% of reinserts go through level 1, which cost no pops in the measured runs. If every slot were occupied the lag could saturate, and the time RAM's pop hold would then cost pops. Plain wakes of sleeping flows at one per cycle are served at one per cycle, so pops stay held for the length of such a burst.
 - After a restart (SETUP, MODIFY or an ACK that raised R) of a flow listed in level 1 or the overflow list, the flow's old entry stays in its list, stale, until a walk reaches it (at the latest at the old entry's time, or within a level-1 revolution of 2^20 cycles for the overflow list). Until then every time of the flow beyond level 0 is listed in level 0 at most one span ahead, and the pass made there finds the flow not yet eligible. In test_tx_pacer_modify.test_restart_then_far_spacing a flow with a spacing of 12,000 cycles and an old entry 40,000 cycles ahead made 36 such passes, each costing a pop, for its 4 packets. Such a parked flow passes at most once per 255 cycles, by the cursor's step of at most 4 slots per cycle (reasoned from the RTL, not measured). Only while the level-0 cursor of the class is 1,018 or more slots behind, where no delay fits, does the flow take its stale entry back, and it can then leave as late as the old entry's time. No test reaches that lag (test_throughput.test_throughput_one_class runs about 870 slots behind).
 - The pacer keeps three bits per flow for its level-1 entries and the restarts of cascaded flows in registers (49,152 in the full build, 3,072 in the layout build), each written from one-hot decodes of the two halves of the flow numbers and read through selects of the full flow number.
-- A restart waits in the unlink engine's queue behind the restarts queued before it, of any class. The queue holds up to 46 of them under the restart room, and where every pop goes to relisted flows the engine takes about nine restarts in ten cycles (test_tx_pacer_unlink.test_unlink_flood, 340 restarts at one per cycle popped 30 to 69 cycles after their wakes). A restart behind a long queue can therefore reach its flow later than the service bound of a class with few listed flows, because the bound does not count restarts of other classes. This was found by reasoning from the engine's rate in that unit case. No top-level run saw it: test_restart_flood, test_restart_mix and test_rate_churn check the bound on every decision and pass.
+- A restart waits in the unlink engine's queue behind the restarts queued before it, of any class. The queue holds up to 46 of them under the Restart room rule, and where every pop goes to relisted flows the engine takes about nine restarts in ten cycles (`make test`, test_tx_pacer_unlink.test_unlink_flood, 340 restarts at one per cycle popped 30 to 69 cycles after their wakes). A restart behind a long queue can therefore reach its flow later than the service bound of a class with few listed flows, because the bound does not count restarts of other classes. This was found by reasoning from the engine's rate in that unit case. No top-level run saw it: test_restart_flood, test_restart_mix and test_rate_churn check the bound on every decision and pass.
 - A cascaded flow that waits in the level-1 put-back buffer (level 0 of its class had no room for its old time) when its restart arrives goes back to level 1 and is offered due now by the next walk of its slot, up to about two level-1 slots (1,024 cycles) later, within the 2^21 cycles that Timing bounds gives where level 0 has no room. No test reaches it.
 - The near store holds one flow per class and takes a flow only while every ready-list stripe of its class holds at most two lists. A second fast flow of the same class, or a fast flow of a backlogged class, is relisted through a level-0 slot, whose loop from pop to pop is 25 cycles, and misses the 0.5% pacing target when paced faster than that. No test runs two such flows in one class. The passes of one flow are at least 18 cycles apart, and a lone flow with packets shorter than 18 cycles' worth of its rate (1,024-byte packets above about 57 bytes per cycle) is passed once per 18 cycles (`make test`, test_lone_rate.test_short_packets, judged against that spacing).
 - The Restart room rule closes both ports while 24 restarts of listed flows wait in the pacer. Where every feedback event raises the rate of a flow listed far ahead, the unlink engine takes about nine restarts in ten cycles, and the ports then take fewer events than the 0.98 per cycle of the throughput target for that time (found by reasoning, not measured). With the rule in place test_throughput keeps 0.997 events per cycle (`make test`).
