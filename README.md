@@ -188,7 +188,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 
 - test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The case fails the same way on the layout, full and narrow builds. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
 - Two parts of the port-rule repairs are caught by unit cases alone. With the RTO check's window floor of one MTU taken out of a copy of the RTL, test_timer_check.test_check_hybrid_window_below_mtu fails and every top-level case passes, and with a SETUP's skip of TX's generation taken out, test_ctx_store.test_setup_skips_tx_generation fails and every passing top-level case still passes. Every other repair of the port rules was taken out of a copy of the RTL alone, and its top-level cases failed on the layout, full and narrow builds (the grant scheduler's repairs for shortest-first and for a receive entry set up again could only be taken out together with the later grant repairs that touch the same lines).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 87.1 ps (130 failing end points, total -3.3 ns, `make synth`), worst on the grant pacer's deficit from its turn register (22 bits), then the context store's FB write reservations (-53.5 ps), the grant scheduler's bucket tail (-53.3 ps), the level-0 accumulator from the cursor (-31.2 ps) and the unlink engine's queue from its retire pointer (-27.3 ps). The layout build misses by 93.5 ps (73 failing end points, total -2.2 ns), on the same grant pacer path, the level-0 epoch and cursor (-83.8 and -45.1 ps) and the path from ingress's issue window into the delay estimator's sum (-56.9 ps). None of the grant pacer's RTL changed since its layout, which meets the clock, and such figures move by up to about 150 ps between synthesis runs of one RTL while the clock is missed, because the synthesis then relaxes other paths. These figures are taken before any buffering, with wires by fan-out alone. By the synthesis's estimate of the layout, the full build meets the clock with 91 ps to spare and the layout build with 62 ps. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum is not among the full build's failing end points in this run. No unit layout sees such paths, because each times its ports against a third of the cycle.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 87.1 ps (130 failing end points, total -3.3 ns, `make synth`), worst on the grant pacer's deficit from its turn register (22 bits), then the context store's FB write reservations (-53.5 ps), the grant scheduler's bucket tail (-53.3 ps), the level-0 accumulator from the cursor (-31.2 ps) and the unlink engine's queue from its retire pointer (-27.3 ps). The layout build misses by 93.5 ps (73 failing end points, total -2.2 ns, `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`), on the same grant pacer path, the level-0 epoch and cursor (-83.8 and -45.1 ps) and the path from ingress's issue window into the delay estimator's sum (-56.9 ps). None of the grant pacer's RTL changed since its layout, which meets the clock, and such figures move by up to about 150 ps between synthesis runs of one RTL while the clock is missed, because the synthesis then relaxes other paths. These figures are taken before any buffering, with wires by fan-out alone. By the synthesis's estimate of the layout, the full build meets the clock with 91 ps to spare and the layout build with 62 ps. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum is not among the full build's failing end points in this run. No unit layout sees such paths, because each times its ports against a third of the cycle.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
