@@ -109,6 +109,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Restarts of 340 flows listed far ahead in level 0, offered at one per cycle while every pop goes to the relisted flows | none lost, taken in 385 cycles, every flow popped 30 to 69 cycles after its wake | none lost | `make test`, test_tx_pacer_unlink.test_unlink_flood |
 | Raising ACKs at one per cycle for 306 flows listed in level 0 (300 in one class, 6 in a class with QUANTUM 15 x MTU), alone, with MODIFY raises between them, and in two sweeps | 0 of 306 flows at the old time; the small class's worst 73 cycles after due against a service bound of 105, 93 against 122 with the MODIFYs, on the layout, full and narrow builds | the service bound | `make test`, test_restart_flood |
 | Raises by ACK or MODIFY from 16 cycles before to 16 after the cascade start of the flow's level-1 slot (24 flows, 16 rounds) and at the walk of the overflow list | 0 of 384 ACK raises and 0 of 144 MODIFY raises lost, worst 36 and 27 cycles after due against bounds of 175 and 127, on the layout, full and narrow builds | the service bound | `make test`, test_cascade_raise |
+| Random raises by MODIFY and ACK of flows listed in level 0, level 1 and the overflow list, under a crowd of 300 flows raised at one ACK per cycle and near cascade starts, 3% stalls | none lost, every raised flow's next decision inside its bound (worst 119 cycles inside it, layout build), no decision before its eligible time | the service bound | `make test`, test_restart_mix |
 | Rate of a lone flow over 1,000 packets of 4,096 bytes, at RATE_MAX (18.45 cycles per packet) and at one packet per 19 to 40 cycles | 18.450 cycles per packet at RATE_MAX, 19.000 at 19, within 0.02% at every other rate, on the layout, full and narrow builds | 0.5% | `make test`, test_lone_rate |
 | Loop of one flow from pop to its next pop when its next time has come | 18 cycles | | `make test`, test_tx_pacer.test_lone_loop |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
