@@ -766,9 +766,13 @@ module rcc_wheel_l0
         place_data[b].prev_valid = 1'b0;
       end
 
-      // A near flow's place takes a port whose write stage is idle.
+      // A near flow's place takes a port whose write stage is idle. That
+      // stage still holds the operation of its last access, so the relink
+      // flag is cleared, which would otherwise send the write to the
+      // predecessor store alone.
       if (near_port_q[b]) begin
         place_valid[b] = 1'b1;
+        place_relink[b] = 1'b0;
         place_flow[b] = near_place_flow_q;
         place_data[b].placed = 1'b0;
         place_data[b].prev_valid = 1'b0;
