@@ -84,21 +84,21 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 
 | Figure | Measured | Target | Run |
 |---|---|---|---|
-| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9981 | 0.98 | `make test`, test_throughput.test_throughput |
+| Transmit decisions per cycle, 16,384 active flows over 8 classes, 100,000 cycles, 25% back-to-back repeats, 5% backpressure, RTO checks acting | 0.9964 | 0.98 | `make test`, test_throughput.test_throughput |
 | Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput |
-| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9969 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
-| Feedback events per cycle, same run | 0.9964 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Transmit decisions per cycle, the same load with all 16,384 flows in one class | 0.9963 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
+| Feedback events per cycle, same run | 0.9973 | 0.98 | `make test`, test_throughput.test_throughput_one_class |
 | Worst feedback latency, transfer to FB write (FB_LAT_MAX), 8-class run with 512 sender-mode flows receiving marks | 14 cycles | 16 cycles | `make test`, test_throughput.test_throughput |
-| Worst wait of a due flow against its service bound, same run | 51,745 against 80,984 cycles | within the bound | `make test`, test_throughput.test_throughput |
+| Worst wait of a due flow against its service bound, same run | 38,335 against 80,416 cycles | within the bound | `make test`, test_throughput.test_throughput |
 | Feedback latency at light load, 24 marks | 12 cycles | 16 cycles | `make test`, test_sender.test_feedback_latency |
 | Worst feedback latency, runs of 48 distinct flows of one bank | 12 cycles | 16 cycles | `make test`, test_bank_runs.test_bank_run_long |
 | Worst feedback latency, RTS and RX_PROG on every cycle for 20,000 cycles with the grant scheduler's promotions and releases and feedback beats between them | 14 cycles | 16 cycles | `make test`, test_receive_load.test_receive_load_latency |
 | Same, a burst of PROBE_ACKs between runs of back-to-back ACKs | 13 cycles | 16 cycles | `make test`, test_receive_load.test_probe_ack_burst_latency |
 | Decisions before their eligible time | 0 | 0 | `make test`, every top-level test |
-| Worst rate error of 64 paced flows over 1,000 packets, one flow per slot | 0.009% | 0.5% | `make test`, test_throughput.test_pacing |
-| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.063% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
-| Same, 64 flows of one context bank with their ACKs | 0.086% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
-| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.262% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
+| Worst rate error of 64 paced flows over 1,000 packets, one flow per slot | 0.010% | 0.5% | `make test`, test_throughput.test_pacing |
+| Same, with 64 flows eligible in one cycle, 5% backpressure | 0.055% | 0.5% | `make test`, test_pacing_slot.test_crowded_slot |
+| Same, 64 flows of one context bank with their ACKs | 0.140% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank |
+| Same, while duplicate GRANTs fill every free feedback cycle of that bank | 0.266% | 0.5% | `make test`, test_pacing_bank.test_crowded_slot_one_bank_flood |
 | Second packet after a spacing longer than the level-1 span (1,047,081 to 1,114,118 cycles, the lowest rate through the overflow list) | 6 cycles after its eligible time | not before it | `make test`, test_pacer_rules.test_far_times |
 | First pass after a SETUP over a listed entry, level 1 (399,543 cycles ahead) and overflow list (2^28 ahead) | 52 and 52 cycles after the CMD_OP write | the service bound from 16 cycles after the CMD_OP write (2^21 cycles where level 0 of the class has no room) | `make test`, test_pacer_rules.test_far_times |
 | Next packet after a MODIFY to one packet per 100 cycles, 300 cycles after the first packet, from one per 6,000, 12,000 and 20,000 cycles (level 1) and from beyond the level-1 span (overflow list; on the narrow build, whose spacing clamp of 2^18 cycles lies inside the level-1 span, from level 1 at that clamp) | 11 cycles after it was due, against service bounds of 67 to 84 cycles, on the layout, full and narrow builds | the service bound | `make test`, test_pacer_modify.test_modify_level1, test_modify_other_levels |
@@ -107,10 +107,10 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Random raises and cuts by MODIFY and ACK under load (164 flows, six classes, 3% stalls) | 26 MODIFY and 1,317 ACK raises checked on the layout build, worst 40 and 47 cycles after due against bounds of 146 and 144, no decision before its eligible time, rate error of the unchanged fast flows 0.011% | the service bound, 0.5% | `make test`, test_rate_churn.test_rate_churn |
 | Restarts of 192 flows listed far ahead in level 0, one per cycle | every flow popped 30 to 54 cycles after its wake | within the service bound | `make test`, test_tx_pacer_unlink.test_unlink_stream |
 | Restarts of 340 flows listed far ahead in level 0, offered at one per cycle while every pop goes to the relisted flows | none lost, taken in 385 cycles, every flow popped 30 to 69 cycles after its wake | none lost | `make test`, test_tx_pacer_unlink.test_unlink_flood |
-| Raising ACKs at one per cycle for 306 flows listed in level 0 (300 in one class, 6 in a class with QUANTUM 15 x MTU), alone, with MODIFY raises between them, and in two sweeps | 0 of 306 flows at the old time; the small class's worst 73 cycles after due against a service bound of 105, 93 against 122 with the MODIFYs, on the layout, full and narrow builds | the service bound | `make test`, test_restart_flood |
-| Raises by ACK or MODIFY from 16 cycles before to 16 after the cascade start of the flow's level-1 slot (24 flows, 16 rounds) and at the walk of the overflow list | 0 of 384 ACK raises and 0 of 144 MODIFY raises lost, worst 36 and 27 cycles after due against bounds of 175 and 127, on the layout, full and narrow builds | the service bound | `make test`, test_cascade_raise |
-| Random raises by MODIFY and ACK of flows listed in level 0, level 1 and the overflow list, under a crowd of 300 flows raised at one ACK per cycle and near cascade starts, 3% stalls | none lost, every raised flow's next decision inside its bound (worst 119 cycles inside it, layout build), no decision before its eligible time | the service bound | `make test`, test_restart_mix |
-| Rate of a lone flow over 1,000 packets of 4,096 bytes, at RATE_MAX (18.45 cycles per packet) and at one packet per 19 to 40 cycles | 18.450 cycles per packet at RATE_MAX, 19.000 at 19, within 0.02% at every other rate, on the layout, full and narrow builds | 0.5% | `make test`, test_lone_rate |
+| Raising ACKs at one per cycle for 306 flows listed in level 0 (300 in one class, 6 in a class with QUANTUM 15 x MTU), alone, with MODIFY raises between them, and in two sweeps | 0 of 306 flows at the old time; the small class's worst 63 cycles after due against a service bound of 105 (82 in the two sweeps), 78 against 122 with the MODIFYs, on the layout, full and narrow builds | the service bound | `make test`, test_restart_flood |
+| Raises by ACK or MODIFY from 16 cycles before to 16 after the cascade start of the flow's level-1 slot (24 flows, 16 rounds) and at the walk of the overflow list | 0 of 384 ACK raises, 0 of 144 MODIFY raises and 0 of 64 raises at the overflow walk lost, worst 36, 30 and 20 cycles after due against bounds of 175, 127 and 95, on the layout, full and narrow builds | the service bound | `make test`, test_cascade_raise |
+| Random raises by MODIFY and ACK of flows listed in level 0, level 1 and the overflow list, under a crowd of 300 flows raised at one ACK per cycle and near cascade starts, 3% stalls | none lost, every raised flow's next decision inside its bound (worst 119 cycles inside it), on the layout, full and narrow builds, no decision before its eligible time | the service bound | `make test`, test_restart_mix |
+| Rate of a lone flow over 1,000 packets of 4,096 bytes, at RATE_MAX (18.45 cycles per packet) and at one packet per 19 to 40 cycles | 18.450 cycles per packet at RATE_MAX, 19.000 at 19, within 0.01% at every other rate, on the layout, full and narrow builds | 0.5% | `make test`, test_lone_rate |
 | Loop of one flow from pop to its next pop when its next time has come | 18 cycles | | `make test`, test_tx_pacer.test_lone_loop |
 | Restart after a hold longer than MAX_LAG, and catch-up within it | every flow restarts once with no burst, or catches up by the rule, READ matching the model | the maximum-lag rule | `make test`, test_pacer_rules.test_lag_restart_tready, test_lag_restart_credit, test_lag_boundary |
 | Time-base writes (steps of 7 to 300 cycles and of 37 to 1,500 level-1 slots, forward and back, alone and in runs) over torn-down flows listed in level 0, level 1 and the overflow list, set up again during the sweep | every first pass within its bound, every posted packet sent, READ and counters matching the model | the rules of a time-base write | `make test`, test_time_base.test_small_steps, test_large_steps |
