@@ -117,12 +117,12 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Register writes under traffic (MTU, QUANTUM, MAX_LAG, HYSTERESIS, the rate-rule class registers, BDP, GRANT_INTERVAL, DOWNLINK_RATE, DOWNLINK_BURST), each judged against the cycle that the specification gives | every decision, grant and counter as the model gives | the rules of Writes under traffic | `make test`, test_register_load |
 | Reciprocal worst relative error | 2^-16.98 over 128,316 rates | 2^-16 | `make test`, test_rate_unit |
 | Share of the deep path (3x depth) under spray at the top, feedback events 1,500 to 2,000 | 0.00% (441 decisions), first 100-decision window below 5% at event 93 | below 5% within 2,000 events | `make test`, test_paths.test_path_balance |
-| Latest RTO check after its time, 512 flows timing out together, measured to the decision that shows it | 6,724 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
-| Same 512 flows with a feedback beat on every cycle | 265,951 cycles (the same on the tree before this round's timing changes) | 270,080 (8,192 + 256 x 1,023) | `make test`, test_timeout.test_incast_timeouts_loaded |
+| Latest RTO check after its time, 512 flows timing out together, measured to the decision that shows it | 6,734 cycles | 8,192 cycles | `make test`, test_timeout.test_incast_timeouts |
+| Same 512 flows with a feedback beat on every cycle | 266,012 cycles | 270,080 (8,192 + 256 x 1,023) | `make test`, test_timeout.test_incast_timeouts_loaded |
 | RTO backoff, RTO_MIN 2,000 and RTO_MAX 16,000 | 4,000, 8,000, 16,000, 16,000, 16,000 | doubling up to RTO_MAX | `make test`, test_timeout.test_rto_backoff |
 | Receive-side grant rate in an incast of 300 senders | 222.01 bytes per cycle against DOWNLINK_RATE 222.00 | link rate | `make test`, test_grant.test_incast_many_senders |
 | Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 217.15 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
-| Grant rate with grants looped back to the senders of the same engine | 132.57 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
+| Grant rate with grants looped back to the senders of the same engine | 132.83 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
 | Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -87.1 ps, 130 failing end points, total -3.3 ns, worst on the grant pacer's deficit (see Known issues); by the synthesis's layout estimate +91 ps | 0 | `make synth` |
 | Full build size | 1,498,216 cells, 279,250 registers, 418 macros, 1,380,399 um2 | | `make synth` |
