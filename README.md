@@ -128,7 +128,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Full build size | 1,498,216 cells, 279,250 registers, 418 macros, 1,380,399 um2 | | `make synth` |
 | Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -93.5 ps, 73 failing end points, total -2.2 ns, worst on the grant pacer's deficit; by the synthesis's layout estimate +62 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
 | Layout build size | 1,203,096 cells, 258,359 registers, 122 macros, 322,316 um2 | | same run |
-| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the transmit pacer with 2.2 ps and the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
+| Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed on this tree, with every control output known in all 4,470 cycles after reset (11,024 ns of simulated time in 53 minutes of simulation beside other runs) | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
@@ -151,7 +151,7 @@ Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on t
 | rcc_grant_sched | 154,429 | 12 | +172.3 | +38.7 | +665.0 | +111.2 | +448.4 | +11.0 | +1025.8 | +89.0 | proved |
 | rcc_timer | 174,181 | 0 | +116.1 | +44.5 | +635.6 | +179.7 | +437.1 | +8.7 | +995.7 | +134.1 | proved |
 | rcc_ctx_store | 332,254 | 48 | +5.5 | +40.6 | +98.0 | +218.8 | +350.2 | +6.1 | +771.5 | +104.4 | proved |
-| rcc_tx_pacer | 573,372 | 52 | +2.2 | +43.0 | +64.2 | +400.7 | +384.7 | +9.4 | +758.5 | +212.1 | proved |
+| rcc_tx_pacer | 580,449 | 52 | +31.4 | +30.7 | +195.6 | +273.3 | +369.2 | +8.2 | +807.8 | +162.1 | proved |
 
 ### Synthesis by unit
 
