@@ -1336,7 +1336,8 @@ passes after it in ``make test``, and most also have a unit test. PT13 was
 found in the constraints, and the layout sign-off of ``make pnr`` covers it.
 PT14 and PT15 extend PT11 to level 0 and to a rate raised by an ACK, and
 PT16 and PT17 cover restarts that meet a full unlink queue or the cascade
-of their flow. PT19 was found by reading the unlink engine.
+of their flow. PT19 was found by reading the unlink engine, and PT20 by the gate-level
+run.
 
 .. list-table::
    :header-rows: 1
@@ -1560,6 +1561,17 @@ of their flow. PT19 was found by reading the unlink engine.
        only that.
      - test_tx_pacer_unlink.test_unlink_successor_time, which passes on the
        RTL before the fix too, because it does not reach the window.
+   * - PT20
+     - The near store's place write took an idle bank port but kept the
+       relink flag that the port's write stage formed from its last access,
+       so after a removal it could reach the predecessor store alone and
+       leave the flow's earlier slot record. In the gate-level run the flag
+       was unknown, which reached m_axis_tx_tvalid 1,947 cycles into
+       test_grant_cut. The RTL run hid it.
+     - high
+     - The near place write clears the relink flag.
+     - ``make gatesim`` (failed before the fix), test_tx_pacer,
+       test_ready_hazard, test_tx_pacer_unlink.
    * - PT13
      - The constraints cut every path from rst_n, so recovery and removal
        into the registers with an asynchronous reset were never timed.

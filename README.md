@@ -203,6 +203,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - A cascaded flow that waits in the level-1 put-back buffer (level 0 of its class had no room for its old time) when its restart arrives goes back to level 1 and is offered due now by the next walk of its slot, up to about two level-1 slots (1,024 cycles) later, within the 2^21 cycles that Timing bounds gives where level 0 has no room. No test reaches it.
 - The near store holds one flow per class and takes a flow only while every ready-list stripe of its class holds at most two lists. A second fast flow of the same class, or a fast flow of a backlogged class, is relisted through a level-0 slot, whose loop from pop to pop is 25 cycles, and misses the 0.5% pacing target when paced faster than that. No test runs two such flows in one class. The passes of one flow are at least 18 cycles apart, and a lone flow with packets shorter than 18 cycles' worth of its rate (1,024-byte packets above about 57 bytes per cycle) is passed once per 18 cycles (`make test`, test_lone_rate.test_short_packets, judged against that spacing).
 - The Restart room rule closes both ports while 24 restarts of listed flows wait in the pacer. Where every feedback event raises the rate of a flow listed far ahead, the unlink engine takes about nine restarts in ten cycles, and the ports then take fewer events than the 0.98 per cycle of the throughput target for that time (found by reasoning, not measured). With the rule in place test_throughput keeps 0.997 events per cycle (`make test`).
+- In the gate-level run some registers of level 0 stay unknown while their entries are idle (the unlink queue's fence flags of entries never used, the executors' slot-entry source while a write stage is idle, and the slot time, insert time and class of a near flow's place, which is written as not placed). Each is used only under a valid or placed flag that is known, and every control output stays known. Found in that run's register trace, not by a test of its own.
 - The restart rule for a SETUP over a flow listed in level 1 (design review RL23) is caught by the pacer unit case test_tx_pacer_hazard.test_restart_in_walk, which fails without the fix. The top-level case test_pacer_rules.test_setup_during_cascade fails on this tree with the fix taken out, but it passed without the fix before the level-0 insert stage was added, because the walk then left the bank before the restart's store issued, so at the top the catch rests on the pipeline's timing (design review RL23). Both were checked with the fix taken out on the tree before a SETUP or MODIFY took a flow in level 1 to level 0 at once, and not again since.
 - The top-level time-base test does not catch the level-1 sweep fault of design review RL22: with that fix taken out of a copy of the RTL it still passed, because the ports do not show when the sweep reaches a slot. The pacer unit tests catch it. The specification lets TIME be written only while no flow is set up, so the test writes it over torn-down flows whose entries are still listed.
 - Under full stream load checks are taken one per 256 cycles, so a burst of n timeouts takes up to 256 n cycles more to act. The resends of 512 flows timed out together under a feedback beat on every cycle spread over about 250,000 cycles. This is within the rule of 8,192 cycles plus 256 for every check of another flow taken meanwhile, which test_timeout.test_incast_timeouts_loaded judges. Pending checks are not taken by age, so a check can wait behind checks that came due after it.
