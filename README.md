@@ -67,7 +67,7 @@ The test command is `make -j8 test` (any job count works). Long test modules run
 - `make coverage` runs the test modules again under Verilator with line and branch coverage. It fails when a file or the total is below 90% of its lines or branches, a module did not run, or a cover point of dv/test_plan.rst was missed (a point whose test is a listed known issue is reported, not failed). Assertion sections and elaboration-only constant functions are left out, as dv/test_plan.rst says.
 - `make mutants` runs the mutant table's rows for the units whose tests pass.
 
-On a clean clone with 8 cores and an empty HOME, the whole CI run (.ci/run) on this tree's RTL and tests took about 140 minutes beside two unit layouts and the gate-level run: lint, elab, every proof, the mutant table (28 killed, row 13 proved equivalent, row 18 waived), make test with 372 passed and the two listed known issues failing on each of their three builds, and coverage (99.4% of lines, 98.3% of branches, 19 of 19 cover points).
+On a clean clone with 8 cores and an empty HOME, the whole CI run (.ci/run) took 130 minutes beside two unit layouts, two synthesis runs and the gate-level run, on the tree before two last changes: the near place write's relink flag (design review PT20) and two list edits of the testbench (dv/coverage_public.vlt and dv/known_issues.txt). It ran lint, elab, every proof (26 tasks), the mutant table (28 killed, row 13 proved equivalent, row 18 waived), make test with 425 passed and the one listed known issue failing on each of its three builds (the random raise cases then still listed passed on all three), and coverage (99.5% of lines, 98.5% of branches, 24 of 24 cover points). Coverage failed on one case, test_tx_pacer_hazard.test_restart_after_walk_read, which reads level-1 signals that the coverage build did not make visible. dv/coverage_public.vlt now lists them, and that case then passed under coverage. After the relink fix, make lint, test_tx_pacer, test_ready_hazard, test_tx_pacer_unlink, test_pull and the gate-level run were run again, and the rest of the suite was not.
 
 Outside CI:
 - `make model` runs the two Murphi models (the rumur package must be installed).
@@ -134,8 +134,8 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
-| Line and branch coverage of rtl/ | 99.4% of lines and 98.2% of branches, 19 of 19 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_tx_pacer_time.sv at 92.8%). test_generation.test_setup_skips_tx_generation, a listed known issue, failed under coverage as in `make test` | 90%, every cover point | `make coverage` |
-| Mutant table (30 rows of deliberate test bugs) | 27 killed, 1 proved equivalent (row 13), 1 waived (row 18) in CI, and row 30 killed when run alone after its text was moved to the reformatted line | every row killed or proved, at most two waived | `make mutants` |
+| Line and branch coverage of rtl/ | 99.5% of lines and 98.5% of branches, 24 of 24 cover points, every file at 90% or more (lowest lines rcc_tx_pkg.sv at 91.7%, lowest branches rcc_grant_merge.sv at 92.3%), in the CI run described under Running | 90%, every cover point | `make coverage` |
+| Mutant table (30 rows of deliberate test bugs) | 28 killed, 1 proved equivalent (row 13), 1 waived (row 18) | every row killed or proved, at most two waived | `make mutants` |
 
 ### Layout by unit
 
@@ -225,5 +225,5 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - `make gatesim` ran on the tree before this round's timing changes (the restructured pop choice, link writes, rate stage, write buffer drains, bucket operations, credit steps and counter add), not on this tree. Each of those changes was made to keep every register value and output in every cycle. The netlist of the tree before was proved equal to the RTL after for the registers, the transmit arbiter and the pacer's pop choice, whose register sets did not change. The rate stage and the grant scheduler's buckets were compared with their earlier RTL by k-induction proofs outside the repository. The context store's write-buffer and read-port changes rest on the unit and top-level tests, the write-buffer proof and the banks' assertions, which check every read and RAM write against shadow tables, because the proof of the earlier netlist against them ended undecided. In the pacer, the link-write entry decode and the join grant were proved equal to the earlier netlist, and the registered write match and the one-hot stripe fronts rest on the tests and on assertions that tie each to the term it replaces.
 - The 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use the service bound. Which figure the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
-- On a clean clone with 8 cores, CI takes 48 to 79 minutes, above the half hour that it aims at, mostly in the two long throughput runs and their coverage runs (see Running).
+- CI took 130 minutes on a clean clone with 8 cores beside other runs, above the 100 minutes it must stay under and far above the half hour that it aims at. Earlier quiet runs took 48 to 79 minutes, and this round added four top-level test modules on three builds each (test_restart_flood, test_cascade_raise, test_lone_rate, test_restart_mix). The time of a quiet run on this tree was not measured.
 - On the layout and narrow builds test_arbiter_corners.test_unreachable_passes asks for a lower share than on the full build. The resends of its 16 fixed flows in class 7, whose RTO checks act on other cycles there, fall into the window that measures the busy classes alone (256 class 7 decisions in its 1,000 cycles), so that window gives 0.719 decisions per cycle instead of 0.960, and the case asks for 0.485 rather than 0.648 while class 0 retries (`make test`, test_arbiter_corners). With the refund of passes without a data decision put back in a copy of the RTL, the busy classes made 0.358 decisions per cycle on the layout and narrow builds and 0.356 on the full build, so the case still fails there.
