@@ -1724,10 +1724,10 @@ engine's place snoop rest on assertions and the tests.
        cursor wraps on the carry of its add, and the level-1 insert issue,
        fence and walk counts and the time queues' crowded flag are picked
        from sums on registers.
-     - ``make synth`` (-87.1 ps; of these paths the unlink engine's queue
-       from its retire pointer still fails by 27.3 ps and the level-0
-       accumulator from the cursor by 31.2 ps, and in the layout build the
-       level-0 epoch and cursor by 83.8 and 45.1 ps), ``make synth
+     - ``make synth`` (-130.2 ps; of these paths the unlink engine's queue
+       from its retire pointer still fails by 130.2 ps and its launch
+       register by 105.6 ps, and in the layout build the level-0 epoch,
+       accumulator and cursor by 103.5 to 82.0 ps), ``make synth
        SYNTH_TOP=rcc_tx_pacer``, ``make pnr PNR_UNITS=rcc_tx_pacer``,
        test_tx_pacer, test_ready_hazard, test_tx_pacer_unlink,
        test_restart_flood.

@@ -124,10 +124,10 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Grant rate with DOWNLINK_BURST 8,192 below an MTU of 9,216, six senders in two classes | 217.15 bytes per cycle, every sender granted, burst at most 9,216 bytes | every sender granted, at most the link rate | `make test`, test_grant.test_bucket_below_mtu |
 | Grant rate with grants looped back to the senders of the same engine | 132.83 bytes per cycle against DOWNLINK_RATE 160 | at most the link rate | `make test`, test_loopback.test_grant_loopback |
 | 64-bit counters taken past 2^32 and 2^64 by real increments after a deposit near the wrap, read latched | every read matches the model, 16 reads across a carry, one of them a low read while the carry was owed, and 2 crossings | the counter read rule | `make test`, test_csr.test_counter_wrap |
-| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -87.1 ps, 130 failing end points, total -3.3 ns, worst on the grant pacer's deficit (see Known issues); by the synthesis's layout estimate +91 ps | 0 | `make synth` |
-| Full build size | 1,498,216 cells, 279,250 registers, 418 macros, 1,380,399 um2 | | `make synth` |
-| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -93.5 ps, 73 failing end points, total -2.2 ns, worst on the grant pacer's deficit; by the synthesis's layout estimate +62 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
-| Layout build size | 1,203,096 cells, 258,359 registers, 122 macros, 322,316 um2 | | same run |
+| Worst slack at the ASAP7 slow corner, full build, 450 MHz, ideal clocks | -130.2 ps, 479 failing end points, total -20.7 ns, worst on the unlink engine's queue from its retire pointer (see Known issues); by the synthesis's layout estimate +71 ps | 0 | `make synth` |
+| Full build size | 1,503,906 cells, 279,250 registers, 418 macros, 1,380,683 um2 | | `make synth` |
+| Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -106.4 ps, 591 failing end points, total -23.1 ns, worst on the pacer's near-wake delay and level-0 epoch and accumulator; by the synthesis's layout estimate +24 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
+| Layout build size | 1,205,963 cells, 258,359 registers, 122 macros, 322,178 um2 | | same run |
 | Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed on this tree, with every control output known in all 4,470 cycles after reset (11,024 ns of simulated time in 53 minutes of simulation beside other runs) | pass | `make gatesim` |
@@ -155,33 +155,35 @@ Each unit of the layout build laid out alone by `make pnr PNR_UNITS=<unit>` on t
 
 ### Synthesis by unit
 
-Cells, registers and memory macros of each unit in the full build's synthesis (`make synth`) and the layout build's (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) of this tree, and the failing end points of the full build by register.
+Cells, registers and memory macros of each unit in the full build's synthesis (`make synth`) and the layout build's (`make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`) of this tree, and the worst end points of the full build by register.
 
 | Unit | Full build cells | Registers | Macros | Layout build cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| rcc_csr | 71,880 | 19,383 | 0 | 75,084 | 19,383 | 0 |
-| rcc_ingress | 14,688 | 3,938 | 0 | 13,636 | 3,850 | 0 |
-| rcc_ctx_store | 206,638 | 38,920 | 192 | 191,873 | 38,816 | 48 |
-| rcc_tx_pacer | 807,215 | 137,843 | 88 | 503,492 | 102,383 | 52 |
-| rcc_tx_arbiter | 57,542 | 15,549 | 0 | 56,151 | 15,273 | 0 |
-| rcc_grant_sched | 146,083 | 29,482 | 40 | 131,720 | 26,978 | 12 |
-| rcc_grant_pacer | 32,764 | 3,562 | 0 | 32,262 | 3,534 | 0 |
-| rcc_path_sel | 84,820 | 16,929 | 82 | 36,532 | 9,292 | 10 |
-| rcc_timer | 76,309 | 13,644 | 16 | 162,067 | 38,850 | 0 |
+| rcc_csr | 71,492 | 19,383 | 0 | 74,800 | 19,383 | 0 |
+| rcc_ingress | 14,570 | 3,938 | 0 | 14,205 | 3,850 | 0 |
+| rcc_ctx_store | 209,140 | 38,920 | 192 | 191,547 | 38,816 | 48 |
+| rcc_tx_pacer | 808,844 | 137,843 | 88 | 507,084 | 102,383 | 52 |
+| rcc_tx_arbiter | 57,475 | 15,549 | 0 | 56,023 | 15,273 | 0 |
+| rcc_grant_sched | 146,151 | 29,482 | 40 | 131,261 | 26,978 | 12 |
+| rcc_grant_pacer | 32,888 | 3,562 | 0 | 32,191 | 3,534 | 0 |
+| rcc_path_sel | 86,947 | 16,929 | 82 | 36,571 | 9,292 | 10 |
+| rcc_timer | 76,133 | 13,644 | 16 | 162,028 | 38,850 | 0 |
 
 The layout build's timer is larger because its tables fall below the size that the RAM wrapper maps to macros, so they are built in flops.
 
-| Failing end points of the full build (register, failing bits) | Slack | Start |
+| Worst end points of the full build (register, failing bits) | Slack | Start |
 |---|---|---|
-| grant pacer deficit (22) | -87.1 ps | grant pacer turn |
-| context store FB write reservations (22) | -53.5 ps | context store port flow |
-| grant scheduler bucket tail (12) | -53.3 ps | demand table stage-3 entry |
-| level-0 accumulator (29) | -31.2 ps | level-0 cursor |
-| grant pacer tokens (2) | -29.3 ps | grant pacer stage-4 slot |
-| unlink engine queue dependences (16) | -27.3 ps | unlink engine retire pointer |
-| unlink engine queue requests (23) | -26.5 ps | unlink engine retire pointer |
-| register read data (3) | -17.5 ps | register read address |
-| grant pacer stage-3 valid (1) | -13.5 ps | grant pacer turn |
+| unlink engine queue requests (322) | -130.2 ps | unlink engine retire pointer |
+| unlink engine queue settle counts (26) | -129.5 ps | unlink engine retire pointer |
+| unlink engine launch register (2) | -105.6 ps | predecessor store bank stage |
+| register block counter read hold (32) | -105.6 ps | register read address |
+| grant pacer tokens (3) | -98.2 ps | grant pacer stage-4 slot |
+| unlink engine queue dependences (33) | -91.5 ps | unlink engine retire pointer |
+| grant pacer stage-3 valid (1) | -88.0 ps | grant pacer turn |
+| arbiter eligibility (2) | -69.9 ps | arbiter credit space |
+| unlink engine queue live flags (1) | -65.8 ps | unlink engine retire pointer |
+| grant pacer deficit (22) | -63.8 ps | grant pacer turn |
+| level-1 walk head fit (2) | -61.6 ps | pacer time base |
 
 ## Known issues
 
@@ -189,7 +191,7 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 
 - test_generation.test_setup_skips_tx_generation fails. It sets a flow up 256 times with no pass in between, which it arranged by listing the flow far ahead in level 1, and checks that no SETUP takes the generation of the flow's TX word. Since a SETUP lists such a flow again at once (design review PT11), passes run between the setups, TX follows each generation, and the generations that the case expects no longer hold, so the top level no longer reaches the case. The case fails the same way on the layout, full and narrow builds. The SETUP rule itself is checked by the context store unit case test_ctx_store.test_setup_skips_tx_generation, which fails without it (`make test`, test_generation).
 - Two parts of the port-rule repairs are caught by unit cases alone. With the RTO check's window floor of one MTU taken out of a copy of the RTL, test_timer_check.test_check_hybrid_window_below_mtu fails and every top-level case passes, and with a SETUP's skip of TX's generation taken out, test_ctx_store.test_setup_skips_tx_generation fails and every passing top-level case still passes. Every other repair of the port rules was taken out of a copy of the RTL alone, and its top-level cases failed on the layout, full and narrow builds (the grant scheduler's repairs for shortest-first and for a receive entry set up again could only be taken out together with the later grant repairs that touch the same lines).
-- Timing is not met on ideal clocks. The full build misses 450 MHz by 87.1 ps (130 failing end points, total -3.3 ns, `make synth`), worst on the grant pacer's deficit from its turn register (22 bits), then the context store's FB write reservations (-53.5 ps), the grant scheduler's bucket tail (-53.3 ps), the level-0 accumulator from the cursor (-31.2 ps) and the unlink engine's queue from its retire pointer (-27.3 ps). The layout build misses by 93.5 ps (73 failing end points, total -2.2 ns, `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`), on the same grant pacer path, the level-0 epoch and cursor (-83.8 and -45.1 ps) and the path from ingress's issue window into the delay estimator's sum (-56.9 ps). None of the grant pacer's RTL changed since its layout, which meets the clock, and such figures move by up to about 150 ps between synthesis runs of one RTL while the clock is missed, because the synthesis then relaxes other paths. These figures are taken before any buffering, with wires by fan-out alone. By the synthesis's estimate of the layout, the full build meets the clock with 91 ps to spare and the layout build with 62 ps. The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum is not among the full build's failing end points in this run. No unit layout sees such paths, because each times its ports against a third of the cycle.
+- Timing is not met on ideal clocks. The full build misses 450 MHz by 130.2 ps (479 failing end points, total -20.7 ns, `make synth`), worst on the unlink engine's queue entries from its retire pointer (the dependence clear of a retiring restart), then the register block's counter read hold and the grant pacer (worst end points under Synthesis by unit). The layout build misses by 106.4 ps (591 failing end points, total -23.1 ns, `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f`), on the pacer's near-wake delay, the level-0 epoch, accumulator and cursor (-103.5 to -82.0 ps) and the time queues' head op from the time base (-81.3 ps). An earlier synthesis of the same tree less the one-line near place-write fix gave -87.1 ps (130 failing end points) and -93.5 ps (73), with other paths worst, because such figures move by up to about 150 ps between runs while the clock is missed and the synthesis then relaxes other paths. These figures are taken before any buffering, with wires by fan-out alone. By the synthesis's estimate of the layout, the full build meets the clock with 71 ps to spare and the layout build with 24 ps, and the transmit pacer's layout meets it (Layout by unit). The path from the arbiter's pipeline read register through the context store's bank fold and ingress's bank hold into the delay estimator's sum is the latest path of that estimate in the full build. No unit layout sees such paths, because each times its ports against a third of the cycle.
 - The fakeram Liberty views are for the typical corner only, so macro timing is the same at the slow and fast corners.
 - The testbench starts the clock low with reset asserted in every run. With that start test_pacer_rules.test_time_write_listed used to fail its service bound, which was the testbench's own fault: its periodic starvation check compared a flow's last decision with the current cycle, so in the first cycles after a stretch of low tready it flagged flows whose decisions, made on time, still waited in the output queue. The check now judges a flow only up to the last cycle by which every pass shows at the port (from the stamps of the decisions seen, less the pipeline depth), so it acts at least 15 cycles later, and later still while decisions wait behind backpressure. The per-decision service check is unchanged. Cycles in which the testbench holds tready low while its monitor sleeps are not counted as stalls in the service bound, which would matter only if the output queue filled in such a stretch (found by reasoning, not seen).
 - The whole suite was run once from random initial values (`make test INIT=random`, seed 1, 1 h 52 min with two jobs) on the tree before the starvation-check fix and the timing changes of the path selector, transmit arbiter and grant units. 226 of its 227 cases passed, both throughput figures among them, and the one failure was test_pacer_rules.test_time_write_listed from the starvation check above. With the fix, the main run of test_pacer_rules and test_lag_boundary, test_registers, test_reset, test_smoke and test_wrap passed from random initial values (17 cases). Only seed 1 was run for the whole suite.
