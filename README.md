@@ -130,7 +130,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Layout build size | 1,205,963 cells, 258,359 registers, 122 macros, 322,178 um2 | | same run |
 | Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
 | Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
-| Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed on this tree, with every control output known in all 4,470 cycles after reset (11,024 ns of simulated time in 53 minutes of simulation beside other runs) | pass | `make gatesim` |
+| Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed on this tree, with every control output known in all 4,445 cycles after reset (10,974 ns of simulated time in 37 minutes of simulation beside other runs) | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
 | Proofs of the FIFOs, the skid buffer, the shared FB write buffer, the ingress issue window and the timer bank's queue | every task passes (26 tasks); the shared write buffer bounded to 8 cycles, the others unbounded (dv/formal/README.rst) | | `make formal` |
@@ -224,7 +224,6 @@ Tests that fail and stay in the suite are listed in dv/known_issues.txt, which `
 - Sequence-number wrap has no cover point. Every flow starts at offset 0, so no top-level run carries a flow across 2^32 bytes, and test_wrap.test_offsets_far_half checks the serial comparisons at offsets 2^30 to 2^32 away instead (dv/test_plan.rst).
 - No test fills the transmit pipeline's queue of 20 timer arms, so the rule that holds pops while it lacks room (design review TM3) is checked only by its assertion, which never meets a full queue.
 - After a data decision the scoreboard takes a flow that stays due as due from the later of its next eligible time and the cycle in which the decision is seen on m_axis_tx, because RTO checks, which the ports do not show, can credit it. Its service-bound check is then looser than the specification by up to the decision's delay from its pass to the port. It also cannot see when a flow was listed, so it adds the level-1 term of L whenever the next eligible time lies more than 960 cycles after the flow's last decision. A nearer time goes through level 1 too while its class's level-0 cursor lags by more than 60 slots (Timing bounds), and there the check is tighter than the specification by the 16 cycles of that term. Every run passed it.
-- `make gatesim` ran on the tree before this round's timing changes (the restructured pop choice, link writes, rate stage, write buffer drains, bucket operations, credit steps and counter add), not on this tree. Each of those changes was made to keep every register value and output in every cycle. The netlist of the tree before was proved equal to the RTL after for the registers, the transmit arbiter and the pacer's pop choice, whose register sets did not change. The rate stage and the grant scheduler's buckets were compared with their earlier RTL by k-induction proofs outside the repository. The context store's write-buffer and read-port changes rest on the unit and top-level tests, the write-buffer proof and the banks' assertions, which check every read and RAM write against shadow tables, because the proof of the earlier netlist against them ended undecided. In the pacer, the link-write entry decode and the join grant were proved equal to the earlier netlist, and the registered write match and the one-hot stripe fronts rest on the tests and on assertions that tie each to the term it replaces.
 - The 64 cycles that Timing bounds gives from an event's transfer to the decision do not match the service bound's T0 + L, where T0 is 16 cycles after the transfer. The tests use the service bound. Which figure the design holds was not settled.
 - Mutant row 18 (cross-class promotion order, which the specification does not fix) is waived.
 - CI took 130 minutes on a clean clone with 8 cores beside other runs, above the 100 minutes it must stay under and far above the half hour that it aims at. Earlier quiet runs took 48 to 79 minutes, and this round added four top-level test modules on three builds each (test_restart_flood, test_cascade_raise, test_lone_rate, test_restart_mix). The time of a quiet run on this tree was not measured.
