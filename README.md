@@ -129,7 +129,7 @@ Figures come from the runs named beside them, on this tree unless stated. Target
 | Worst slack, layout build (1,024 flows, 256 destinations), same corner and clock | -106.4 ps, 591 failing end points, total -23.1 ns, worst on the pacer's near-wake delay and level-0 epoch and accumulator; by the synthesis's layout estimate +24 ps | 0 | `make synth SYNTH_TOP=rcc_top_layout SYNTH_F=rtl/rcc_layout.f` |
 | Layout build size | 1,205,963 cells, 258,359 registers, 122 macros, 322,178 um2 | | same run |
 | Layout of each unit of the layout build at 450 MHz, setup, hold, recovery and removal at the slow (WC) and fast (BC) corners after extraction, routing, DRC and the proof of the routed netlist | every unit passes, the context store with 5.5 ps of setup slack at WC. Figures by unit under Layout by unit | no negative slack, no violation, proved | `make pnr PNR_UNITS=<unit>` |
-| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on the tree before this round's timing changes, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run again | every unit proved | `make eqcheck` |
+| Equivalence of each unit's synthesized netlist with its RTL, and of the layout top's own logic | on an earlier tree, before the level-0 unlink engine, every unit and the top's own logic proved (context store 720 s, transmit pacer 1,369 s, each other unit under 70 s). On this tree the routed netlist of every changed unit was proved in its layout, and `make eqcheck` was not run | every unit proved | `make eqcheck` |
 | Gate-level run of the layout netlist from unknown state | test_gates.test_reset_values and test_gates.test_grant_cut passed on this tree, with every control output known in all 4,445 cycles after reset (10,974 ns of simulated time in 37 minutes of simulation beside other runs) | pass | `make gatesim` |
 | Murphi credit model | 1,035,744 states, no error | | `make model` |
 | Murphi pipeline model (no timed flow) | 980,748 states, no error | | `make model` |
